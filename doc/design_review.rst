@@ -1,0 +1,209 @@
+===================================
+Lagginhorn-LSU Design Review Record
+===================================
+
+1. Scope
+========
+
+The architecture was reviewed before design work by readers who had no part
+in it and who were given only the requirements and the plan. They worked
+concrete cases through the plan and reported faults that they could show. A
+second reading of the plan produced the cases S1 to S6. Every finding below
+changed the plan, unless the fix column says otherwise, and the last column
+names the test or run that covers it. "No test yet" means what it says.
+
+2. Findings
+===========
+
+The findings are listed below with their severity, the fix, and the covering
+test or run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - R1
+     - A store in SM and a younger load to the same address in LT miss each
+       other, and the load keeps a stale value.
+     - High
+     - SM searches the load pipes as well as the LQ, and a load in LT sees a
+       store in SM through a bypass.
+     - No test yet
+   * - R2
+     - A committed store leaves the SQ in the cycle a younger load to its
+       address is in LT. The load finds it in neither the SQ nor the SB.
+     - High
+     - A departed SQ entry stays readable for one more cycle.
+     - No test yet
+   * - R3
+     - Drains k (line A) and k+1 (line B) follow each other. A fill evicts A,
+       k fails and k+1 writes B. Another hart sees B new and A old.
+     - High
+     - A drain that fails at U2 cancels every younger drain, and the SB
+       rewinds.
+     - ``make model`` (pipeline model); no RTL test yet
+   * - R4
+     - LM held the PPN select, the tag compare and a 48-entry per-byte
+       search, about 2.95 ns against 2.353 ns.
+     - High
+     - The per-byte search moved to LT on virtual addresses, and LM only
+       confirms on PA.
+     - No run yet (``make synth`` not built)
+   * - R5
+     - An AMO's hold had no bound, and a snoop could take the line between
+       the AMO's install and its operation.
+     - High
+     - AMO, LR and SC rank just below snoops, and an install performs the
+       atomic it serves.
+     - No test yet
+   * - R6
+     - Snoop-response credits came back on their own, so a slow home could
+       leave an answer waiting 60 cycles.
+     - Medium
+     - A snoop-buffer entry is released only when its answer's credit has
+       come back.
+     - ``make model`` (message model); no RTL test yet
+   * - R7
+     - A fill buffer in RAM could not take a 256-bit beat per cycle.
+     - High
+     - The fill buffer is built from flops.
+     - No test yet
+   * - R8
+     - The SSIT needs two macros per copy.
+     - Medium
+     - Eight macros for four copies.
+     - Predictor not built
+   * - R9
+     - With ECC, a byte store's check bits depend on the other bytes.
+     - Medium
+     - Partial-word drains read the word in U2, and U3 merges and encodes.
+     - ECC not built
+   * - R10
+     - A page fault is not cached, so a parked load walks forever.
+     - High
+     - The walker answer is written into every waiting entry, and the store
+       pipe has a replay source.
+     - No test yet
+   * - R11
+     - With a full SQ a load records tail 0 with head 0 and sees no older
+       store.
+     - High
+     - Every recorded position carries a wrap bit.
+     - No test yet
+   * - R12
+     - A snoop overtakes an arrived fill, then the fill installs E, and two
+       harts hold write permission.
+     - High
+     - CompAck leaves from U5 of the install, and the home holds the line
+       until CompAck.
+     - ``make model`` (message model); no RTL test yet
+   * - R13
+     - A fill with a dirty victim stalls the pipe while the writeback buffer
+       is full, and a snoop waits behind it.
+     - High
+     - U0 reserves every resource, and the credit classes are separate.
+     - No test yet
+   * - R14
+     - Two transactions for one line from one hart.
+     - High
+     - Every requester searches the MSHRs and the writeback buffer first.
+     - No test yet
+   * - R15
+     - A load split across two lines is tracked at one line address.
+     - High
+     - Split accesses hold two lines and masks.
+     - Misaligned split not built
+   * - R16
+     - A hold armed during an AMO's Upgrade deadlocks against an Inv.
+     - High
+     - A hold is armed only in M and when non-speculative.
+     - ``make model`` (message model); no RTL test yet
+   * - R17
+     - A correctable tag error makes a snoop replay forever.
+     - High
+     - Update-pipe operations correct in line.
+     - ECC not built
+   * - R18
+     - No privilege, SUM, MXR or satp inputs, and a walk joined across an
+       ASID change.
+     - High
+     - Context inputs, bare mode, and walker slots keyed by VPN and ASID.
+     - No test yet
+   * - R19
+     - A flush leaves stale LQ indices in waiter lists.
+     - Medium
+     - Waiters are held by the LQ entries, and MSHR reader masks are cleared
+       when an entry is freed.
+     - No test yet
+   * - R20
+     - SFENCE.VMA before a PTE store has drained lets the walker read the old
+       PTE.
+     - Medium
+     - SFENCE.VMA waits for older stores.
+     - No test yet
+   * - R21
+     - Reset races with credits, walker answers and registered readies.
+     - Medium
+     - Credits start at zero, the walker is reset with the block, and ready
+       flops reset to 1.
+     - No test yet
+   * - R22
+     - The SB head gets M and loses it before its drain is admitted.
+     - Medium
+     - The install that serves the head performs its store.
+     - ``make model`` (pipeline model); no RTL test yet
+   * - R23
+     - A prefetch takes the MSHR that the SB head needs.
+     - Low
+     - One MSHR is kept for the SB head.
+     - Prefetcher not built
+   * - R24
+     - Two DTLB entries of different sizes overlap and a lookup hits both.
+     - Low
+     - An install invalidates every overlapping entry.
+     - No test yet
+   * - S1
+     - A load merged on an MSHR reads the fill buffer after the install,
+       missing its own hart's store written by the install, and a younger
+       load reads an old value after an Inv.
+     - High
+     - Only loads merged before the install read the fill buffer, and every
+       store written into the line updates the fill buffer.
+     - No test yet
+   * - S2
+     - Two harts deadlock when each writeback buffer is full of lines
+       granted to the other and each Put waits for the other's CompAck.
+     - High
+     - The home answers a Put once the same block has answered its
+       outstanding snoop, without waiting for another hart's CompAck.
+     - ``make model`` (message model); no RTL test yet
+   * - S3
+     - Loads younger than an SFENCE.VMA commit with the old translation.
+     - High
+     - SFENCE.VMA completes with ``refetch``, and the core fetches every
+       younger instruction again.
+     - No test yet
+   * - S4
+     - A correctable tag error makes a snoop miss a dirty line.
+     - High
+     - U2 compares the encoded request tag with each stored codeword and
+       accepts a distance of one bit.
+     - ECC not built
+   * - S5
+     - A load reads a RAM row in the cycle U4 writes it and returns
+       undefined data.
+     - High
+     - A load whose LT read addresses a row that U4 writes is replayed, the
+       oldest load included.
+     - No test yet
+   * - S6
+     - Upgrades bar every way of a set and two harts deadlock.
+     - High
+     - An Upgrade or hold that would bar the last evictable way of a set is
+       delayed.
+     - ``make model`` (message model); no RTL test yet

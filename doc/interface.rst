@@ -1,0 +1,683 @@
+==========================================
+Lagginhorn-LSU Interface Specification
+==========================================
+
+1. Overview
+===========
+
+Lagginhorn-LSU (``lgh_lsu``) is the load-store unit and the 32 KiB coherent L1
+data cache of one RV64 hart that runs under Ztso. The core dispatches loads,
+stores, atomics and fences into a 64-entry load queue (LQ) and a 48-entry store
+queue (SQ), issues up to two loads and one store address per cycle, and sends
+commit and flush. The block translates addresses through its own DTLB and an
+external page-table walker, executes loads speculatively and out of order,
+writes committed stores into the cache in program order through a 16-line
+store buffer (SB), and keeps the cache coherent with an L2 home node through a
+MESI protocol with transient states.
+
+Every load that executed early is squashed when its line loses read permission
+before the load commits, and stores become visible only when they are written
+into a line held in M. Other harts can therefore observe only behavior that
+total store order (TSO) allows.
+
+The block has one clock, ``clk_i``, at 425 MHz, and one active-low asynchronous
+reset, ``rst_ni``, which the SoC deasserts synchronously to the clock.
+
+1.1 Sizes
+---------
+
+The sizes of the default build are listed below. They are parameters of
+``lgh_pkg``.
+
+=========================  ====================================================
+Item                       Value
+=========================  ====================================================
+Virtual address            Sv48; bits 63:48 must equal bit 47
+Physical address           56 bits; line address PA[55:6]
+L1 data cache              32 KiB, 8 ways, 64 sets, 64-byte lines, 8 banks
+Load queue                 64 entries
+Store queue                48 entries
+Store buffer               16 line entries
+MSHRs                      16, each with up to 8 merged loads
+Writeback buffer           8 lines
+DTLB                       48 entries, 4 KiB, 2 MiB and 1 GiB pages
+Walker slots               8
+Snoop buffer               4 entries
+ROB ID                     8 bits
+=========================  ====================================================
+
+2. Ports
+========
+
+All ports are synchronous to the rising edge of ``clk_i``. A struct port uses
+the packed type of the same name in ``lgh_pkg``. Every output is driven from a
+flop unless the table says *comb*. "Cycle 0" of an interface is the cycle in
+which its valid is sampled high.
+
+2.1 Clock, reset and context
+----------------------------
+
+The clock, reset and translation-context ports are listed below.
+
+==================  ===  =====  ===============================================
+Name                Dir  Type   Meaning
+==================  ===  =====  ===============================================
+clk_i               in   1      Clock
+rst_ni              in   1      Asynchronous reset, active low
+core_lsu_ctx_i      in   ctx_t  Effective privilege of data accesses (U, S or
+                                M), SUM, MXR, satp mode (``sv48`` set for Sv48,
+                                clear for bare) and ASID
+==================  ===  =====  ===============================================
+
+The core changes ``core_lsu_ctx_i`` only in a cycle in which the block holds no
+uncommitted memory operation and no operation is being dispatched.
+
+2.2 Dispatch
+------------
+
+The dispatch ports are listed below.
+
+=====================  ===  ==================  ===============================
+Name                   Dir  Type                Meaning
+=====================  ===  ==================  ===============================
+core_lsu_disp_valid_i  in   4 x 1               Slot valid
+core_lsu_disp_i        in   4 x disp_t          Operation, AMO opcode, SFENCE
+                                                flags, ROB ID
+lsu_core_disp_ready_o  out  1                   At least four LQ and four SQ
+                                                entries are free
+lsu_core_disp_lq_o     out  4 x lq_pos_t        *comb*; LQ position of a load
+                                                in that slot
+lsu_core_disp_sq_o     out  4 x sq_pos_t        *comb*; SQ position of an SQ
+                                                operation in that slot
+=====================  ===  ==================  ===============================
+
+Slots are in program order, slot 0 oldest, and any subset may be valid. A
+dispatch is accepted in every cycle in which ``lsu_core_disp_ready_o`` is high,
+no flush is presented, and at least one slot is valid. The core must not
+present a valid slot while ready is low or in a flush cycle, and the block
+ignores it if it does.
+
+A load (``MOP_LOAD``) takes one LQ entry. A store, AMO, LR, SC, FENCE or
+SFENCE.VMA takes one SQ entry. The positions on ``lsu_core_disp_lq_o`` and
+``lsu_core_disp_sq_o`` are the queue tails plus the number of earlier slots in
+the same cycle that take that queue. A position carries a wrap bit, and the
+core hands it back unchanged at issue, store data and flush.
+
+The SFENCE.VMA flags are ``sfence_va`` (rs1 is not x0, so only the page of the
+address is flushed) and ``sfence_asid`` (rs2 is not x0, so only the ASID in
+store data is flushed, and global entries are kept).
+
+2.3 Load issue
+--------------
+
+The load issue ports, one per load pipe, are listed below.
+
+=====================  ===  ===============  ==================================
+Name                   Dir  Type             Meaning
+=====================  ===  ===============  ==================================
+core_lsu_ld_valid_i    in   2 x 1            Issue valid
+core_lsu_ld_i          in   2 x ld_issue_t   LQ position, base, 12-bit signed
+                                             offset, size, sign extension
+lsu_core_ld_ready_o    out  2 x 1            Issue accepted when valid
+=====================  ===  ===============  ==================================
+
+A load is issued exactly once, after its dispatch, and to either pipe. The
+effective address is ``base + sign_extend(imm)``. A size of B, H, W or D reads
+1, 2, 4 or 8 bytes, and ``sign`` selects sign extension of the result. Ready
+is low in a cycle that the pipe has reserved for a replay from the LQ.
+
+2.4 Store address and store data
+--------------------------------
+
+The store ports are listed below.
+
+=====================  ===  ==========  =======================================
+Name                   Dir  Type        Meaning
+=====================  ===  ==========  =======================================
+core_lsu_st_valid_i    in   1           Store address issue valid
+core_lsu_st_i          in   st_issue_t  SQ position, base, offset, size
+lsu_core_st_ready_o    out  1           Issue accepted when valid
+core_lsu_std_valid_i   in   1           Store data valid
+core_lsu_std_i         in   st_data_t   SQ position and 64-bit data
+=====================  ===  ==========  =======================================
+
+Every SQ operation except FENCE is issued exactly once on the store address
+port. For an AMO, LR or SC the offset is zero and the size is W or D. For
+SFENCE.VMA the base is rs1 and the size is D. Store data is sent exactly once
+for every store, AMO and SC, and for SFENCE.VMA (the ASID in rs2). It is never
+sent for LR or FENCE. Store data and the store address may arrive in either
+order and in the same cycle. Store data is always accepted. The data of a
+store narrower than 8 bytes is in the low bytes of ``data``.
+
+2.5 Commit and flush
+--------------------
+
+The commit and flush ports are listed below.
+
+======================  ===  ========  ========================================
+Name                    Dir  Type      Meaning
+======================  ===  ========  ========================================
+core_lsu_commit_i       in   commit_t  Loads and SQ operations committed this
+                                       cycle, 0 to 4 each
+core_lsu_flush_valid_i  in   1         Flush valid
+core_lsu_flush_i        in   flush_t   First flushed LQ and SQ positions
+======================  ===  ========  ========================================
+
+``ld_count`` commits that many loads at the LQ head. The core commits a load
+only after its result has been returned without a fault, and it must never
+commit a load for which a squash is being reported with a ROB ID the same or
+older. ``st_count`` commits that many SQ operations, oldest first. A committed
+store becomes senior and is written to the cache in program order. A committed
+FENCE, SFENCE.VMA, AMO, LR or SC is marked non-speculative, performs when every
+older store has been written, and reports on the ordering completion port.
+The core commits a store only after its address has been reported on the store
+completion port without a fault, and commits an ordering operation when it is
+the oldest instruction in the ROB.
+
+A flush removes every LQ entry at or after ``flush.lq`` and every SQ entry at
+or after ``flush.sq``, which become the new tails. The flushed positions must
+not be older than any committed entry. Commit and flush may come in the same
+cycle, and the commit is applied to older entries first. A flushed operation
+never reports on any port after the flush cycle. A result or completion for a
+flushed operation that is presented in the flush cycle itself may appear and
+must be ignored by the core.
+
+2.6 Results and completions
+---------------------------
+
+The result, completion and squash ports are listed below.
+
+==========================  ===  ===============  =============================
+Name                        Dir  Type             Meaning
+==========================  ===  ===============  =============================
+lsu_core_ld_result_valid_o  out  2 x 1            Load result valid
+lsu_core_ld_result_o        out  2 x ld_result_t  ROB ID, LQ position, data,
+                                                  exception
+lsu_core_st_done_valid_o    out  1                Store address done valid
+lsu_core_st_done_o          out  st_done_t        ROB ID, SQ position,
+                                                  exception
+lsu_core_ord_done_valid_o   out  1                Ordering operation done
+lsu_core_ord_done_o         out  ord_done_t       ROB ID, SQ position, data,
+                                                  exception, refetch
+lsu_core_squash_valid_o     out  1                Squash and replay request
+lsu_core_squash_o           out  squash_t         ROB ID and LQ position of
+                                                  the oldest squashed load
+==========================  ===  ===============  =============================
+
+There is no ready on these ports. Every issued load reports exactly one result
+on the result port of the pipe it was issued to, unless it is flushed first.
+The result may come after any number of replays inside the block. A result
+with ``exc.valid`` set is a fault, and ``data`` is then undefined.
+
+Every store address issue reports exactly once on the store completion port,
+with or without a fault, unless flushed first. A FENCE never reports there.
+
+Every committed ordering operation reports exactly once on the ordering
+completion port. ``data`` is the old memory value for an AMO (32-bit values
+sign-extended), the loaded value for LR, and 0 (success) or 1 (failure) for
+SC. ``refetch`` is set for SFENCE.VMA, and the core must then flush every
+younger instruction and fetch again, because a younger load or store may have
+translated with the old mapping.
+
+``lsu_core_squash_valid_o`` is high while a load that has returned its result
+but not committed must be squashed. ``lsu_core_squash_o`` names the oldest such
+load. The core must flush from that load, including it, and fetch again. The
+request stays high, possibly naming the same load, until the flush removes
+it.
+
+2.7 Page-table walker
+---------------------
+
+The walker ports are listed below.
+
+====================  ===  =========  =========================================
+Name                  Dir  Type       Meaning
+====================  ===  =========  =========================================
+lsu_ptw_req_valid_o   out  1          Walk request valid
+ptw_lsu_req_ready_i   in   1          Walk request accepted
+lsu_ptw_req_o         out  ptw_req_t  Slot (0 to 7), VPN, ASID
+ptw_lsu_rsp_valid_i   in   1          Walk response valid, always accepted
+ptw_lsu_rsp_i         in   ptw_rsp_t  Slot, result, page size, PPN, PTE
+                                      permission bits D, A, G, U, X, W, R
+====================  ===  =========  =========================================
+
+A request holds its value while valid and not ready. The walker answers every
+accepted request exactly once, with the slot of the request, in any order and
+after any delay. ``result`` is ``PTW_OK`` with a leaf, ``PTW_PAGE_FAULT`` or
+``PTW_ACCESS_FAULT``. A leaf of a terapage is returned as a 1 GiB page. The
+walker walks with the satp root of the current context and must be reset
+together with the block. It may answer a request in the cycle after it is
+accepted.
+
+2.8 Registers and error interrupt
+---------------------------------
+
+The register ports are listed below.
+
+====================  ===  =========  =========================================
+Name                  Dir  Type       Meaning
+====================  ===  =========  =========================================
+reg_lsu_req_valid_i   in   1          Register access valid
+reg_lsu_req_i         in   reg_req_t  Write flag, byte address, write data
+lsu_reg_req_ready_o   out  1          Access accepted when valid
+lsu_reg_rsp_valid_o   out  1          Response valid, one cycle after accept
+lsu_reg_rsp_o         out  reg_rsp_t  Read data, error
+lsu_irq_error_o       out  1          Error interrupt, level
+====================  ===  =========  =========================================
+
+Every accepted access gets one response in the next cycle. An address that is
+not 8-byte aligned or not in the register map returns ``error`` set and read
+data 0, and a write to it has no effect. The registers are given in section 8.
+
+2.9 Home node
+-------------
+
+The coherence ports are listed below. Message encodings are given in section
+6.
+
+=======================  ===  ===========  ====================================
+Name                     Dir  Type         Meaning
+=======================  ===  ===========  ====================================
+lsu_home_req_valid_o     out  1            Request valid
+lsu_home_req_o           out  home_req_t   Message, line address, transaction
+home_lsu_req_credit_i    in   2 x 1        One credit returned per bit, per
+                                           class (bit 0 Get, bit 1 Put)
+home_lsu_snp_valid_i     in   1            Snoop valid
+home_lsu_snp_i           in   home_snp_t   Message, line address, home tag
+lsu_home_snp_credit_o    out  1            One snoop credit returned
+home_lsu_rspi_valid_i    in   1            Response-in beat valid
+home_lsu_rspi_i          in   home_rspi_t  Message, transaction, grant, beat,
+                                           poison, 256-bit data
+lsu_home_rspi_credit_o   out  1            One response-in credit returned
+lsu_home_rspo_valid_o    out  1            Response-out beat valid
+lsu_home_rspo_o          out  home_rspo_t  Message, line, tag, beat, dirty,
+                                           poison, 256-bit data
+home_lsu_rspo_credit_i   in   3 x 1        One credit returned per bit, per
+                                           class (bit 0 snoop response, bit 1
+                                           CompAck, bit 2 writeback)
+=======================  ===  ===========  ====================================
+
+3. Memory Operations
+====================
+
+3.1 Loads
+---------
+
+A load presented at the issue port in cycle 0 that hits in the cache, or that
+is forwarded entirely from the SQ and SB, returns its result in cycle 4, when
+no bank conflict, DTLB miss or replay condition occurs. Forwarding is per byte.
+Each byte comes from the youngest older store in the SQ or SB that writes it,
+and otherwise from the cache. A load is replayed inside the block, with no
+effect at the ports except a later result, when a bank conflict, a DTLB miss, a
+cache miss, an older store whose data has not arrived, an older uncompleted
+AMO, LR or SC to an overlapping address, or a synonym (two virtual addresses of
+one physical address) prevents a correct value.
+
+A load never waits for an older store whose address is unknown. When that
+store's address turns out to overlap the load after the load has returned its
+result, the load is squashed (section 5, rule 5).
+
+3.2 Stores
+----------
+
+A store is performed when the block writes it into a line held in M. Committed
+stores are performed in program order. Stores to one 64-byte line that are
+adjacent in program order are merged in the store buffer and performed
+together, which TSO allows. A store's result is visible to the same hart's
+younger loads through forwarding from the moment its data and address are both
+in the SQ.
+
+3.3 Ordering operations
+-----------------------
+
+FENCE, SFENCE.VMA, AMO, LR and SC perform only after the core commits them and
+after every older store has been performed. FENCE then completes. SFENCE.VMA
+invalidates the matching DTLB entries, makes every walk in flight stale, and
+completes with ``refetch``. An AMO acquires its line in M and reads, computes
+and writes it in one operation. LR acquires its line in M, returns its value
+and opens a reservation. SC succeeds when the reservation is still valid, and
+a successful SC is performed as a store. Any SC clears the reservation. The
+AMO opcodes are those of the RV A extension, on 32 and 64 bits. The aq and rl
+bits have no further effect under TSO.
+
+4. Translation
+==============
+
+With ``ctx.sv48`` set and privilege U or S, every access is translated by the
+DTLB. On a miss, the block sends the VPN and ASID to the walker and translates
+again with the answer. Up to eight walks are in flight, and a miss on a VPN and
+ASID already being walked joins that walk. Machine mode and bare mode are not
+translated. The physical address is then the low 56 bits of the effective
+address.
+
+Permissions follow the privileged specification. A load or LR needs R, or X
+with MXR set. A store, AMO or SC needs R and W. A U page is refused in S-mode
+unless SUM is set, and an S page is refused in U-mode. A leaf with A clear, and
+a store, AMO or SC to a leaf with D clear, take a page fault, because the block
+never sets A or D. Fault answers of the walker are never cached, and every
+operation waiting on a walk takes its fault from the one answer.
+
+SFENCE.VMA with neither flag flushes every entry. With ``sfence_va`` it
+flushes entries that map the page of the address. With ``sfence_asid`` it
+flushes entries of that ASID that are not global. An answer from a walk that
+was in flight when the SFENCE.VMA performed, including one arriving in the
+same cycle, is not installed, and its waiters translate again.
+
+5. Ordering Rules
+=================
+
+The memory order is the order in which loads read their value and stores are
+performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
+
+1. A load that has returned its result but has not committed is squashed when
+   its line is invalidated (Inv, FwdGetM, a recall by the home) or evicted.
+   The check compares line addresses only and never compares data, so a line
+   written back with its old value (ABA) still squashes.
+2. The oldest uncommitted load is exempt from rule 1 when no FENCE, AMO, LR or
+   SC older than it is incomplete, because no older load can still perform
+   after it.
+3. A load that waited for a miss counts as executed from the moment the line
+   is installed. Rule 1 applies to it from then on, and it reads the line as
+   installed plus every store of this hart written to the line since.
+4. A squash and a commit of the same load in the same cycle resolve in favor of
+   the commit. No squash is reported for a committed load. A snoop answer
+   leaves only after the squash check for its line.
+5. A store address that overlaps a younger load that has already returned its
+   result squashes the oldest such load. This rule has no exemption.
+6. Committed stores are performed in program order, one store-buffer line at a
+   time.
+7. FENCE, SFENCE.VMA, AMO, LR and SC perform only when committed and when every
+   older store has been performed. A committed operation is never flushed.
+   Younger loads may execute earlier, and rules 1 and 2 keep them correct.
+8. Prefetches and store-buffer ownership requests are non-binding. They change
+   coherence state only.
+
+5.1 Requests that meet
+----------------------
+
+The outcome is fixed wherever two requests meet on one address or resource, as
+the table gives.
+
+==========================================  ==================================
+Case                                        Outcome
+==========================================  ==================================
+Load and older store, same bytes, store     The load waits for the data and
+data not yet arrived                        then forwards it
+Load and older store in the SQ or SB, any   The load takes the store's bytes
+issue offset                                (no stale value), or is squashed
+                                            by rule 5 when the store's
+                                            address came later
+Load and a committed store moving from the  The load forwards from the SQ or
+SQ to the SB in the same cycle              the SB, never neither
+Load reading the array in the cycle an      The load is replayed
+update writes that row
+Load with a value and an invalidation or    Rule 1 and rule 2
+eviction of its line
+Load committing in the cycle its squash is  The commit wins (rule 4)
+detected
+Two loads to the same bank and different    The younger load is replayed
+sets in one cycle
+Snoop and the block's own request on one    The snoop is never queued behind
+line                                        the request
+Snoop during an outstanding Put             Answered from the writeback
+                                            buffer (section 6.5)
+Snoop and an arrived grant not yet          The snoop cannot arrive: the home
+installed                                   holds the line until CompAck
+Snoop and an AMO performing on the line     The snoop waits for the AMO's
+                                            write
+Snoop and an LR reservation                 The snoop waits at most 32 cycles
+                                            from its arrival, then the
+                                            reservation is cleared and a later
+                                            SC fails
+Inv during an Upgrade (AMO or store)        InvAck at once, the Upgrade is
+                                            answered with data
+Two snoops to different lines               Neither waits for the other
+Store-buffer drain and a snoop on one line  Served in update-pipe order; a
+                                            drain that finds its line gone
+                                            cancels the younger drains, which
+                                            retry in order
+Fill install and a snoop on one line        Cannot meet (CompAck rule)
+Flush and a load miss in flight             The load is dropped and the miss
+                                            completes as a prefetch
+Flush and a walk in flight                  The walk completes and fills the
+                                            DTLB
+SFENCE.VMA and a walk in flight             The answer is not installed
+Two misses to one line                      Merged into one MSHR; the order of
+                                            their results is free
+Commit and flush in one cycle               The commit applies to older
+                                            entries first
+==========================================  ==================================
+
+6. Coherence Port
+=================
+
+6.1 Channels and credits
+------------------------
+
+The port has four channels. Every channel is credited, and a sender may send a
+message only while it holds a credit of that message's class. A credit
+counter resets to zero. After reset, each receiver returns its buffer depth as
+credits, one per cycle per class, and then returns one credit for each
+message it has taken out of its buffer. A data message of two beats uses one
+credit, taken with its first beat. The classes are listed below.
+
+=============  =============  ==========  =====================================
+Channel        Direction      Class       Messages
+=============  =============  ==========  =====================================
+Request        block to home  Get         GetS, GetM, Upgrade
+Request        block to home  Put         PutM, PutE, PutS
+Snoop          home to block  Snoop       Inv, FwdGetS, FwdGetM
+Response in    home to block  Response    Data, UpgradeAck, PutAck
+Response out   block to home  Snoop rsp   InvAck, SnoopAck, SnoopData
+Response out   block to home  CompAck     CompAck
+Response out   block to home  Writeback   WbData (the data of a PutM)
+=============  =============  ==========  =====================================
+
+The block returns 4 snoop credits (its snoop buffer) and 8 response-in credits
+after reset. The home must return at least 4 snoop-response credits, so that a
+snoop answer never waits for a credit. A snoop-buffer entry, and the snoop
+credit it stands for, is released only when the snoop-response credit that its
+answer used has come back.
+
+6.2 Encodings
+-------------
+
+The message encodings are listed below.
+
+===========  ======  =====  ===================================================
+Field        Value   Name   Meaning
+===========  ======  =====  ===================================================
+req msg      0       GetS   Read permission
+req msg      1       GetM   Write permission with data
+req msg      2       Upgr   Write permission for a line held in S
+req msg      4       PutM   Evict a dirty line; data follows as WbData
+req msg      5       PutE   Evict a clean exclusive line
+req msg      6       PutS   Evict a shared line
+snp msg      0       Inv    Invalidate
+snp msg      1       FwdS   Send data, keep S
+snp msg      2       FwdM   Send data, invalidate
+rspi msg     0       Data   Grant with data, two beats; ``grant`` is S, E or M
+rspi msg     1       UpAck  Upgrade granted, one beat
+rspi msg     2       PutAck Put done, one beat
+rspo msg     0       InvAck Invalidated
+rspo msg     1       SnpAck Snooped line not held
+rspo msg     2       SnpDat Line data, two beats; ``dirty`` set if it was M
+rspo msg     3       CmpAck Grant installed
+rspo msg     4       WbData PutM data, two beats
+coh state    0 to 3  I S E M
+===========  ======  =====  ===================================================
+
+The transaction field of a request is the MSHR index (0 to 15) for a Get and
+the writeback-buffer index (0 to 7) for a Put. Data, UpgradeAck and PutAck
+carry the transaction of the request they answer. A snoop answer carries the
+``tag`` and the line of its snoop. CompAck carries the MSHR index in ``tag``
+and the line. WbData carries the writeback-buffer index in ``tag`` and the
+line. The line address is PA[55:6].
+
+6.3 Beats
+---------
+
+A line moves as two 256-bit beats, ``beat`` 0 first with bytes 0 to 31 of the
+line. Every data beat carries a poison bit. A single-beat message has
+``beat`` 0 and its data is undefined. The two beats of one message come in
+order on one channel, not necessarily in consecutive cycles. On response out,
+beats of different classes may interleave at beat boundaries, and a snoop
+answer wins the wires at every beat boundary. On response in, the home may
+interleave beats of different transactions.
+
+6.4 Protocol
+------------
+
+The L1 states are M, E, S and I. The home node is the ordering point. It
+serializes Gets per line and holds a line from a grant until the requester's
+CompAck. The block sends CompAck after it has installed the grant (or written
+S to M for UpgradeAck), so a snoop never meets a granted line that is not yet
+in the cache. An Upgrade from a hart that lost its copy is served as a GetM
+with Data. E upgrades to M silently on a store. Every eviction of a valid line
+sends a Put (PutM with its data for M, PutE for E, PutS for S). The block keeps
+at most one transaction per line.
+
+The block answers snoops as the table gives.
+
+===========  =====================  ===========================================
+Snoop        Block state            Answer and new state
+===========  =====================  ===========================================
+Inv          S, E or M              InvAck, I
+Inv          I                      InvAck
+FwdGetS      M                      SnoopData dirty, S
+FwdGetS      E                      SnoopData clean, S
+FwdGetS      S or I                 SnoopAck
+FwdGetM      M or E                 SnoopData (dirty for M), I
+FwdGetM      S or I                 SnoopAck, I
+===========  =====================  ===========================================
+
+A snoop that meets a line with an Upgrade outstanding is answered for the S
+copy, and the Upgrade is then answered with Data. A snoop that meets a line
+whose Put is outstanding is answered from the writeback buffer as if the line
+were still held, and the buffer keeps the entry until PutAck.
+
+6.5 Home obligations
+--------------------
+
+The block relies on the home node for the following.
+
+1. Gets to one line are serialized, and a line is held from a grant until the
+   requester's CompAck.
+2. A Put is answered with PutAck, also when it is stale. A Put waits only for
+   the messages that the same block still owes on that line (a snoop answer, a
+   CompAck), and never for another hart's CompAck.
+3. An Upgrade from a hart that is not a sharer is answered with Data granting
+   M.
+4. Snoops are sent only with a snoop credit, and at least 4 snoop-response
+   credits are returned after reset.
+5. Credits are returned after reset, and the home is reset with the block.
+
+6.6 Snoop latency
+-----------------
+
+Every snoop is answered by the first beat of its answer at most 48 cycles after
+it arrives, under any mix of AMOs, LR reservations, fills and writebacks. The
+budget is 1 cycle of buffering, at most 32 cycles of LR hold, at most 4 cycles
+of same-set interlock, 5 cycles from U1 to U5 and 1 cycle to the first beat.
+
+7. Faults
+=========
+
+Faults are reported precisely. A load reports on its result port, and a store,
+AMO, LR, SC or SFENCE.VMA address on the store completion port. ``tval`` is the
+effective address. The codes are those of the privileged specification.
+
+==========  ==========================================  =======================
+Code        Cause                                       Operations
+==========  ==========================================  =======================
+4           Load address misaligned                     Load, LR
+5           Load access fault                           Load, LR
+6           Store/AMO address misaligned                Store, AMO, SC
+7           Store/AMO access fault                      Store, AMO, SC
+13          Load page fault                             Load, LR
+15          Store/AMO page fault                        Store, AMO, SC
+==========  ==========================================  =======================
+
+The checks are applied in this order, and the first one that fails is
+reported: misalignment (an access not naturally aligned), then the address
+range (with translation, bits 63:48 not all equal to bit 47 is a page fault;
+without translation, any of bits 63:56 set is an access fault), then the
+walker's fault answer, then permission (section 4).
+
+8. Registers
+============
+
+The registers are 64 bits wide at the byte addresses listed below. Reserved
+bits read 0 and ignore writes.
+
+======  ==========  ======  ===================================================
+Offset  Name        Access  Contents
+======  ==========  ======  ===================================================
+0x00    FEATURE     RO      Bits 3:0 built options (bit 0 store-set predictor,
+                            bit 1 prefetcher, bit 2 ECC, bit 3 misaligned
+                            split); bits 63:32 ``0x4c474831``
+0x08    CONTROL     RW      Bit 0 prefetcher enable, bit 1 predictor enable,
+                            bit 2 scrub enable, bit 3 error interrupt enable
+0x10    ECC_STATUS  RW1C    Bit 0 corrected error, bit 1 uncorrectable error,
+                            bit 2 tag error, bit 3 poisoned line
+0x18    ECC_ADDR    RO      Physical address of the last logged error
+0x20    ECC_INJECT  RW      Bit 0 data single, bit 1 data double, bit 2 tag
+                            single, bit 3 tag double; each bit arms one
+                            injection into the next update-pipe write and
+                            clears when used
+0x28    ECC_COUNT   RW1C    Corrected errors, saturating at 2^32-1 in bits
+                            31:0
+======  ==========  ======  ===================================================
+
+A FEATURE bit is set only for an option that is both selected by its build
+parameter and built. A CONTROL bit of an option that is not built reads 0 and
+ignores writes, and the other CONTROL bits reset to 1. Without ECC the ECC
+registers read 0 and ignore writes. ``lsu_irq_error_o`` is high while
+ECC_STATUS bit 1 or bit 2 is set and CONTROL bit 3 is set.
+
+9. Reset
+========
+
+Reset clears all control state. The cache, the DTLB, the queues, the MSHRs and
+every hold are empty or clear after reset, and dirty data is lost. The block
+has one reset, and the core, the walker and the home node must be reset with
+it, because the home would otherwise still record lines that the block no
+longer holds.
+
+While ``rst_ni`` is low every valid and ready output is low and no credit is
+returned. In the first cycle after reset the block accepts a dispatch, a load
+issue, a store address and a register access. The ready flops reset to 1 and
+their outputs are forced low while ``rst_ni`` is low. The block returns its
+snoop and response-in credits one per cycle from the first cycle after reset.
+
+10. Build Options
+=================
+
+Four parameters of ``lgh_lsu`` select options. The default build sets all of
+them, and the minimal build clears all of them.
+
+=================  ============================================================
+Parameter          Effect when clear
+=================  ============================================================
+STORE_SET_EN       No memory-dependence predictor
+PREFETCH_EN        No stride prefetcher
+ECC_EN             No check bits and no ECC registers
+MISALIGN_EN        Misaligned accesses fault
+=================  ============================================================
+
+11. Performance
+===============
+
+The figures that the block is designed to meet are listed below. Measured
+figures are in the README, each with the make target that measured it.
+
+==============================  ===============================================
+Figure                          Target
+==============================  ===============================================
+Load-to-use on a hit            4 cycles, including SQ and SB forwarding
+Snoop arrival to first beat     48 cycles at most
+Sustained loads                 1.6 per cycle, random 8-byte loads to an
+                                L1-resident footprint, one store committed per
+                                four loads
+Clock                           425 MHz at the ASAP7 slow corner
+==============================  ===============================================

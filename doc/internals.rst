@@ -1,0 +1,256 @@
+=====================================
+Lagginhorn-LSU Internal Interfaces
+=====================================
+
+This document gives the contract of every signal group between the units of
+``lgh_lsu``. Types are the packed structs of ``lgh_pkg``. Signal names follow
+source_destination_meaning_stage. A stage suffix names the stage of the
+producer in which the value is valid, and a value marked *comb* is produced in
+the same cycle as its request. The external ports are specified in the
+Lagginhorn-LSU Interface Specification.
+
+1. Conventions
+==============
+
+1.1 Positions and age
+---------------------
+
+Loads and stores are named by queue position (``lq_pos_t``, ``sq_pos_t``),
+index plus wrap bit. ``lq_older(a, b)`` and ``sq_older(a, b)`` give program
+order between two live positions. A load records ``sq_older``, the SQ tail at
+its dispatch, so every SQ entry older than that position is older than the
+load. A store records ``lq_younger``, the LQ tail at its dispatch, so every LQ
+entry at or after that position is younger than the store.
+
+1.2 Flush
+---------
+
+A flush names the first flushed LQ and SQ positions. Every unit that holds an
+operation at a position that is not older than the flushed position drops it
+in the cycle of the flush. Commits in the same cycle apply to older entries and
+are performed. Dispatch is ignored in a flush cycle.
+
+1.3 Wake-up events in the parking cycle
+---------------------------------------
+
+A load is parked by its LW writeback. Every wake-up event that occurs in the
+same cycle as that writeback is applied to the entry being written, so no
+event is lost between the grant of a wait tag and the park. A unit that grants
+a wait tag (a walker slot, an MSHR) guarantees that the event for that tag
+occurs at least one cycle after the grant.
+
+2. Dispatch, Commit and Flush
+=============================
+
+The LQ and the SQ each take the dispatch vector and compute the position of
+every slot. The table lists the signals.
+
+======================  =========  ==========================================
+Signal                  Direction  Meaning
+======================  =========  ==========================================
+lq_disp_pos_o           LQ out     Per slot, the LQ position a load in that
+                                   slot receives (the LQ tail plus the loads
+                                   in lower slots); *comb* from flops
+sq_disp_pos_o           SQ out     Per slot, the SQ position an SQ operation
+                                   in that slot receives (STORE, AMO, LR, SC,
+                                   FENCE, SFENCE)
+lq_disp_ready_o         LQ out     Registered; at least four entries free
+sq_disp_ready_o         SQ out     Registered; at least four entries free
+======================  =========  ==========================================
+
+A load in slot k records ``sq_older = sq_disp_pos[k]``, and a store in slot k
+records ``lq_younger = lq_disp_pos[k]``. ``commit_t.ld_count`` frees that many
+LQ entries at the head. ``commit_t.st_count`` marks that many SQ entries
+committed, starting at the oldest uncommitted one.
+
+3. Load Pipe
+============
+
+3.1 Issue and replay
+--------------------
+
+``lq_lp_replay_soon_o`` is *comb* and says that the LQ presents a replay to
+that pipe in the next cycle. The pipe registers its inverse as the issue
+ready, so a replay never meets an accepted issue. ``lq_lp_replay_la_o`` is a
+flop and is always taken by the pipe. ``lq_lp_info_la_o`` is a *comb* read of
+the ROB ID and ``sq_older`` of the position on ``lp_lq_info_idx_la_o``, used
+for a new issue. A replay carries its own copy.
+
+A replay with ``xlat.valid`` set carries the walker's answer. The pipe then
+skips the DTLB, composes the PA with ``compose_pa`` and checks permission with
+``perm_check``. A walker fault in ``xlat.result`` gives a page or access fault.
+A replay with ``fill`` set reads the fill buffer of ``mshr`` in place of the
+cache data.
+
+3.2 Stage contracts
+-------------------
+
+The stages exchange the signals below.
+
+=====  ======================================================================
+Stage  Work and signals
+=====  ======================================================================
+LA     AGU (``lgh_agu``). ``lp_dc_req_la_o`` asks for the bank of the set.
+       ``dc_lp_gnt_la_i`` is *comb*. A denied load is written back in LW as
+       parked with ``WAKE_NEXT``.
+LT     ``dc_lp_rd_lt_i`` (tags, states, 8-way bank data, ``collide``) arrives
+       from the RAM outputs and is registered by the pipe.
+       ``lp_tlb_lookup_lt_o`` gives ``tlb_lp_result_lt_i`` *comb*.
+       ``lp_fwd_lt_o`` starts the SQ and SB search. A store in SM on
+       ``sp_lp_bypass_sm_i`` that is older and overlaps the load parks it
+       with ``WAKE_NEXT``.
+LM     Tag compare and way select. ``lp_fwd_lm_o`` carries the PA for the
+       confirm; ``sq_lp_fwd_lm_i`` and ``sb_lp_fwd_lm_i`` are *comb*.
+       ``lp_tlb_miss_lm_o`` gives ``tlb_lp_miss_lm_i`` *comb*.
+       ``lp_mshr_fill_rd_lm_o`` gives ``mshr_lp_fill_data_lm_i`` *comb*.
+       ``lp_dc_touch_lm_o`` updates the pseudo-LRU on a hit.
+LW     Byte merge (SQ over SB over fill buffer over cache), alignment, sign
+       extension. On a miss ``lp_mshr_req_lw_o`` gives ``mshr_lp_rsp_lw_i``
+       *comb*. ``lp_lq_wb_lw_o`` is *comb*, and the result port is
+       registered at the end of LW.
+=====  ======================================================================
+
+3.3 Outcomes
+------------
+
+Every load that reaches LW writes ``lp_lq_wb_lw_o`` once, with one of three
+outcomes. ``LDO_DONE`` returns a value. It carries the PA, which the LQ keeps
+for the snoop and ordering checks, and two flags. ``inv_hit`` says that a line
+broadcast on ``up_lp_inv_u4_i`` matched the load while it was in LT, LM or LW
+(LT compares the broadcast of the cycle registered and checks it in LM against
+the PA). ``viol_hit`` says that a store in SM on ``sp_lp_viol_sm_i`` was older
+and overlapped the load while it was in LM or LW. ``LDO_FAULT`` returns a
+fault. ``LDO_PARK`` names a wake-up cause and tag.
+
+The wake-up causes and their tags are listed below.
+
+================  ===========  ================================================
+Cause             Tag          Woken by
+================  ===========  ================================================
+WAKE_NEXT         none         The next cycle
+WAKE_WALK         walker slot  ``tlb_wake`` for that slot; ``WAKE_TAG_ANY``
+                               wakes on any walker response
+WAKE_FILL         MSHR index   ``up_installed_u4`` for that MSHR
+WAKE_MSHR_FREE    none         Any MSHR or writeback-buffer retirement
+WAKE_STORE_DATA   SQ index     Store data written to that SQ entry
+WAKE_STORE_ADDR   SQ index     Store address written to that SQ entry
+WAKE_DRAIN        none         Any ``up_sb_done_u4``
+WAKE_SCRUB        none         Scrub done (ECC builds)
+WAKE_ORDER        none         Any ordering-operation completion
+================  ===========  ================================================
+
+3.4 Misses
+----------
+
+``lp_mshr_req_lw_o`` allocates or merges. ``accepted`` parks the load with
+``WAKE_FILL`` on the returned MSHR. Otherwise the load parks with
+``WAKE_MSHR_FREE``. The MSHR file refuses a merge into an entry whose install
+has entered the update pipe. From the install on, the LQ treats every load
+merged on that MSHR as executed on the MSHR's line (rule 3 of the ordering
+rules), and the replay reads the fill buffer.
+
+4. Forwarding Search
+====================
+
+The SQ and the SB both answer the same search. ``lp_fwd_lt_o`` carries the
+load's VA word, byte mask, LQ position and ``sq_older``, and each unit
+registers its own selection. ``lp_fwd_lm_o`` carries ``valid`` (the load is
+still in LM) and the PA word, and ``fwd_rsp_t`` returns *comb* in LM.
+
+The SQ picks, per byte, the youngest entry older than ``sq_older`` whose VA
+covers that byte. It answers replay with ``WAKE_STORE_DATA`` when a picked
+entry has no data, ``WAKE_ORDER`` when an older AMO, LR or SC that has not
+completed overlaps the load, and ``WAKE_DRAIN`` when the PA confirm
+disagrees: a picked entry's PA differs from the load's, or an older entry
+matches on PA without having matched on VA. A store whose address is not
+known is not waited for. The store-to-load check of the store pipe covers it.
+
+The SB picks, per byte, the youngest entry holding that byte, and confirms in
+the same way. It answers replay with ``WAKE_DRAIN`` on a disagreement.
+
+A departed SQ entry stays readable for the LM confirm in the cycle after it
+leaves, and its slot is not reallocated before then. An SB entry stays visible
+to LT and LM searches up to and including the cycle after its
+``up_sb_done_u4``.
+
+5. Store Pipe
+=============
+
+The store pipe has the stages SA, ST, SM and SW. ``sq_sp_replay_soon_o`` and
+``sq_sp_replay_sa_o`` behave as the load replay does, for SQ entries that
+waited for the walker. SA reads ``sq_sp_info_sa_o`` (ROB ID, ``lq_younger``,
+operation) *comb*. ST looks up the DTLB. SM writes ``sp_sq_wr_sm_o`` into the
+SQ, with ``park`` and ``walk`` set on a DTLB miss. In SM the store is also
+shown to loads in LT on ``sp_lp_bypass_sm_o`` and searches younger executed
+loads on ``sp_viol_sm_o``. The LQ searches its executed entries with it and
+raises a squash at the oldest overlapping one, and the load pipes flag their
+loads in LM and LW. SW reports completion or a fault on the store completion
+port. FENCE has no address and is not issued. SFENCE.VMA carries its VA as
+the address and its ASID as store data.
+
+6. Translation
+==============
+
+``tlb_lookup_t`` gives ``tlb_result_t`` *comb*. In bare mode, and for machine
+mode, the result is a hit with the PA equal to the low 56 bits of the VA.
+``tlb_miss_t`` allocates or joins a walker slot keyed by VPN and ASID and
+answers *comb*. A refused miss parks with ``WAKE_WALK`` and ``WAKE_TAG_ANY``.
+``tlb_wake_o`` broadcasts every walker response for one cycle, after the
+response is registered. After an SFENCE.VMA, a stale walk broadcasts with
+``xlat.valid`` clear, and its waiters look up again. ``sq_tlb_sfence_o`` is a
+one-cycle request and ``tlb_sq_sfence_done_o`` answers no earlier than the
+next cycle.
+
+7. Store Queue, Store Buffer and Atomics
+========================================
+
+The SQ hands one committed store a cycle to the SB on ``sq_sb_*``. FENCE,
+SFENCE.VMA, AMO, LR and SC leave the SQ head only when committed and when
+``sb_sq_empty_i`` is set. FENCE completes on the ordering-completion port at
+once. SFENCE.VMA sends ``sq_tlb_sfence_o`` and completes, with ``refetch``
+set, on ``tlb_sq_sfence_done_i``. AMO, LR and SC are handed to ``lgh_amo`` on
+``sq_amo_*`` and complete on ``amo_sq_done_*``. ``sq_lq_order_o`` names the
+oldest FENCE, AMO, LR or SC that has not completed.
+
+The SB drains its head and the entries behind it on ``sb_up_drain_*``.
+``up_sb_fail_u2`` names a drain that found its line absent or not writable,
+with ``shared`` set when the line is in S. The SB then rewinds to that entry
+and ignores the drains behind it. ``up_sb_done_u4`` names a drain or install
+that wrote an entry. The head's ownership request goes to the MSHR file on
+``sb_mshr_*`` with ``head`` set, and up to eight younger entries may send
+non-binding GetM requests with ``head`` clear. ``sb_up_head_*`` always shows
+the head entry, so that an install flagged ``sb_head`` can perform its store.
+
+``lgh_amo`` attempts an atomic directly in the update pipe on
+``amo_up_req_valid_o``, and ``amo_up_req_o`` stays stable while the atomic is
+pending. When the line is not in M or E, ``up_amo_rsp_u5`` returns
+``performed`` clear, ``lgh_amo`` requests ownership on ``amo_mshr_*``, and the
+install flagged ``amo`` performs the atomic. ``amo_coh_hold_o`` names a line
+held against snoops. ``coh_amo_snp_wait_i`` says a snoop waits on that line.
+After 32 cycles of waiting an LR reservation is cleared. A broadcast on
+``up_inv_u4`` for the reserved line also clears it.
+
+8. Update Pipe, MSHR File and Coherence Controller
+==================================================
+
+The update pipe takes, in priority order, ``coh_up_snp_*``, ``amo_up_req_*``,
+``mshr_up_install_*`` and ``sb_up_drain_*``. Each ready is *comb* in U0. U0
+also asks ``up_coh_reserve_u0_o`` for what the operation may need and is
+granted *comb*. A writeback entry reserved and not used is returned on
+``up_coh_wb_release_o``. U2 looks up the snooped line in the writeback buffer
+(``up_coh_wb_lookup_u2_o``, answered *comb*). U4 writes the arrays, sends
+``up_coh_evict_u4_o`` for a victim, ``up_installed_u4_o`` for an install,
+``up_mshr_fill_upd_u4_o`` for every store it writes, and ``up_inv_u4_o`` for
+every line it invalidates or evicts. A downgrade to S is not broadcast. U5
+sends ``up_coh_snp_rsp_u5_o`` and ``up_coh_compack_u5_o``.
+
+The MSHR file sends Gets on ``mshr_coh_req_*``, takes response-in traffic on
+``coh_mshr_rspi_*``, and presents a complete grant on ``mshr_up_install_*``.
+It moves an entry in SM_A to IM_D when ``up_inv_u4`` names its line.
+``mshr_up_barred_o`` lists the lines with an Upgrade outstanding, which the
+victim choice skips together with the SB head's line and the line held by
+``lgh_amo``. The MSHR file refuses an Upgrade that would leave a set with no
+evictable way. It retires an entry when the install is done and every LQ entry
+merged on it has been freed (``lq_mshr_free``), and pulses ``mshr_retire_o``.
+``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
+matching entry to retire before it allocates an MSHR for the line.

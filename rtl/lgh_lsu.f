@@ -1,0 +1,17 @@
+rtl/lgh_pkg.sv
+rtl/lgh_ram_1r1w.sv
+rtl/lgh_agu.sv
+rtl/lgh_dtlb.sv
+rtl/lgh_load_pipe.sv
+rtl/lgh_store_pipe.sv
+rtl/lgh_lq.sv
+rtl/lgh_sq.sv
+rtl/lgh_sb.sv
+rtl/lgh_dcache.sv
+rtl/lgh_update_pipe.sv
+rtl/lgh_amo_alu.sv
+rtl/lgh_amo.sv
+rtl/lgh_mshr.sv
+rtl/lgh_coh.sv
+rtl/lgh_regs.sv
+rtl/lgh_lsu.sv

@@ -1,0 +1,929 @@
+// ----------------------------------------------------------------------------
+// lgh_pkg.sv
+// Shared parameters, types and interface structs
+// ----------------------------------------------------------------------------
+
+// Every unit uses its own subset of the shared constants
+/* verilator lint_off UNUSEDPARAM */
+package lgh_pkg;
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned XLEN         = 64;
+  localparam int unsigned VA_W         = 48;
+  localparam int unsigned PA_W         = 56;
+  localparam int unsigned PAGE_OFF_W   = 12;
+  localparam int unsigned VPN_W        = VA_W - PAGE_OFF_W;
+  localparam int unsigned PPN_W        = PA_W - PAGE_OFF_W;
+  localparam int unsigned ASID_W       = 16;
+  localparam int unsigned IMM_W        = 12;
+  localparam int unsigned ROB_ID_W     = 8;
+
+  localparam int unsigned LINE_BYTES   = 64;
+  localparam int unsigned LINE_OFF_W   = 6;
+  localparam int unsigned LINE_W       = PA_W - LINE_OFF_W;
+  localparam int unsigned WORD_BYTES   = 8;
+  localparam int unsigned WORD_OFF_W   = 3;
+  localparam int unsigned WORD_ADDR_W  = PA_W - WORD_OFF_W;
+  localparam int unsigned VWORD_ADDR_W = XLEN - WORD_OFF_W;
+  localparam int unsigned SETS         = 64;
+  localparam int unsigned SET_W        = 6;
+  localparam int unsigned WAYS         = 8;
+  localparam int unsigned WAY_W        = 3;
+  localparam int unsigned BANKS        = 8;
+  localparam int unsigned BANK_W       = 3;
+  localparam int unsigned TAG_W        = PA_W - PAGE_OFF_W;
+  localparam int unsigned PLRU_W       = WAYS - 1;
+
+  localparam int unsigned DISP_N       = 4;
+  localparam int unsigned DISP_CNT_W   = 3;
+  localparam int unsigned LP_N         = 2;
+  localparam int unsigned LQ_N         = 64;
+  localparam int unsigned LQ_IDX_W     = 6;
+  localparam int unsigned SQ_N         = 48;
+  localparam int unsigned SQ_IDX_W     = 6;
+  localparam int unsigned SB_N         = 16;
+  localparam int unsigned SB_IDX_W     = 4;
+  localparam int unsigned SB_PREFETCH_N = 8;
+  localparam int unsigned MSHR_N       = 16;
+  localparam int unsigned MSHR_IDX_W   = 4;
+  localparam int unsigned MSHR_SEC_N   = 8;
+  localparam int unsigned WB_N         = 8;
+  localparam int unsigned WB_IDX_W     = 3;
+  localparam int unsigned TLB_N        = 48;
+  localparam int unsigned WALK_N       = 8;
+  localparam int unsigned WALK_IDX_W   = 3;
+  localparam int unsigned SNP_N        = 4;
+  localparam int unsigned SNP_IDX_W    = 2;
+  localparam int unsigned SSIT_N       = 1024;
+  localparam int unsigned LFST_N       = 64;
+  localparam int unsigned PF_STREAMS   = 16;
+
+  localparam int unsigned BEAT_W       = 256;
+  localparam int unsigned BEATS        = 2;
+  localparam int unsigned LINE_DATA_W  = LINE_BYTES * 8;
+  localparam int unsigned TXN_W        = 4;
+  localparam int unsigned HOME_TAG_W   = 8;
+  localparam int unsigned CREDIT_W     = 5;
+  localparam int unsigned SNP_CREDITS  = SNP_N;
+  localparam int unsigned RSPI_CREDITS = 8;
+
+  localparam int unsigned LR_HOLD_CYCLES  = 32;
+  localparam int unsigned DRAIN_STARVE    = 16;
+  localparam int unsigned SNOOP_BOUND     = 48;
+
+  localparam int unsigned REG_ADDR_W   = 8;
+
+  // --------------------------------------------------------------------------
+  // Build options (default build)
+  // --------------------------------------------------------------------------
+
+  localparam bit STORE_SET_EN_DEFAULT = 1'b1;
+  localparam bit PREFETCH_EN_DEFAULT  = 1'b1;
+  localparam bit ECC_EN_DEFAULT       = 1'b1;
+  localparam bit MISALIGN_EN_DEFAULT  = 1'b1;
+
+  // --------------------------------------------------------------------------
+  // Basic types
+  // --------------------------------------------------------------------------
+
+  typedef logic [ROB_ID_W-1:0]     rob_id_t;
+  typedef logic [XLEN-1:0]         xlen_t;
+  typedef logic [XLEN-1:0]         vaddr_t;
+  typedef logic [PA_W-1:0]         paddr_t;
+  typedef logic [LINE_W-1:0]       line_addr_t;
+  typedef logic [WORD_ADDR_W-1:0]  word_addr_t;
+  typedef logic [VWORD_ADDR_W-1:0] vword_addr_t;
+  typedef logic [VPN_W-1:0]        vpn_t;
+  typedef logic [PPN_W-1:0]        ppn_t;
+  typedef logic [ASID_W-1:0]       asid_t;
+  typedef logic [TAG_W-1:0]        tag_t;
+  typedef logic [SET_W-1:0]        set_idx_t;
+  typedef logic [WAY_W-1:0]        way_idx_t;
+  typedef logic [BANK_W-1:0]       bank_idx_t;
+  typedef logic [WORD_BYTES-1:0]   byte_mask_t;
+  typedef logic [LINE_BYTES-1:0]   line_mask_t;
+  typedef logic [LINE_DATA_W-1:0]  line_data_t;
+  typedef logic [BEAT_W-1:0]       beat_data_t;
+  typedef logic [MSHR_IDX_W-1:0]   mshr_idx_t;
+  typedef logic [WB_IDX_W-1:0]     wb_idx_t;
+  typedef logic [SB_IDX_W-1:0]     sb_idx_t;
+  typedef logic [WALK_IDX_W-1:0]   walk_idx_t;
+  typedef logic [SNP_IDX_W-1:0]    snp_idx_t;
+  typedef logic [TXN_W-1:0]        txn_id_t;
+  typedef logic [HOME_TAG_W-1:0]   home_tag_t;
+  typedef logic [LQ_N-1:0]         lq_vec_t;
+
+  // Queue positions carry a wrap bit so a full queue differs from an empty one
+  typedef struct packed {
+    logic                wrap;
+    logic [LQ_IDX_W-1:0] idx;
+  } lq_pos_t;
+
+  typedef struct packed {
+    logic                wrap;
+    logic [SQ_IDX_W-1:0] idx;
+  } sq_pos_t;
+
+  // --------------------------------------------------------------------------
+  // Enumerations
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    MOP_LOAD   = 3'd0,
+    MOP_STORE  = 3'd1,
+    MOP_AMO    = 3'd2,
+    MOP_LR     = 3'd3,
+    MOP_SC     = 3'd4,
+    MOP_FENCE  = 3'd5,
+    MOP_SFENCE = 3'd6
+  } mem_op_e;
+
+  typedef enum logic [3:0] {
+    AMO_SWAP = 4'd0,
+    AMO_ADD  = 4'd1,
+    AMO_XOR  = 4'd2,
+    AMO_AND  = 4'd3,
+    AMO_OR   = 4'd4,
+    AMO_MIN  = 4'd5,
+    AMO_MAX  = 4'd6,
+    AMO_MINU = 4'd7,
+    AMO_MAXU = 4'd8
+  } amo_op_e;
+
+  typedef enum logic [1:0] {
+    SIZE_B = 2'd0,
+    SIZE_H = 2'd1,
+    SIZE_W = 2'd2,
+    SIZE_D = 2'd3
+  } size_e;
+
+  // Exception causes of the privileged specification
+  typedef enum logic [3:0] {
+    CAUSE_LD_MISALIGNED = 4'd4,
+    CAUSE_LD_ACCESS     = 4'd5,
+    CAUSE_ST_MISALIGNED = 4'd6,
+    CAUSE_ST_ACCESS     = 4'd7,
+    CAUSE_LD_PAGE       = 4'd13,
+    CAUSE_ST_PAGE       = 4'd15
+  } cause_e;
+
+  typedef enum logic [1:0] {
+    PRIV_U = 2'd0,
+    PRIV_S = 2'd1,
+    PRIV_M = 2'd3
+  } priv_e;
+
+  typedef enum logic [1:0] {
+    PAGE_4K = 2'd0,
+    PAGE_2M = 2'd1,
+    PAGE_1G = 2'd2
+  } page_size_e;
+
+  typedef enum logic [1:0] {
+    PTW_OK           = 2'd0,
+    PTW_PAGE_FAULT   = 2'd1,
+    PTW_ACCESS_FAULT = 2'd2
+  } ptw_result_e;
+
+  typedef enum logic [1:0] {
+    COH_I = 2'd0,
+    COH_S = 2'd1,
+    COH_E = 2'd2,
+    COH_M = 2'd3
+  } coh_state_e;
+
+  // Request channel; bit 2 selects the Put credit class
+  typedef enum logic [2:0] {
+    REQ_GETS    = 3'd0,
+    REQ_GETM    = 3'd1,
+    REQ_UPGRADE = 3'd2,
+    REQ_PUTM    = 3'd4,
+    REQ_PUTE    = 3'd5,
+    REQ_PUTS    = 3'd6
+  } req_msg_e;
+
+  typedef enum logic [1:0] {
+    SNP_INV     = 2'd0,
+    SNP_FWDGETS = 2'd1,
+    SNP_FWDGETM = 2'd2
+  } snp_msg_e;
+
+  typedef enum logic [1:0] {
+    RSPI_DATA        = 2'd0,
+    RSPI_UPGRADE_ACK = 2'd1,
+    RSPI_PUT_ACK     = 2'd2
+  } rspi_msg_e;
+
+  typedef enum logic [2:0] {
+    RSPO_INV_ACK    = 3'd0,
+    RSPO_SNOOP_ACK  = 3'd1,
+    RSPO_SNOOP_DATA = 3'd2,
+    RSPO_COMP_ACK   = 3'd3,
+    RSPO_WB_DATA    = 3'd4
+  } rspo_msg_e;
+
+  typedef enum logic [0:0] {
+    REQ_CLS_GET = 1'b0,
+    REQ_CLS_PUT = 1'b1
+  } req_cls_e;
+
+  typedef enum logic [1:0] {
+    RSPO_CLS_SNOOP   = 2'd0,
+    RSPO_CLS_COMPACK = 2'd1,
+    RSPO_CLS_WB      = 2'd2
+  } rspo_cls_e;
+
+  localparam int unsigned REQ_CLS_N  = 2;
+  localparam int unsigned RSPO_CLS_N = 3;
+
+  // --------------------------------------------------------------------------
+  // Core side
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    mem_op_e op;
+    amo_op_e amo;
+    logic    sfence_va;
+    logic    sfence_asid;
+    rob_id_t rob_id;
+  } disp_t;
+
+  typedef struct packed {
+    lq_pos_t            lq;
+    xlen_t              base;
+    logic [IMM_W-1:0]   imm;
+    size_e              size;
+    logic               sign;
+  } ld_issue_t;
+
+  typedef struct packed {
+    sq_pos_t          sq;
+    xlen_t            base;
+    logic [IMM_W-1:0] imm;
+    size_e            size;
+  } st_issue_t;
+
+  typedef struct packed {
+    sq_pos_t sq;
+    xlen_t   data;
+  } st_data_t;
+
+  typedef struct packed {
+    logic [DISP_CNT_W-1:0] ld_count;
+    logic [DISP_CNT_W-1:0] st_count;
+  } commit_t;
+
+  // First flushed positions; they become the new tails
+  typedef struct packed {
+    lq_pos_t lq;
+    sq_pos_t sq;
+  } flush_t;
+
+  typedef struct packed {
+    logic   valid;
+    cause_e cause;
+    xlen_t  tval;
+  } exc_t;
+
+  typedef struct packed {
+    rob_id_t rob_id;
+    lq_pos_t lq;
+    xlen_t   data;
+    exc_t    exc;
+  } ld_result_t;
+
+  typedef struct packed {
+    rob_id_t rob_id;
+    sq_pos_t sq;
+    exc_t    exc;
+  } st_done_t;
+
+  typedef struct packed {
+    rob_id_t rob_id;
+    sq_pos_t sq;
+    xlen_t   data;
+    exc_t    exc;
+    logic    refetch;
+  } ord_done_t;
+
+  typedef struct packed {
+    rob_id_t rob_id;
+    lq_pos_t lq;
+  } squash_t;
+
+  typedef struct packed {
+    priv_e priv;
+    logic  sum;
+    logic  mxr;
+    logic  sv48;
+    asid_t asid;
+  } ctx_t;
+
+  // --------------------------------------------------------------------------
+  // Walker port
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic d;
+    logic a;
+    logic g;
+    logic u;
+    logic x;
+    logic w;
+    logic r;
+  } pte_perm_t;
+
+  typedef struct packed {
+    walk_idx_t slot;
+    vpn_t      vpn;
+    asid_t     asid;
+  } ptw_req_t;
+
+  typedef struct packed {
+    walk_idx_t   slot;
+    ptw_result_e result;
+    page_size_e  size;
+    ppn_t        ppn;
+    pte_perm_t   perm;
+  } ptw_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // Register port
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  write;
+    logic [REG_ADDR_W-1:0] addr;
+    xlen_t                 wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    xlen_t rdata;
+    logic  error;
+  } reg_rsp_t;
+
+  localparam logic [REG_ADDR_W-1:0] REG_FEATURE    = 8'h00;
+  localparam logic [REG_ADDR_W-1:0] REG_CONTROL    = 8'h08;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_STATUS = 8'h10;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_ADDR   = 8'h18;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_INJECT = 8'h20;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_COUNT  = 8'h28;
+
+  localparam logic [31:0] FEATURE_ID = 32'h4c47_4831;
+
+  typedef struct packed {
+    logic irq_en;
+    logic scrub_en;
+    logic predictor_en;
+    logic prefetch_en;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic tag_double;
+    logic tag_single;
+    logic data_double;
+    logic data_single;
+  } ecc_inject_t;
+
+  typedef struct packed {
+    logic   corrected;
+    logic   uncorrectable;
+    logic   tag;
+    logic   poisoned;
+    paddr_t addr;
+  } ecc_event_t;
+
+  // --------------------------------------------------------------------------
+  // Coherence port
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    req_msg_e   msg;
+    line_addr_t line;
+    txn_id_t    txn;
+  } home_req_t;
+
+  typedef struct packed {
+    snp_msg_e   msg;
+    line_addr_t line;
+    home_tag_t  tag;
+  } home_snp_t;
+
+  typedef struct packed {
+    rspi_msg_e  msg;
+    txn_id_t    txn;
+    coh_state_e grant;
+    logic       beat;
+    logic       poison;
+    beat_data_t data;
+  } home_rspi_t;
+
+  typedef struct packed {
+    rspo_msg_e  msg;
+    line_addr_t line;
+    home_tag_t  tag;
+    logic       beat;
+    logic       dirty;
+    logic       poison;
+    beat_data_t data;
+  } home_rspo_t;
+
+  // --------------------------------------------------------------------------
+  // Internal: translation
+  // --------------------------------------------------------------------------
+
+  // A translation held by a queue entry after a walk, checked again at replay
+  typedef struct packed {
+    logic        valid;
+    ptw_result_e result;
+    page_size_e  size;
+    ppn_t        ppn;
+    pte_perm_t   perm;
+  } xlat_t;
+
+  typedef struct packed {
+    logic   valid;
+    vaddr_t va;
+    logic   store;
+  } tlb_lookup_t;
+
+  typedef struct packed {
+    logic       hit;
+    logic       miss;
+    paddr_t     pa;
+    exc_t       exc;
+  } tlb_result_t;
+
+  typedef struct packed {
+    logic valid;
+    vpn_t vpn;
+  } tlb_miss_t;
+
+  typedef struct packed {
+    logic      granted;
+    walk_idx_t slot;
+  } tlb_miss_rsp_t;
+
+  // Walker response broadcast to parked queue entries
+  typedef struct packed {
+    logic      valid;
+    walk_idx_t slot;
+    xlat_t     xlat;
+  } tlb_wake_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  all_va;
+    logic  all_asid;
+    vpn_t  vpn;
+    asid_t asid;
+  } sfence_req_t;
+
+  // --------------------------------------------------------------------------
+  // Internal: load pipes
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    WAKE_NEXT       = 4'd0,
+    WAKE_WALK       = 4'd1,
+    WAKE_FILL       = 4'd2,
+    WAKE_MSHR_FREE  = 4'd3,
+    WAKE_STORE_DATA = 4'd4,
+    WAKE_STORE_ADDR = 4'd5,
+    WAKE_DRAIN      = 4'd6,
+    WAKE_SCRUB      = 4'd7,
+    WAKE_ORDER      = 4'd8
+  } wake_e;
+
+  typedef enum logic [1:0] {
+    LDO_DONE  = 2'd0,
+    LDO_FAULT = 2'd1,
+    LDO_PARK  = 2'd2
+  } ld_outcome_e;
+
+  // Bank read request in LA
+  typedef struct packed {
+    logic      valid;
+    set_idx_t  set;
+    bank_idx_t bank;
+    lq_pos_t   lq;
+  } lp_dc_req_t;
+
+  // Array read data in LT
+  typedef struct packed {
+    logic [WAYS-1:0][TAG_W-1:0] tag;
+    logic [WAYS-1:0][1:0]       state;
+    logic [WAYS-1:0][XLEN-1:0]  data;
+    logic                       collide;
+  } dc_lp_rd_t;
+
+  // Per-load record read from the load queue in LA
+  typedef struct packed {
+    rob_id_t rob_id;
+    sq_pos_t sq_older;
+  } lq_info_t;
+
+  // Replay from the load queue, presented in LA
+  typedef struct packed {
+    logic      valid;
+    lq_pos_t   lq;
+    sq_pos_t   sq_older;
+    vaddr_t    va;
+    size_e     size;
+    logic      sign;
+    xlat_t     xlat;
+    logic      fill;
+    mshr_idx_t mshr;
+  } lq_replay_t;
+
+  // Load leaving LW
+  typedef struct packed {
+    logic        valid;
+    lq_pos_t     lq;
+    ld_outcome_e outcome;
+    wake_e       wake;
+    logic [5:0]  wake_tag;
+    vaddr_t      va;
+    size_e       size;
+    logic        sign;
+    logic        pa_valid;
+    paddr_t      pa;
+    xlat_t       xlat;
+    logic        inv_hit;
+    logic        viol_hit;
+  } lp_lq_wb_t;
+
+  // Forwarding search in LT, on virtual addresses
+  typedef struct packed {
+    logic        valid;
+    lq_pos_t     lq;
+    sq_pos_t     sq_older;
+    vword_addr_t va;
+    byte_mask_t  mask;
+  } lp_fwd_lt_t;
+
+  // Forwarding confirm in LM, on physical addresses
+  typedef struct packed {
+    logic       valid;
+    word_addr_t pa;
+  } lp_fwd_lm_t;
+
+  typedef struct packed {
+    byte_mask_t mask;
+    xlen_t      data;
+    logic       replay;
+    wake_e      wake;
+    logic [5:0] wake_tag;
+  } fwd_rsp_t;
+
+  // Line lookup in LM and allocation in LW
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    lq_pos_t    lq;
+  } lp_mshr_req_t;
+
+  typedef struct packed {
+    logic      accepted;
+    logic      full;
+    mshr_idx_t mshr;
+  } mshr_lp_rsp_t;
+
+  typedef struct packed {
+    logic      valid;
+    mshr_idx_t mshr;
+    bank_idx_t bank;
+  } lp_fill_rd_t;
+
+  localparam logic [5:0] WAKE_TAG_ANY = 6'h3f;
+
+  // --------------------------------------------------------------------------
+  // Internal: store pipe and queues
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    rob_id_t rob_id;
+    lq_pos_t lq_younger;
+    mem_op_e op;
+  } sq_info_t;
+
+  typedef struct packed {
+    logic    valid;
+    sq_pos_t sq;
+    vaddr_t  va;
+    size_e   size;
+    xlat_t   xlat;
+  } sq_replay_t;
+
+  // Store address written into the SQ in SM
+  typedef struct packed {
+    logic       valid;
+    sq_pos_t    sq;
+    vaddr_t     va;
+    paddr_t     pa;
+    size_e      size;
+    byte_mask_t mask;
+    exc_t       exc;
+    logic       park;
+    walk_idx_t  walk;
+  } sp_sq_wr_t;
+
+  // Store in SM, seen by loads in LT
+  typedef struct packed {
+    logic        valid;
+    sq_pos_t     sq;
+    vword_addr_t va;
+    byte_mask_t  mask;
+  } sp_bypass_t;
+
+  // Store in SM searching younger executed loads
+  typedef struct packed {
+    logic       valid;
+    sq_pos_t    sq;
+    lq_pos_t    lq_younger;
+    word_addr_t pa;
+    byte_mask_t mask;
+  } sp_viol_t;
+
+  // Senior store moving from the SQ to the SB
+  typedef struct packed {
+    word_addr_t  pa;
+    vword_addr_t va;
+    byte_mask_t  mask;
+    xlen_t       data;
+  } sq_sb_t;
+
+  // Oldest incomplete FENCE, AMO, LR or SC, for the oldest-load exemption
+  typedef struct packed {
+    logic    valid;
+    sq_pos_t sq;
+  } sq_order_t;
+
+  // Atomic at the SQ head, committed and with the SB empty
+  typedef struct packed {
+    sq_pos_t sq;
+    rob_id_t rob_id;
+    mem_op_e op;
+    amo_op_e amo;
+    size_e   size;
+    paddr_t  pa;
+    xlen_t   data;
+  } sq_amo_t;
+
+  typedef struct packed {
+    sq_pos_t sq;
+    xlen_t   data;
+    exc_t    exc;
+  } amo_sq_done_t;
+
+  // --------------------------------------------------------------------------
+  // Internal: store buffer, update pipe and cache arrays
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    sb_idx_t    idx;
+    line_addr_t line;
+    line_mask_t mask;
+    line_data_t data;
+  } sb_drain_t;
+
+  typedef struct packed {
+    logic    valid;
+    sb_idx_t idx;
+    logic    shared;
+  } up_sb_fail_t;
+
+  typedef struct packed {
+    logic    valid;
+    sb_idx_t idx;
+  } up_sb_done_t;
+
+  typedef struct packed {
+    line_addr_t line;
+    logic       upgrade;
+    logic       head;
+  } sb_mshr_req_t;
+
+  typedef struct packed {
+    logic valid;
+    line_addr_t line;
+  } line_event_t;
+
+  // Install of a granted line
+  typedef struct packed {
+    mshr_idx_t  mshr;
+    line_addr_t line;
+    coh_state_e grant;
+    logic       upgrade;
+    logic       poison;
+    logic       sb_head;
+    logic       amo;
+    line_data_t data;
+  } mshr_install_t;
+
+  typedef struct packed {
+    logic      valid;
+    mshr_idx_t mshr;
+  } mshr_event_t;
+
+  // Store written into a line whose fill buffer still has readers
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    line_mask_t mask;
+    line_data_t data;
+  } fill_update_t;
+
+  // Snoop from the snoop buffer into U0
+  typedef struct packed {
+    snp_idx_t   idx;
+    snp_msg_e   msg;
+    line_addr_t line;
+  } coh_snp_t;
+
+  // Snoop answer from U5
+  typedef struct packed {
+    logic       valid;
+    snp_idx_t   idx;
+    rspo_msg_e  msg;
+    logic       dirty;
+    logic       poison;
+    logic       from_wb;
+    wb_idx_t    wb;
+    line_data_t data;
+  } up_snp_rsp_t;
+
+  // Resources reserved in U0
+  typedef struct packed {
+    logic wb;
+    logic put;
+    logic compack;
+  } up_reserve_t;
+
+  typedef struct packed {
+    logic    granted;
+    wb_idx_t wb;
+  } coh_reserve_t;
+
+  // Eviction written to the writeback buffer in U4
+  typedef struct packed {
+    logic       valid;
+    wb_idx_t    wb;
+    line_addr_t line;
+    coh_state_e state;
+    logic       poison;
+    line_data_t data;
+  } up_evict_t;
+
+  typedef struct packed {
+    logic       hit;
+    wb_idx_t    wb;
+  } wb_match_t;
+
+  typedef struct packed {
+    logic    valid;
+    wb_idx_t wb;
+  } wb_release_t;
+
+  typedef enum logic [1:0] {
+    ATOM_AMO = 2'd0,
+    ATOM_LR  = 2'd1,
+    ATOM_SC  = 2'd2
+  } atom_kind_e;
+
+  typedef struct packed {
+    atom_kind_e kind;
+    amo_op_e    amo;
+    size_e      size;
+    paddr_t     pa;
+    xlen_t      data;
+  } amo_up_req_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  performed;
+    logic  shared;
+    xlen_t data;
+    logic  poison;
+  } up_amo_rsp_t;
+
+  // Line held against snoops by an AMO or an LR reservation
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    logic       lr;
+  } amo_hold_t;
+
+  // Update-pipe array write in U4
+  typedef struct packed {
+    logic       valid;
+    set_idx_t   set;
+    way_idx_t   way;
+    logic       tag_we;
+    tag_t       tag;
+    logic       state_we;
+    coh_state_e state;
+    line_mask_t data_we;
+    line_data_t data;
+  } up_dc_wr_t;
+
+  typedef struct packed {
+    logic       valid;
+    set_idx_t   set;
+    way_idx_t   way;
+    logic [BANKS-1:0] banks;
+  } up_dc_rd_t;
+
+  typedef struct packed {
+    logic     valid;
+    set_idx_t set;
+    way_idx_t way;
+  } plru_touch_t;
+
+  typedef struct packed {
+    logic     valid;
+    set_idx_t set;
+  } up_tag_rd_t;
+
+  typedef struct packed {
+    logic [WAYS-1:0][TAG_W-1:0] tag;
+    logic [WAYS-1:0][1:0]       state;
+    logic [PLRU_W-1:0]          plru;
+  } dc_up_tag_t;
+
+  // Lines with an Upgrade outstanding, barred from eviction
+  typedef struct packed {
+    logic [MSHR_N-1:0]             valid;
+    logic [MSHR_N-1:0][LINE_W-1:0] line;
+  } mshr_barred_t;
+
+  // Writeback buffer contents, searched by every requester
+  typedef struct packed {
+    logic [WB_N-1:0]             valid;
+    logic [WB_N-1:0][LINE_W-1:0] line;
+  } wb_lines_t;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
+  function automatic logic lq_older(lq_pos_t a, lq_pos_t b);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+  endfunction
+
+  function automatic logic sq_older(sq_pos_t a, sq_pos_t b);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+  endfunction
+
+  function automatic byte_mask_t size_mask(size_e size, logic [WORD_OFF_W-1:0] offset);
+    byte_mask_t base_mask;
+    unique case (size)
+      SIZE_B:  base_mask = 8'h01;
+      SIZE_H:  base_mask = 8'h03;
+      SIZE_W:  base_mask = 8'h0f;
+      default: base_mask = 8'hff;
+    endcase
+    return base_mask << offset;
+  endfunction
+
+  function automatic logic misaligned(size_e size, logic [WORD_OFF_W-1:0] offset);
+    unique case (size)
+      SIZE_B:  return 1'b0;
+      SIZE_H:  return offset[0];
+      SIZE_W:  return |offset[1:0];
+      default: return |offset;
+    endcase
+  endfunction
+
+  // Callers pass whole records, and the fields a check does not need stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic paddr_t compose_pa(ppn_t ppn, page_size_e size, vaddr_t va);
+    paddr_t pa;
+    pa = {ppn, va[PAGE_OFF_W-1:0]};
+    if (size == PAGE_2M || size == PAGE_1G) pa[20:12] = va[20:12];
+    if (size == PAGE_1G) pa[29:21] = va[29:21];
+    return pa;
+  endfunction
+
+  // Permission check of a leaf; returns the fault, or valid clear
+  function automatic exc_t perm_check(pte_perm_t perm, logic store, ctx_t ctx, vaddr_t va);
+    exc_t exc;
+    logic readable;
+    exc.valid = 1'b0;
+    exc.cause = store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
+    exc.tval  = va;
+    readable  = perm.r | (ctx.mxr & perm.x);
+    if (!perm.a) exc.valid = 1'b1;
+    if (!readable) exc.valid = 1'b1;
+    if (store && (!perm.w || !perm.d)) exc.valid = 1'b1;
+    if (ctx.priv == PRIV_U && !perm.u) exc.valid = 1'b1;
+    if (ctx.priv == PRIV_S && perm.u && !ctx.sum) exc.valid = 1'b1;
+    return exc;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */
