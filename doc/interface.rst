@@ -484,28 +484,28 @@ answer used has come back.
 
 The message encodings are listed below.
 
-===========  ======  =====  ===================================================
-Field        Value   Name   Meaning
-===========  ======  =====  ===================================================
-req msg      0       GetS   Read permission
-req msg      1       GetM   Write permission with data
-req msg      2       Upgr   Write permission for a line held in S
-req msg      4       PutM   Evict a dirty line; data follows as WbData
-req msg      5       PutE   Evict a clean exclusive line
-req msg      6       PutS   Evict a shared line
-snp msg      0       Inv    Invalidate
-snp msg      1       FwdS   Send data, keep S
-snp msg      2       FwdM   Send data, invalidate
-rspi msg     0       Data   Grant with data, two beats; ``grant`` is S, E or M
-rspi msg     1       UpAck  Upgrade granted, one beat
-rspi msg     2       PutAck Put done, one beat
-rspo msg     0       InvAck Invalidated
-rspo msg     1       SnpAck Snooped line not held
-rspo msg     2       SnpDat Line data, two beats; ``dirty`` set if it was M
-rspo msg     3       CmpAck Grant installed
-rspo msg     4       WbData PutM data, two beats
-coh state    0 to 3  I S E M
-===========  ======  =====  ===================================================
+===========  =======  ===========  ====================================================
+Field        Value    Name         Meaning
+===========  =======  ===========  ====================================================
+req msg      0        GetS         Read permission
+req msg      1        GetM         Write permission with data
+req msg      2        Upgrade      Write permission for a line held in S
+req msg      4        PutM         Evict a dirty line, with WbData following
+req msg      5        PutE         Evict a clean exclusive line
+req msg      6        PutS         Evict a shared line
+snp msg      0        Inv          Invalidate
+snp msg      1        FwdGetS      Send data and keep S
+snp msg      2        FwdGetM      Send data and invalidate
+rspi msg     0        Data         Grant with data, two beats (``grant`` is S, E or M)
+rspi msg     1        UpgradeAck   Upgrade granted, one beat
+rspi msg     2        PutAck       Put done, one beat
+rspo msg     0        InvAck       Invalidated
+rspo msg     1        SnoopAck     Snooped line not held
+rspo msg     2        SnoopData    Line data, two beats (``dirty`` set if it was M)
+rspo msg     3        CompAck      Grant installed
+rspo msg     4        WbData       PutM data, two beats
+coh state    0 to 3   I, S, E, M   Coherence state
+===========  =======  ===========  ====================================================
 
 The transaction field of a request is the MSHR index (0 to 15) for a Get and
 the writeback-buffer index (0 to 7) for a Put. Data, UpgradeAck and PutAck
@@ -550,6 +550,15 @@ FwdGetS      S or I                 SnoopAck
 FwdGetM      M or E                 SnoopData (dirty for M), I
 FwdGetM      S or I                 SnoopAck, I
 ===========  =====================  ===========================================
+
+The victim of a fill is chosen by pseudo-LRU among the ways that may be
+evicted. A way whose line has an Upgrade outstanding, the line of the SB head
+and a line held by an AMO or an LR reservation are skipped. At least one way
+of every set is always evictable, so an Upgrade, an LR reservation or the SB
+head's protection that would bar the last evictable way of a set waits until
+another way of that set can be evicted. Without this rule two harts that each
+hold one set full of lines with Upgrades outstanding, and that each miss to
+the other's lines in the same set, would wait for each other forever.
 
 A snoop that meets a line with an Upgrade outstanding is answered for the S
 copy, and the Upgrade is then answered with Data. A snoop that meets a line
@@ -650,7 +659,36 @@ issue, a store address and a register access. The ready flops reset to 1 and
 their outputs are forced low while ``rst_ni`` is low. The block returns its
 snoop and response-in credits one per cycle from the first cycle after reset.
 
-10. Build Options
+10. Error Correction
+====================
+
+With ``ECC_EN``, every 64-bit data word carries 8 SECDED check bits and every
+tag carries 7. Check bits are examined only on
+valid ways. The behavior on an error is given below.
+
+================================  =============================================
+Error                             Behavior
+================================  =============================================
+Correctable, found by a load      The load is replayed and a scrub rewrites the
+                                  word, after which the load is woken
+Correctable, found by an update   Corrected in line at U3 and written back at
+operation                         U4. A scrub rewrites all three tag copies
+Correctable tag, in the U2 hit    The encoded request tag is compared with each
+decision                          stored codeword, and a distance of at most
+                                  one bit is a hit, so a snoop, drain or atomic
+                                  never misses a line because of a single-bit
+                                  tag error
+Uncorrectable data, S or E line   The line is invalidated and refetched
+Uncorrectable data, M line        The data is poisoned. A load of it takes a
+                                  load access fault, and a snoop or writeback
+                                  sends it with the poison bit set
+Uncorrectable tag, valid way      The way is invalidated and the error
+                                  interrupt is raised
+================================  =============================================
+
+Every error is logged in ECC_STATUS, ECC_ADDR and ECC_COUNT.
+
+11. Build Options
 =================
 
 Four parameters of ``lgh_lsu`` select options. The default build sets all of
@@ -665,7 +703,7 @@ ECC_EN             No check bits and no ECC registers
 MISALIGN_EN        Misaligned accesses fault
 =================  ============================================================
 
-11. Performance
+12. Performance
 ===============
 
 The figures that the block is designed to meet are listed below. Measured

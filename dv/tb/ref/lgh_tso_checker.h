@@ -1,0 +1,80 @@
+// ----------------------------------------------------------------------------
+// lgh_tso_checker.h
+// Axiomatic TSO checker for recorded executions
+// ----------------------------------------------------------------------------
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "lgh_tso_model.h"
+
+namespace lgh {
+
+// ----------------------------------------------------------------------------
+// Recorded execution
+// ----------------------------------------------------------------------------
+
+struct MemoryOp {
+  OpKind   kind        = OpKind::Load;
+  uint64_t address     = 0;      // physical byte address, unused for FENCE
+  unsigned size        = 8;
+  uint64_t read_value  = 0;      // Load, Amo, Lr
+  uint64_t write_value = 0;      // Store, Amo, Sc that succeeded
+  bool     sc_success  = false;
+  uint64_t sequence    = 0;      // ROB order, strictly increasing on a hart
+};
+
+// Per address, the values written in coherence order (initial 0 left out)
+using CoherenceOrder = std::map<uint64_t, std::vector<uint64_t>>;
+
+struct Execution {
+  std::vector<std::vector<MemoryOp>> harts;  // committed operations in program order
+  CoherenceOrder                     coherence;
+};
+
+struct EventRef {
+  unsigned hart;
+  size_t   index;
+};
+
+enum class Verdict { Pass, BadInput, UnknownValue, Uniproc, Atomicity, Tso };
+
+struct CheckResult {
+  Verdict                  verdict = Verdict::Pass;
+  std::string              report;
+  std::vector<EventRef>    cycle;      // events on the cycle, in edge order
+  std::vector<std::string> relations;  // edge from cycle[i] to cycle[i + 1], wrapping
+
+  bool ok() const { return verdict == Verdict::Pass; }
+};
+
+const char* ToString(Verdict verdict);
+CheckResult CheckExecution(const Execution& execution);
+
+// ----------------------------------------------------------------------------
+// Coherence order from ownership epochs
+// ----------------------------------------------------------------------------
+
+constexpr unsigned kLineBytes = 64;
+
+struct OwnershipEpoch {
+  unsigned                          hart;
+  std::array<uint8_t, kLineBytes>   data;  // line as the home holds it after the epoch
+};
+
+struct LineHistory {
+  uint64_t                    line_address;  // aligned to kLineBytes
+  std::vector<OwnershipEpoch> epochs;        // in the home's order
+};
+
+// Fills coherence for every written address. Returns false with a reason
+// when the epochs cannot account for the recorded stores.
+bool DeriveCoherence(const Execution& execution, const std::vector<LineHistory>& lines,
+                     CoherenceOrder* coherence, std::string* error);
+
+}  // namespace lgh

@@ -1,0 +1,738 @@
+// ----------------------------------------------------------------------------
+// test_ref.cpp
+// Self-test of the TSO model, checker and litmus table
+// ----------------------------------------------------------------------------
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "lgh_litmus.h"
+#include "lgh_tso_checker.h"
+#include "lgh_tso_model.h"
+
+using namespace lgh;
+
+namespace {
+
+int checks   = 0;
+int failures = 0;
+
+void Expect(bool condition, const std::string& what) {
+  checks++;
+  if (condition) return;
+  failures++;
+  std::printf("FAIL %s\n", what.c_str());
+}
+
+std::string Hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+void ExpectValue(uint64_t actual, uint64_t expected, const std::string& what) {
+  Expect(actual == expected, what + ": got " + Hex(actual) + ", expected " + Hex(expected));
+}
+
+// ----------------------------------------------------------------------------
+// Execution builders
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kX = 0x1000;
+constexpr uint64_t kY = 0x2000;
+
+MemoryOp Ld(uint64_t address, uint64_t value) {
+  MemoryOp op;
+  op.kind       = OpKind::Load;
+  op.address    = address;
+  op.read_value = value;
+  return op;
+}
+
+MemoryOp St(uint64_t address, uint64_t value) {
+  MemoryOp op;
+  op.kind        = OpKind::Store;
+  op.address     = address;
+  op.write_value = value;
+  return op;
+}
+
+MemoryOp Fence() {
+  MemoryOp op;
+  op.kind = OpKind::Fence;
+  return op;
+}
+
+MemoryOp Amo(uint64_t address, uint64_t read, uint64_t written) {
+  MemoryOp op;
+  op.kind        = OpKind::Amo;
+  op.address     = address;
+  op.read_value  = read;
+  op.write_value = written;
+  return op;
+}
+
+MemoryOp Lr(uint64_t address, uint64_t value) {
+  MemoryOp op = Ld(address, value);
+  op.kind     = OpKind::Lr;
+  return op;
+}
+
+MemoryOp Sc(uint64_t address, uint64_t value, bool success) {
+  MemoryOp op   = St(address, value);
+  op.kind       = OpKind::Sc;
+  op.sc_success = success;
+  return op;
+}
+
+Execution MakeExecution(std::vector<std::vector<MemoryOp>> harts, CoherenceOrder coherence) {
+  for (auto& ops : harts)
+    for (size_t index = 0; index < ops.size(); index++) ops[index].sequence = 10 * index + 3;
+  return {std::move(harts), std::move(coherence)};
+}
+
+// ----------------------------------------------------------------------------
+// Litmus enumeration against the textbook verdicts
+// ----------------------------------------------------------------------------
+
+void TestLitmusVerdicts() {
+  for (const auto& test : LitmusTests()) {
+    const auto& allowed = AllowedOutcomes(test);
+    bool        hit     = false;
+    for (const auto& outcome : allowed) hit |= test.condition.Matches(outcome);
+
+    const bool classic_allowed = test.classic == Expectation::Allowed;
+    Expect(hit == classic_allowed, test.name + ": enumerator disagrees with the textbook verdict");
+    std::printf("litmus %-10s %2zu outcomes, condition %s\n", test.name.c_str(), allowed.size(),
+                hit ? "allowed" : "forbidden");
+
+    // The checker recovers rf from values, so store values must be unique per location
+    std::map<uint64_t, std::vector<uint64_t>> stored;
+    for (const auto& thread : test.harts)
+      for (const auto& instr : thread)
+        if (instr.kind == OpKind::Store || instr.kind == OpKind::Sc)
+          stored[instr.address].push_back(instr.value);
+    for (auto& [location, values] : stored) {
+      std::sort(values.begin(), values.end());
+      Expect(std::adjacent_find(values.begin(), values.end()) == values.end() && values[0] != 0,
+             test.name + ": store values not unique and nonzero");
+    }
+  }
+
+  // Whole outcome sets of MP and SB
+  const auto& mp = FindLitmus("MP");
+  Expect(AllowedOutcomes(mp).size() == 3, "MP allows exactly (0,0), (0,1) and (1,1)");
+  Outcome forbidden = EmptyOutcome(mp);
+  forbidden.registers[1] = {1, 0};
+  forbidden.memory       = {1, 1};
+  Expect(!TsoAllows(mp, forbidden), "MP r0=1 r1=0 must be rejected");
+  Expect(!TsoAllows(mp, forbidden, false), "MP r0=1 r1=0 must be rejected on registers alone");
+  forbidden.registers[1] = {1, 1};
+  Expect(TsoAllows(mp, forbidden), "MP r0=1 r1=1 must be accepted");
+
+  const auto& sb = FindLitmus("SB");
+  Expect(AllowedOutcomes(sb).size() == 4, "SB allows all four register outcomes");
+  Outcome both_zero = EmptyOutcome(sb);
+  both_zero.memory  = {1, 1};
+  Expect(TsoAllows(sb, both_zero), "SB (0,0) must be accepted");
+  Expect(!TsoAllows(FindLitmus("SB+fences"), both_zero), "SB+fences (0,0) must be rejected");
+}
+
+// ----------------------------------------------------------------------------
+// Single-hart executor
+// ----------------------------------------------------------------------------
+
+void TestSingleHart() {
+  TsoMemory memory(1);
+  auto      run = [&memory](const Instr& instr) { return memory.Execute(0, instr); };
+
+  // Byte-granular forwarding from two buffered stores
+  run(MakeStore(0x100, 0x1122334455667788));
+  ExpectValue(run(MakeLoad(0x104, 0, 4)), 0x11223344, "ld4 forwarded");
+  ExpectValue(run(MakeLoad(0x107, 0, 1, true)), 0x11, "ld1 signed positive");
+  run(MakeStore(0x102, 0xbeef, 2));
+  ExpectValue(run(MakeLoad(0x100, 0)), 0x11223344beef7788, "ld8 merged from two entries");
+  run(MakeStore(0x101, 0x80, 1));
+  ExpectValue(run(MakeLoad(0x101, 0, 1, true)), 0xffffffffffffff80, "ld1 sign extended");
+  ExpectValue(run(MakeLoad(0x100, 0, 2)), 0x8088, "ld2 zero extended");
+  Expect(!memory.BufferEmpty(0), "stores stay buffered before a fence");
+  ExpectValue(memory.ReadMemory(0x100, 8), 0, "memory untouched before the fence");
+  run(MakeFence());
+  Expect(memory.BufferEmpty(0), "fence drains the buffer");
+  ExpectValue(memory.ReadMemory(0x100, 8), 0x11223344beef8088, "memory after the fence");
+
+  // Word AMOs compare and return 32-bit values
+  run(MakeStore(0x200, 0x80000000, 4));
+  run(MakeStore(0x204, 0xaaaa5555, 4));
+  const struct {
+    AmoOp    op;
+    uint64_t operand;
+    uint64_t returned;
+    uint64_t left;
+  } word_amos[] = {
+      {AmoOp::Min,  1,          0xffffffff80000000, 0x80000000},
+      {AmoOp::Minu, 1,          0xffffffff80000000, 1},
+      {AmoOp::Max,  0xfffffffb, 1,                  1},
+      {AmoOp::Maxu, 0xfffffffb, 1,                  0xfffffffb},
+      {AmoOp::Add,  6,          0xfffffffffffffffb, 1},
+      {AmoOp::Xor,  0xf0,       1,                  0xf1},
+      {AmoOp::And,  0x31,       0xf1,               0x31},
+      {AmoOp::Or,   0x100,      0x31,               0x131},
+      {AmoOp::Swap, 7,          0x131,              7},
+  };
+  for (const auto& amo : word_amos) {
+    const Instr instr = MakeAmo(amo.op, 0x200, amo.operand, 0, 4);
+    ExpectValue(run(instr), amo.returned, ToString(instr) + " returns");
+    ExpectValue(memory.ReadMemory(0x200, 4), amo.left, ToString(instr) + " leaves");
+  }
+  ExpectValue(run(MakeLoad(0x204, 0, 4)), 0xaaaa5555, "neighbour word untouched by AMOs");
+
+  // Doubleword AMOs
+  run(MakeStore(0x300, 5));
+  ExpectValue(run(MakeAmo(AmoOp::Add, 0x300, ~0ull, 0)), 5, "amoadd.d returns");
+  ExpectValue(run(MakeAmo(AmoOp::Min, 0x300, 1ull << 63, 0)), 4, "amomin.d returns");
+  ExpectValue(run(MakeAmo(AmoOp::Maxu, 0x300, 3, 0)), 1ull << 63, "amomaxu.d returns");
+  ExpectValue(memory.ReadMemory(0x300, 8), 1ull << 63, "amomaxu.d leaves");
+
+  // LR and SC
+  ExpectValue(run(MakeLr(0x400, 0)), 0, "lr.d");
+  ExpectValue(run(MakeSc(0x400, 9, 0)), 0, "sc.d after lr.d succeeds");
+  ExpectValue(run(MakeLoad(0x400, 0)), 9, "sc.d wrote");
+  ExpectValue(run(MakeSc(0x400, 10, 0)), 1, "sc.d without reservation fails");
+  run(MakeLr(0x400, 0));
+  ExpectValue(run(MakeSc(0x440, 10, 0)), 1, "sc.d to another line fails");
+  run(MakeStore(0x404, 0xfffffffe, 4));
+  ExpectValue(run(MakeLr(0x404, 0, 4)), 0xfffffffffffffffe, "lr.w sign extends");
+  ExpectValue(run(MakeSc(0x404, 3, 0, 4)), 0, "sc.w succeeds");
+  ExpectValue(run(MakeLoad(0x400, 0)), 0x0000000300000009, "sc.w wrote its word only");
+
+  // RunSingleHart returns one value per instruction
+  const auto results = RunSingleHart({MakeStore(0x10, 3), MakeLoad(0x10, 1), MakeFence(),
+                                      MakeAmo(AmoOp::Add, 0x10, 4, 2), MakeLoad(0x10, 3)},
+                                     nullptr);
+  Expect(results == std::vector<uint64_t>({0, 3, 0, 3, 7}), "RunSingleHart results");
+
+  // Misaligned and oversized accesses are refused
+  bool refused = false;
+  try {
+    run(MakeLoad(0x102, 0, 4));
+  } catch (const std::invalid_argument&) {
+    refused = true;
+  }
+  Expect(refused, "misaligned load refused");
+  refused = false;
+  try {
+    run(MakeAmo(AmoOp::Add, 0x100, 1, 0, 2));
+  } catch (const std::invalid_argument&) {
+    refused = true;
+  }
+  Expect(refused, "halfword AMO refused");
+}
+
+// ----------------------------------------------------------------------------
+// Two harts stepped by hand
+// ----------------------------------------------------------------------------
+
+void TestTwoHarts() {
+  TsoMemory memory(2);
+  memory.Perform(0, MakeStore(kX, 1));
+  ExpectValue(memory.Perform(1, MakeLoad(kX, 0)), 0, "buffered store invisible to hart 1");
+  ExpectValue(memory.Perform(0, MakeLoad(kX, 0)), 1, "buffered store forwarded to hart 0");
+  Expect(!memory.Ready(0, MakeFence()), "fence waits for a non-empty buffer");
+  Expect(!memory.Ready(0, MakeAmo(AmoOp::Swap, kY, 1, 0)), "AMO waits for a non-empty buffer");
+
+  memory.Perform(1, MakeLr(kX, 0));
+  memory.DrainOne(0);
+  ExpectValue(memory.Perform(1, MakeLoad(kX, 0)), 1, "drained store visible to hart 1");
+  Expect(!memory.ReservationValid(1), "remote store clears the reservation");
+  ExpectValue(memory.Perform(1, MakeSc(kX, 2, 0)), 1, "sc after a remote store fails");
+
+  memory.Perform(1, MakeLr(kX + 8, 0));
+  memory.Perform(0, MakeStore(kY, 5));
+  memory.DrainAll(0);
+  ExpectValue(memory.Perform(1, MakeSc(kX + 8, 2, 0)), 0, "store to another line keeps it");
+}
+
+// ----------------------------------------------------------------------------
+// Hand-written executions
+// ----------------------------------------------------------------------------
+
+void ExpectVerdict(const std::string& name, const Execution& execution, Verdict expected) {
+  const CheckResult result = CheckExecution(execution);
+  Expect(result.verdict == expected, name + ": verdict '" + ToString(result.verdict) +
+                                         "', expected '" + ToString(expected) + "'\n  " +
+                                         result.report);
+  if (expected == Verdict::Uniproc || expected == Verdict::Tso)
+    Expect(!result.cycle.empty() && result.cycle.size() == result.relations.size(),
+           name + ": no cycle reported");
+  if (!result.ok() && result.verdict == expected)
+    std::printf("rejected %s as expected\n  %s\n", name.c_str(), result.report.c_str());
+}
+
+void TestAllowedExecutions() {
+  ExpectVerdict("MP (1,1)",
+                MakeExecution({{St(kX, 1), St(kY, 1)}, {Ld(kY, 1), Ld(kX, 1)}},
+                              {{kX, {1}}, {kY, {1}}}),
+                Verdict::Pass);
+  ExpectVerdict("MP (0,1)",
+                MakeExecution({{St(kX, 1), St(kY, 1)}, {Ld(kY, 0), Ld(kX, 1)}},
+                              {{kX, {1}}, {kY, {1}}}),
+                Verdict::Pass);
+  ExpectVerdict("SB (0,0)",
+                MakeExecution({{St(kX, 1), Ld(kY, 0)}, {St(kY, 1), Ld(kX, 0)}},
+                              {{kX, {1}}, {kY, {1}}}),
+                Verdict::Pass);
+
+  // Store forwarding lets the own store be read before it is visible (n6)
+  ExpectVerdict("n6 forwarding",
+                MakeExecution({{St(kX, 1), Ld(kX, 1), Ld(kY, 0)}, {St(kY, 2), St(kX, 2)}},
+                              {{kX, {2, 1}}, {kY, {2}}}),
+                Verdict::Pass);
+  ExpectVerdict("R",
+                MakeExecution({{St(kX, 1), St(kY, 1)}, {St(kY, 2), Ld(kX, 0)}},
+                              {{kX, {1}}, {kY, {1, 2}}}),
+                Verdict::Pass);
+  ExpectVerdict("two AMO adds",
+                MakeExecution({{Amo(kX, 0, 1)}, {Amo(kX, 1, 2)}}, {{kX, {1, 2}}}),
+                Verdict::Pass);
+  ExpectVerdict("LR/SC with a later remote store",
+                MakeExecution({{Lr(kX, 0), Sc(kX, 1, true), Fence(), Ld(kY, 0)},
+                               {St(kX, 2), Sc(kY, 3, false)}},
+                              {{kX, {1, 2}}}),
+                Verdict::Pass);
+}
+
+void TestViolations() {
+  ExpectVerdict("MP r1=1 r2=0",
+                MakeExecution({{St(kX, 1), St(kY, 1)}, {Ld(kY, 1), Ld(kX, 0)}},
+                              {{kX, {1}}, {kY, {1}}}),
+                Verdict::Tso);
+  ExpectVerdict("CoRR reversal",
+                MakeExecution({{St(kX, 1)}, {St(kX, 2)}, {Ld(kX, 2), Ld(kX, 1)}},
+                              {{kX, {1, 2}}}),
+                Verdict::Uniproc);
+  ExpectVerdict("CoRR back to the initial value",
+                MakeExecution({{St(kX, 1)}, {Ld(kX, 1), Ld(kX, 0)}}, {{kX, {1}}}),
+                Verdict::Uniproc);
+  ExpectVerdict("co/fr cycle through an AMO",
+                MakeExecution({{Amo(kX, 0, 1)}, {St(kX, 2)}}, {{kX, {2, 1}}}),
+                Verdict::Uniproc);
+  ExpectVerdict("AMO reading its own write",
+                MakeExecution({{Amo(kX, 1, 1)}}, {{kX, {1}}}), Verdict::Uniproc);
+  ExpectVerdict("CoWR",
+                MakeExecution({{St(kX, 1), Ld(kX, 2)}, {St(kX, 2)}}, {{kX, {2, 1}}}),
+                Verdict::Uniproc);
+  ExpectVerdict("CoWW against program order",
+                MakeExecution({{St(kX, 1), St(kX, 2)}}, {{kX, {2, 1}}}), Verdict::Uniproc);
+  ExpectVerdict("2+2W cycle",
+                MakeExecution({{St(kX, 1), St(kY, 2)}, {St(kY, 1), St(kX, 2)}},
+                              {{kX, {2, 1}}, {kY, {2, 1}}}),
+                Verdict::Tso);
+  ExpectVerdict("load of a value no store wrote",
+                MakeExecution({{St(kX, 1)}, {Ld(kX, 7)}}, {{kX, {1}}}), Verdict::UnknownValue);
+  ExpectVerdict("own store read before it in program order",
+                MakeExecution({{Ld(kX, 1), St(kX, 1)}}, {{kX, {1}}}), Verdict::Uniproc);
+  ExpectVerdict("SB+fences (0,0)",
+                MakeExecution({{St(kX, 1), Fence(), Ld(kY, 0)}, {St(kY, 1), Fence(), Ld(kX, 0)}},
+                              {{kX, {1}}, {kY, {1}}}),
+                Verdict::Tso);
+  ExpectVerdict("SB+amos (0,0)",
+                MakeExecution({{Amo(kX, 0, 1), Ld(kY, 0)}, {Amo(kY, 0, 1), Ld(kX, 0)}},
+                              {{kX, {1}}, {kY, {1}}}),
+                Verdict::Tso);
+  ExpectVerdict("IRIW disagreement",
+                MakeExecution({{St(kX, 1)}, {St(kY, 1)}, {Ld(kX, 1), Ld(kY, 0)},
+                               {Ld(kY, 1), Ld(kX, 0)}},
+                              {{kX, {1}}, {kY, {1}}}),
+                Verdict::Tso);
+  ExpectVerdict("remote store inside LR/SC",
+                MakeExecution({{Lr(kX, 0), Sc(kX, 1, true)}, {St(kX, 2)}}, {{kX, {2, 1}}}),
+                Verdict::Atomicity);
+
+  // Malformed input is reported, never passed
+  ExpectVerdict("value written twice",
+                MakeExecution({{St(kX, 1)}, {St(kX, 1)}}, {{kX, {1, 1}}}), Verdict::BadInput);
+  ExpectVerdict("store missing from co", MakeExecution({{St(kX, 1), St(kX, 2)}}, {{kX, {1}}}),
+                Verdict::BadInput);
+  ExpectVerdict("two sizes on one address",
+                MakeExecution({{St(kX, 1)}, {[] {
+                                 MemoryOp op = Ld(kX, 0);
+                                 op.size     = 4;
+                                 return op;
+                               }()}},
+                              {{kX, {1}}}),
+                Verdict::BadInput);
+  Execution unordered = MakeExecution({{St(kX, 1), St(kY, 1)}}, {{kX, {1}}, {kY, {1}}});
+  unordered.harts[0][1].sequence = unordered.harts[0][0].sequence;
+  ExpectVerdict("sequence not increasing", unordered, Verdict::BadInput);
+}
+
+// ----------------------------------------------------------------------------
+// Every candidate execution of every litmus test
+// ----------------------------------------------------------------------------
+
+// A candidate picks an rf source for every read, a co order per location and
+// an SC result. The checker must accept it exactly when the enumerator
+// allows its outcome. Outcomes pin the candidate down here, because every
+// read has a register and no location has more than two writes.
+void TestCandidates() {
+  for (const auto& test : LitmusTests()) {
+    const Program program = ToProgram(test, [&test] {
+      std::vector<uint64_t> addresses;
+      for (size_t location = 0; location < test.locations.size(); location++)
+        addresses.push_back(0x1000 + location * kLineBytes);
+      return addresses;
+    }());
+    const auto& allowed = AllowedOutcomes(test);
+
+    struct Slot {
+      unsigned hart;
+      size_t   index;
+    };
+    std::vector<Slot> reads, scs;
+    for (unsigned hart = 0; hart < program.harts.size(); hart++) {
+      for (size_t index = 0; index < program.harts[hart].size(); index++) {
+        const OpKind kind = program.harts[hart][index].kind;
+        if (kind == OpKind::Load || kind == OpKind::Amo || kind == OpKind::Lr)
+          reads.push_back({hart, index});
+        if (kind == OpKind::Sc) scs.push_back({hart, index});
+      }
+    }
+
+    std::set<Outcome> accepted;
+    int               candidates = 0, ill_formed = 0;
+
+    for (unsigned sc_choice = 0; sc_choice < (1u << scs.size()); sc_choice++) {
+      std::map<std::pair<unsigned, size_t>, bool> sc_success;
+      for (size_t i = 0; i < scs.size(); i++)
+        sc_success[{scs[i].hart, scs[i].index}] = (sc_choice >> i) & 1;
+
+      // Writes per location
+      std::map<uint64_t, std::vector<Slot>> writes;
+      for (unsigned hart = 0; hart < program.harts.size(); hart++)
+        for (size_t index = 0; index < program.harts[hart].size(); index++) {
+          const Instr& instr = program.harts[hart][index];
+          if (instr.kind == OpKind::Store || instr.kind == OpKind::Amo ||
+              (instr.kind == OpKind::Sc && sc_success[{hart, index}]))
+            writes[instr.address].push_back({hart, index});
+        }
+
+      // Odometer over rf sources (0 is the initial value) and co permutations
+      std::vector<size_t> source(reads.size(), 0);
+      std::vector<std::vector<Slot>> orders;
+      for (auto& [address, slots] : writes) orders.push_back(slots);
+      std::function<void(size_t)> permute;
+      std::function<void(size_t)> pick;
+
+      auto evaluate = [&] {
+        candidates++;
+
+        // Values, with AMO results following their sources
+        std::map<std::pair<unsigned, size_t>, uint64_t> read_value, write_value;
+        bool                                            progress = true;
+        std::map<std::pair<unsigned, size_t>, bool>     known;
+        for (const auto& [address, slots] : writes)
+          for (const auto& slot : slots)
+            if (program.harts[slot.hart][slot.index].kind != OpKind::Amo) {
+              write_value[{slot.hart, slot.index}] = program.harts[slot.hart][slot.index].value;
+              known[{slot.hart, slot.index}]       = true;
+            }
+        while (progress) {
+          progress = false;
+          for (size_t r = 0; r < reads.size(); r++) {
+            const auto   key   = std::make_pair(reads[r].hart, reads[r].index);
+            const Instr& instr = program.harts[key.first][key.second];
+            if (read_value.count(key)) continue;
+            uint64_t value = 0;
+            if (source[r] > 0) {
+              const Slot& from = writes[instr.address][source[r] - 1];
+              if (!known[{from.hart, from.index}]) continue;
+              value = write_value[{from.hart, from.index}];
+            }
+            read_value[key] = value;
+            if (instr.kind == OpKind::Amo) {
+              write_value[key] = AmoResult(instr.amo, value, instr.value, instr.size);
+              known[key]       = true;
+            }
+            progress = true;
+          }
+        }
+        if (read_value.size() != reads.size()) {
+          ill_formed++;
+          return;
+        }
+
+        // Execution and outcome
+        Execution execution;
+        Outcome   outcome = EmptyOutcome(test);
+        for (unsigned hart = 0; hart < program.harts.size(); hart++) {
+          execution.harts.emplace_back();
+          for (size_t index = 0; index < program.harts[hart].size(); index++) {
+            const Instr& instr = program.harts[hart][index];
+            const auto   key   = std::make_pair(hart, index);
+            MemoryOp     op;
+            op.kind        = instr.kind;
+            op.address     = instr.address;
+            op.size        = instr.size;
+            op.sequence    = index;
+            op.read_value  = read_value.count(key) ? read_value[key] : 0;
+            op.write_value = write_value.count(key) ? write_value[key] : 0;
+            op.sc_success  = instr.kind == OpKind::Sc && sc_success[key];
+            execution.harts.back().push_back(op);
+            if (instr.dest >= 0)
+              outcome.registers[hart][instr.dest] =
+                  instr.kind == OpKind::Sc ? (op.sc_success ? 0 : 1) : op.read_value;
+          }
+        }
+        for (const auto& order : orders) {
+          const uint64_t address = program.harts[order[0].hart][order[0].index].address;
+          auto&          chain   = execution.coherence[address];
+          for (const auto& slot : order) chain.push_back(write_value[{slot.hart, slot.index}]);
+          for (size_t location = 0; location < program.watch.size(); location++)
+            if (program.watch[location].address == address) outcome.memory[location] = chain.back();
+        }
+
+        const CheckResult result = CheckExecution(execution);
+        if (result.verdict == Verdict::BadInput) {
+          ill_formed++;
+          return;
+        }
+        if (result.ok()) accepted.insert(outcome);
+        if (result.ok() != (allowed.count(outcome) > 0)) {
+          Expect(false, test.name + ": checker " + (result.ok() ? "accepts" : "rejects") +
+                            " candidate with outcome " + ToString(outcome) + "\n  " +
+                            result.report);
+        }
+      };
+
+      pick = [&](size_t r) {
+        if (r == reads.size()) {
+          evaluate();
+          return;
+        }
+        const uint64_t address = program.harts[reads[r].hart][reads[r].index].address;
+        const size_t   choices = writes.count(address) ? writes[address].size() + 1 : 1;
+        for (source[r] = 0; source[r] < choices; source[r]++) pick(r + 1);
+      };
+      permute = [&](size_t location) {
+        if (location == orders.size()) {
+          pick(0);
+          return;
+        }
+        auto& order = orders[location];
+        std::sort(order.begin(), order.end(), [](const Slot& a, const Slot& b) {
+          return std::make_pair(a.hart, a.index) < std::make_pair(b.hart, b.index);
+        });
+        do permute(location + 1);
+        while (std::next_permutation(order.begin(), order.end(), [](const Slot& a, const Slot& b) {
+          return std::make_pair(a.hart, a.index) < std::make_pair(b.hart, b.index);
+        }));
+      };
+      permute(0);
+    }
+
+    Expect(accepted == allowed, test.name + ": accepted candidates miss allowed outcomes");
+    std::printf("candidates %-10s %3d built, %2d without defined values, %zu outcomes accepted\n",
+                test.name.c_str(), candidates, ill_formed, accepted.size());
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Random executions of the operational model
+// ----------------------------------------------------------------------------
+
+struct Recorder {
+  Execution                                     execution;
+  std::map<uint64_t, unsigned>                  owner;    // line -> hart with write permission
+  std::map<uint64_t, std::array<uint8_t, 64>>   shadow;   // line data at the home's view
+  std::map<uint64_t, LineHistory>               lines;
+
+  void CloseEpoch(uint64_t line) {
+    const auto found = owner.find(line);
+    if (found == owner.end()) return;
+    lines[line].line_address = line;
+    lines[line].epochs.push_back({found->second, shadow[line]});
+    owner.erase(found);
+  }
+
+  void Write(unsigned hart, uint64_t address, unsigned size, uint64_t value) {
+    const uint64_t line = address / kLineBytes * kLineBytes;
+    if (owner.count(line) && owner[line] != hart) CloseEpoch(line);
+    owner[line] = hart;
+    for (unsigned i = 0; i < size; i++)
+      shadow[line][address % kLineBytes + i] = static_cast<uint8_t>(value >> (8 * i));
+    execution.coherence[address].push_back(value);
+  }
+};
+
+void TestRandomExecutions() {
+  constexpr int kRuns = 400;
+
+  // Four locations on two lines, each with its own size
+  const Location locations[] = {{0x4000, 8}, {0x4008, 4}, {0x4040, 8}, {0x4050, 2}};
+
+  std::mt19937_64 random(0x5eed);
+  int             operations = 0, passed = 0, derived = 0;
+  for (int run = 0; run < kRuns; run++) {
+    const unsigned harts = 2 + random() % 3;
+    TsoMemory      memory(harts);
+    Recorder       recorder;
+    recorder.execution.harts.resize(harts);
+    memory.SetWriteObserver([&recorder](unsigned hart, uint64_t address, unsigned size,
+                                        uint64_t value) {
+      recorder.Write(hart, address, size, value);
+    });
+
+    // Programs with values unique per location
+    uint64_t                        next_value = 1;
+    std::vector<std::vector<Instr>> programs(harts);
+    for (auto& thread : programs) {
+      const int length = 10 + random() % 30;
+      for (int i = 0; i < length; i++) {
+        const Location& location = locations[random() % 4];
+        const unsigned  pick     = random() % 20;
+        const bool      atomic   = location.size >= 4;
+        if (pick < 8)
+          thread.push_back(MakeLoad(location.address, 0, location.size));
+        else if (pick < 15)
+          thread.push_back(MakeStore(location.address, next_value++, location.size));
+        else if (pick < 16)
+          thread.push_back(MakeFence());
+        else if (pick < 18 && atomic)
+          thread.push_back(MakeAmo(AmoOp::Swap, location.address, next_value++, 0, location.size));
+        else if (pick < 19 && atomic)
+          thread.push_back(MakeLr(location.address, 0, location.size));
+        else if (atomic)
+          thread.push_back(MakeSc(location.address, next_value++, 0, location.size));
+        else
+          thread.push_back(MakeLoad(location.address, 0, location.size));
+      }
+    }
+
+    // Random schedule of steps and drains
+    std::vector<size_t> pc(harts, 0);
+    while (true) {
+      std::vector<std::pair<unsigned, bool>> choices;
+      for (unsigned hart = 0; hart < harts; hart++) {
+        if (pc[hart] < programs[hart].size() && memory.Ready(hart, programs[hart][pc[hart]]))
+          choices.push_back({hart, true});
+        if (!memory.BufferEmpty(hart)) choices.push_back({hart, false});
+      }
+      if (choices.empty()) break;
+
+      const auto [hart, step] = choices[random() % choices.size()];
+      if (!step) {
+        memory.DrainOne(hart);
+        continue;
+      }
+
+      // Ownership sometimes moves to a hart that then writes nothing
+      const Instr& instr = programs[hart][pc[hart]++];
+      if (random() % 8 == 0) {
+        const uint64_t line = locations[random() % 4].address / kLineBytes * kLineBytes;
+        recorder.CloseEpoch(line);
+        recorder.owner[line] = random() % harts;
+      }
+
+      const bool     sc_fail = instr.kind == OpKind::Sc && random() % 4 == 0;
+      const uint64_t result  = memory.Perform(hart, instr, sc_fail);
+      MemoryOp       op;
+      op.kind     = instr.kind;
+      op.address  = instr.address;
+      op.size     = instr.size;
+      op.sequence = 2 * pc[hart];
+      if (instr.kind == OpKind::Load || instr.kind == OpKind::Lr) op.read_value = result;
+      if (instr.kind == OpKind::Store || instr.kind == OpKind::Sc) op.write_value = instr.value;
+      if (instr.kind == OpKind::Amo) {
+        op.read_value  = result;
+        op.write_value = instr.value;
+      }
+      op.sc_success = instr.kind == OpKind::Sc && result == 0;
+      recorder.execution.harts[hart].push_back(op);
+      operations++;
+    }
+    for (auto& [line, history] : recorder.shadow) recorder.CloseEpoch(line);
+
+    // Recorded co must pass
+    const CheckResult result = CheckExecution(recorder.execution);
+    Expect(result.ok(), "random run " + std::to_string(run) + " rejected\n  " + result.report);
+    passed += result.ok();
+
+    // Epochs must give back the same co
+    std::vector<LineHistory> lines;
+    for (const auto& [line, history] : recorder.lines) lines.push_back(history);
+    CoherenceOrder coherence;
+    std::string    error;
+    const bool     ok = DeriveCoherence(recorder.execution, lines, &coherence, &error);
+    CoherenceOrder expected;
+    for (const auto& [address, values] : recorder.execution.coherence)
+      if (!values.empty()) expected[address] = values;
+    Expect(ok && coherence == expected,
+           "random run " + std::to_string(run) + " co from epochs differs " + error);
+    derived += ok && coherence == expected;
+  }
+  std::printf("random %d runs, %d operations, %d passed the checker, %d co rebuilt from epochs\n",
+              kRuns, operations, passed, derived);
+}
+
+// ----------------------------------------------------------------------------
+// Ownership epochs by hand
+// ----------------------------------------------------------------------------
+
+void TestEpochs() {
+  const uint64_t line = 0x8000;
+  auto           data = [](std::vector<std::pair<unsigned, uint8_t>> bytes) {
+    std::array<uint8_t, kLineBytes> line_data{};
+    for (const auto& [offset, value] : bytes) line_data[offset] = value;
+    return line_data;
+  };
+
+  // Hart 0 performs 1 and 2, hart 1 performs 3, then hart 0 performs 4
+  Execution execution = MakeExecution(
+      {{St(line, 1), St(line, 2), St(line, 4), St(line + 8, 5)}, {St(line, 3), Ld(line, 2)}}, {});
+  std::vector<LineHistory> lines = {
+      {line, {{0, data({{0, 2}})}, {1, data({{0, 3}})}, {0, data({{0, 4}, {8, 5}})}}}};
+  CoherenceOrder coherence;
+  std::string    error;
+  Expect(DeriveCoherence(execution, lines, &coherence, &error), "epochs by hand: " + error);
+  Expect(coherence[line] == std::vector<uint64_t>({1, 2, 3, 4}), "epochs by hand: co of line");
+  Expect(coherence[line + 8] == std::vector<uint64_t>({5}), "epochs by hand: co of word 1");
+
+  // Data that no unperformed store of the owner wrote
+  lines[0].epochs[1].hart = 0;
+  Expect(!DeriveCoherence(execution, lines, &coherence, &error), "epoch with a foreign value");
+
+  // A store left out of every epoch
+  lines = {{line, {{0, data({{0, 2}})}, {1, data({{0, 3}})}}}};
+  Expect(!DeriveCoherence(execution, lines, &coherence, &error), "store in no epoch");
+  std::printf("epochs by hand, last error: %s\n", error.c_str());
+}
+
+}  // namespace
+
+int main() {
+  try {
+    TestLitmusVerdicts();
+    TestSingleHart();
+    TestTwoHarts();
+    TestAllowedExecutions();
+    TestViolations();
+    TestCandidates();
+    TestEpochs();
+    TestRandomExecutions();
+  } catch (const std::exception& error) {
+    std::printf("FAIL exception: %s\n", error.what());
+    failures++;
+  }
+
+  std::printf("%s: %d checks, %d failures\n", failures ? "FAIL" : "PASS", checks, failures);
+  return failures ? 1 : 0;
+}
