@@ -1,0 +1,130 @@
+// ----------------------------------------------------------------------------
+// lgh_dtlb_chk.sv
+// DTLB and walker-slot assertions
+// ----------------------------------------------------------------------------
+
+// Assertions read single fields of wide structs and sample the reset
+// synchronously in disable iff, which lint would otherwise report.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module lgh_dtlb_chk
+  import lgh_pkg::*;
+#(
+    parameter int unsigned LOOKUP_N = LP_N + 1
+) (
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic          [LOOKUP_N-1:0][TLB_N-1:0] hit_i,
+    input tlb_miss_t     [    LP_N-1:0]            lp_tlb_miss_lm_i,
+    input tlb_miss_rsp_t [    LP_N-1:0]            tlb_lp_miss_lm_o,
+    input tlb_miss_t                               sp_tlb_miss_sm_i,
+    input tlb_miss_rsp_t                           tlb_sp_miss_sm_o,
+    input logic                                    tlb_ptw_req_valid_o,
+    input logic                                    ptw_tlb_req_ready_i,
+    input ptw_req_t                                tlb_ptw_req_o,
+    input logic                                    ptw_tlb_rsp_valid_i,
+    input ptw_rsp_t                                ptw_tlb_rsp_i,
+    input tlb_wake_t                               tlb_wake_o,
+    input sfence_req_t                             sq_tlb_sfence_i,
+    input logic                                    tlb_sq_sfence_done_o,
+    input logic          [  WALK_N-1:0]            busy_i,
+    input logic          [  WALK_N-1:0]            sent_i,
+    input logic                                    install_i
+);
+
+  // --------------------------------------------------------------------------
+  // Lookups
+  // --------------------------------------------------------------------------
+
+  for (genvar port = 0; port < LOOKUP_N; port++) begin : g_hit
+    a_single_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_i[port]));
+  end
+
+  // --------------------------------------------------------------------------
+  // Walker port
+  // --------------------------------------------------------------------------
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_ptw_req_valid_o && !ptw_tlb_req_ready_i
+      |=> tlb_ptw_req_valid_o && $stable(
+      tlb_ptw_req_o
+  ));
+
+  a_req_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_ptw_req_valid_o |-> busy_i[tlb_ptw_req_o.slot] && !sent_i[tlb_ptw_req_o.slot]);
+
+  a_rsp_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ptw_tlb_rsp_valid_i |-> busy_i[ptw_tlb_rsp_i.slot] && sent_i[ptw_tlb_rsp_i.slot]);
+
+  // --------------------------------------------------------------------------
+  // Grants and broadcast
+  // --------------------------------------------------------------------------
+
+  for (genvar port = 0; port < LP_N; port++) begin : g_lp_grant
+    a_lp_grant_not_waking :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lp_tlb_miss_lm_i[port].valid && tlb_lp_miss_lm_o[port].granted && tlb_wake_o.valid
+        |-> tlb_lp_miss_lm_o[port].slot != tlb_wake_o.slot);
+
+    a_lp_grant_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !lp_tlb_miss_lm_i[port].valid |-> !tlb_lp_miss_lm_o[port].granted);
+  end
+
+  a_sp_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_tlb_miss_sm_i.valid |-> tlb_sp_miss_sm_o.granted);
+
+  a_sp_grant_not_waking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_tlb_miss_sm_i.valid && tlb_wake_o.valid |-> tlb_sp_miss_sm_o.slot != tlb_wake_o.slot);
+
+  a_wake_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_wake_o.valid |-> busy_i[tlb_wake_o.slot]);
+
+  // --------------------------------------------------------------------------
+  // SFENCE.VMA
+  // --------------------------------------------------------------------------
+
+  a_sfence_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tlb_sq_sfence_done_o == $past(
+      sq_tlb_sfence_i.valid
+  ));
+
+  a_no_install_on_sfence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_tlb_sfence_i.valid |-> !install_i && !tlb_wake_o.xlat.valid);
+
+  a_fault_not_installed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_i |-> tlb_wake_o.valid && tlb_wake_o.xlat.result == PTW_OK);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lgh_dtlb lgh_dtlb_chk u_dtlb_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .hit_i               (hit),
+    .lp_tlb_miss_lm_i    (lp_tlb_miss_lm_i),
+    .tlb_lp_miss_lm_o    (tlb_lp_miss_lm_o),
+    .sp_tlb_miss_sm_i    (sp_tlb_miss_sm_i),
+    .tlb_sp_miss_sm_o    (tlb_sp_miss_sm_o),
+    .tlb_ptw_req_valid_o (tlb_ptw_req_valid_o),
+    .ptw_tlb_req_ready_i (ptw_tlb_req_ready_i),
+    .tlb_ptw_req_o       (tlb_ptw_req_o),
+    .ptw_tlb_rsp_valid_i (ptw_tlb_rsp_valid_i),
+    .ptw_tlb_rsp_i       (ptw_tlb_rsp_i),
+    .tlb_wake_o          (tlb_wake_o),
+    .sq_tlb_sfence_i     (sq_tlb_sfence_i),
+    .tlb_sq_sfence_done_o(tlb_sq_sfence_done_o),
+    .busy_i              (u_walk.busy_q),
+    .sent_i              (u_walk.sent_q),
+    .install_i           (install)
+);

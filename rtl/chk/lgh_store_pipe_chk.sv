@@ -1,0 +1,96 @@
+// ----------------------------------------------------------------------------
+// lgh_store_pipe_chk.sv
+// Store-address pipe assertions
+// ----------------------------------------------------------------------------
+
+// Assertions read single fields of wide structs and sample the reset
+// synchronously in disable iff, which lint would otherwise report.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module lgh_store_pipe_chk
+  import lgh_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          sp_core_issue_ready_o,
+    input sq_replay_t    sq_sp_replay_sa_i,
+    input logic          core_sp_issue_valid_i,
+    input tlb_miss_t     sp_tlb_miss_sm_o,
+    input tlb_miss_rsp_t tlb_sp_miss_sm_i,
+    input sp_sq_wr_t     sp_sq_wr_sm_o,
+    input sp_bypass_t    sp_lp_bypass_sm_o,
+    input sp_viol_t      sp_viol_sm_o,
+    input logic          sp_core_done_valid_o,
+    input st_done_t      sp_core_done_o,
+    input logic          done_sm_i,
+    input sq_pos_t       sm_sq_i,
+    input rob_id_t       sm_rob_id_i
+);
+
+  // --------------------------------------------------------------------------
+  // Issue and replay
+  // --------------------------------------------------------------------------
+
+  a_replay_blocks_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_sp_replay_sa_i.valid |-> !sp_core_issue_ready_o);
+
+  // --------------------------------------------------------------------------
+  // SM outputs
+  // --------------------------------------------------------------------------
+
+  a_miss_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_tlb_miss_sm_o.valid |-> tlb_sp_miss_sm_i.granted);
+
+  a_miss_parks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_tlb_miss_sm_o.valid == (sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.park));
+
+  a_park_no_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.park |-> !sp_sq_wr_sm_o.exc.valid);
+
+  a_viol_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_viol_sm_o.valid |-> sp_sq_wr_sm_o.valid && !sp_sq_wr_sm_o.park
+                             && sp_viol_sm_o.sq == sp_sq_wr_sm_o.sq);
+
+  a_bypass_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_lp_bypass_sm_o.valid |-> sp_sq_wr_sm_o.valid && sp_lp_bypass_sm_o.sq == sp_sq_wr_sm_o.sq);
+
+  // --------------------------------------------------------------------------
+  // Completion
+  // --------------------------------------------------------------------------
+
+  a_done_from_sm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sp_core_done_valid_o |-> $past(
+      done_sm_i
+  ) && sp_core_done_o.sq == $past(
+      sm_sq_i
+  ) && sp_core_done_o.rob_id == $past(
+      sm_rob_id_i
+  ));
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lgh_store_pipe lgh_store_pipe_chk u_store_pipe_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .sp_core_issue_ready_o(sp_core_issue_ready_o),
+    .sq_sp_replay_sa_i    (sq_sp_replay_sa_i),
+    .core_sp_issue_valid_i(core_sp_issue_valid_i),
+    .sp_tlb_miss_sm_o     (sp_tlb_miss_sm_o),
+    .tlb_sp_miss_sm_i     (tlb_sp_miss_sm_i),
+    .sp_sq_wr_sm_o        (sp_sq_wr_sm_o),
+    .sp_lp_bypass_sm_o    (sp_lp_bypass_sm_o),
+    .sp_viol_sm_o         (sp_viol_sm_o),
+    .sp_core_done_valid_o (sp_core_done_valid_o),
+    .sp_core_done_o       (sp_core_done_o),
+    .done_sm_i            (done_sm),
+    .sm_sq_i              (sm_q.sq),
+    .sm_rob_id_i          (sm_q.rob_id)
+);

@@ -1,0 +1,352 @@
+// ----------------------------------------------------------------------------
+// lgh_store_pipe.sv
+// Store-address pipe for stores, atomics and SFENCE.VMA
+// ----------------------------------------------------------------------------
+
+module lgh_store_pipe
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Flush and context
+    input logic   core_sp_flush_valid_i,
+    input flush_t core_sp_flush_i,
+    input ctx_t   core_sp_ctx_i,
+
+    // Issue and replay
+    input  logic       core_sp_issue_valid_i,
+    input  st_issue_t  core_sp_issue_i,
+    output logic       sp_core_issue_ready_o,
+    input  logic       sq_sp_replay_soon_i,
+    input  sq_replay_t sq_sp_replay_sa_i,
+    output sq_pos_t    sp_sq_info_idx_sa_o,
+    input  sq_info_t   sq_sp_info_sa_i,
+
+    // Translation
+    output tlb_lookup_t   sp_tlb_lookup_st_o,
+    input  tlb_result_t   tlb_sp_result_st_i,
+    output tlb_miss_t     sp_tlb_miss_sm_o,
+    input  tlb_miss_rsp_t tlb_sp_miss_sm_i,
+
+    // Store queue and ordering checks
+    output sp_sq_wr_t  sp_sq_wr_sm_o,
+    output sp_bypass_t sp_lp_bypass_sm_o,
+    output sp_viol_t   sp_viol_sm_o,
+
+    // Completion
+    output logic     sp_core_done_valid_o,
+    output st_done_t sp_core_done_o
+);
+
+  typedef struct packed {
+    sq_pos_t    sq;
+    rob_id_t    rob_id;
+    lq_pos_t    lq_younger;
+    mem_op_e    op;
+    logic       replay;
+    xlat_t      xlat;
+    vaddr_t     va;
+    size_e      size;
+    byte_mask_t mask;
+    logic       fault;
+    cause_e     cause;
+  } st_stage_t;
+
+  typedef struct packed {
+    sq_pos_t    sq;
+    rob_id_t    rob_id;
+    lq_pos_t    lq_younger;
+    mem_op_e    op;
+    vaddr_t     va;
+    paddr_t     pa;
+    size_e      size;
+    byte_mask_t mask;
+    logic       fault;
+    cause_e     cause;
+    logic       miss;
+  } sm_stage_t;
+
+  typedef struct packed {
+    sq_pos_t sq;
+    rob_id_t rob_id;
+    vaddr_t  va;
+    logic    fault;
+    cause_e  cause;
+  } sw_stage_t;
+
+  function automatic logic flushed(logic flush_valid, sq_pos_t flush, sq_pos_t pos);
+    return flush_valid && !sq_older(pos, flush);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // SA: select and address generation
+  // --------------------------------------------------------------------------
+
+  logic                   issue_ready_q;
+  logic                   replay_sa;
+  logic                   issue_sa;
+  sq_pos_t                sq_sa;
+  mem_op_e                op_sa;
+  xlen_t                  base_sa;
+  logic       [IMM_W-1:0] imm_sa;
+  size_e                  size_sa;
+  vaddr_t                 va_sa;
+  byte_mask_t             mask_sa;
+  /* verilator lint_off UNUSEDSIGNAL */
+  exc_t                   agu_exc_sa;  // tval is the VA, carried on its own
+  /* verilator lint_on UNUSEDSIGNAL */
+  set_idx_t               unused_set_sa;
+  bank_idx_t              unused_bank_sa;
+  logic                   valid_sa;
+  st_stage_t              stage_sa;
+
+  // Issue is refused in a cycle the SQ will replay. Reset is folded in so
+  // ready is low during reset and high in the first cycle after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_ready_q <= 1'b1;
+    end else begin
+      issue_ready_q <= ~sq_sp_replay_soon_i;
+    end
+  end
+
+  assign sp_core_issue_ready_o = issue_ready_q & rst_ni;
+
+  assign replay_sa             = sq_sp_replay_sa_i.valid;
+  assign issue_sa              = core_sp_issue_valid_i & sp_core_issue_ready_o;
+  assign sq_sa                 = replay_sa ? sq_sp_replay_sa_i.sq : core_sp_issue_i.sq;
+  assign sp_sq_info_idx_sa_o   = sq_sa;
+  assign op_sa                 = sq_sp_info_sa_i.op;
+
+  assign base_sa               = replay_sa ? sq_sp_replay_sa_i.va : core_sp_issue_i.base;
+  assign imm_sa                = replay_sa ? '0 : core_sp_issue_i.imm;
+  assign size_sa               = replay_sa ? sq_sp_replay_sa_i.size : core_sp_issue_i.size;
+
+  lgh_agu u_agu (
+      .base_i  (base_sa),
+      .imm_i   (imm_sa),
+      .size_i  (size_sa),
+      .store_i (op_sa != MOP_LR),
+      .atomic_i(op_sa inside {MOP_AMO, MOP_LR, MOP_SC}),
+      .ctx_i   (core_sp_ctx_i),
+      .va_o    (va_sa),
+      .set_o   (unused_set_sa),
+      .bank_o  (unused_bank_sa),
+      .mask_o  (mask_sa),
+      .exc_o   (agu_exc_sa)
+  );
+
+  assign valid_sa = (replay_sa | issue_sa) & ~flushed(
+      core_sp_flush_valid_i, core_sp_flush_i.sq, sq_sa
+  );
+
+  // SFENCE.VMA only carries its VA to the SQ, so it never faults
+  assign stage_sa = '{
+          sq: sq_sa,
+          rob_id: sq_sp_info_sa_i.rob_id,
+          lq_younger: sq_sp_info_sa_i.lq_younger,
+          op: op_sa,
+          replay: replay_sa,
+          xlat: replay_sa ? sq_sp_replay_sa_i.xlat : '0,
+          va: va_sa,
+          size: size_sa,
+          mask: mask_sa,
+          fault: agu_exc_sa.valid && op_sa != MOP_SFENCE,
+          cause: agu_exc_sa.cause
+      };
+
+  // --------------------------------------------------------------------------
+  // ST: translation
+  // --------------------------------------------------------------------------
+
+  logic      st_valid_q;
+  st_stage_t st_q;
+  logic      store_st;
+  logic      walked_st;
+  paddr_t    walked_pa_st;
+  /* verilator lint_off UNUSEDSIGNAL */
+  exc_t      walked_exc_st;  // tval is the VA, carried on its own
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      valid_st;
+  sm_stage_t stage_st;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_valid_q <= 1'b0;
+    end else begin
+      st_valid_q <= valid_sa;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_sa) st_q <= stage_sa;
+  end
+
+  assign store_st = st_q.op != MOP_LR;
+  assign walked_st = st_q.replay && st_q.xlat.valid;
+
+  assign sp_tlb_lookup_st_o = '{
+          valid: st_valid_q && !st_q.fault && st_q.op != MOP_SFENCE && !walked_st,
+          va: st_q.va,
+          store: store_st
+      };
+
+  // A replay that carries the walker's answer needs no second lookup
+  assign walked_pa_st = compose_pa(st_q.xlat.ppn, st_q.xlat.size, st_q.va);
+
+  always_comb begin
+    walked_exc_st = perm_check(st_q.xlat.perm, store_st, core_sp_ctx_i, st_q.va);
+    unique case (st_q.xlat.result)
+      PTW_PAGE_FAULT: begin
+        walked_exc_st.valid = 1'b1;
+        walked_exc_st.cause = store_st ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
+      end
+      PTW_ACCESS_FAULT: begin
+        walked_exc_st.valid = 1'b1;
+        walked_exc_st.cause = store_st ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    stage_st = '{
+        sq: st_q.sq,
+        rob_id: st_q.rob_id,
+        lq_younger: st_q.lq_younger,
+        op: st_q.op,
+        va: st_q.va,
+        pa: st_q.va[PA_W-1:0],
+        size: st_q.size,
+        mask: st_q.mask,
+        fault: st_q.fault,
+        cause: st_q.cause,
+        miss: 1'b0
+    };
+    if (!st_q.fault && st_q.op != MOP_SFENCE) begin
+      if (walked_st) begin
+        stage_st.pa    = walked_pa_st;
+        stage_st.fault = walked_exc_st.valid;
+        stage_st.cause = walked_exc_st.cause;
+      end else begin
+        stage_st.pa    = tlb_sp_result_st_i.pa;
+        stage_st.fault = tlb_sp_result_st_i.hit && tlb_sp_result_st_i.exc.valid;
+        stage_st.cause = tlb_sp_result_st_i.exc.cause;
+        stage_st.miss  = tlb_sp_result_st_i.miss;
+      end
+    end
+  end
+
+  assign valid_st = st_valid_q & ~flushed(core_sp_flush_valid_i, core_sp_flush_i.sq, st_q.sq);
+
+  // --------------------------------------------------------------------------
+  // SM: queue write, walker request and ordering checks
+  // --------------------------------------------------------------------------
+
+  logic      sm_valid_q;
+  sm_stage_t sm_q;
+  logic      live_sm;
+  logic      writes_sm;
+  exc_t      exc_sm;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sm_valid_q <= 1'b0;
+    end else begin
+      sm_valid_q <= valid_st;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_st) sm_q <= stage_st;
+  end
+
+  assign live_sm = sm_valid_q & ~flushed(core_sp_flush_valid_i, core_sp_flush_i.sq, sm_q.sq);
+  assign writes_sm = sm_q.op inside {MOP_STORE, MOP_AMO, MOP_SC};
+  assign exc_sm = '{valid: sm_q.fault, cause: sm_q.cause, tval: sm_q.va};
+
+  assign sp_tlb_miss_sm_o = '{valid: live_sm && sm_q.miss, vpn: sm_q.va[VA_W-1:PAGE_OFF_W]};
+
+  assign sp_sq_wr_sm_o = '{
+          valid: live_sm,
+          sq: sm_q.sq,
+          va: sm_q.va,
+          pa: sm_q.pa,
+          size: sm_q.size,
+          mask: sm_q.mask,
+          exc: exc_sm,
+          park: sm_q.miss,
+          walk: tlb_sp_miss_sm_i.slot
+      };
+
+  // Loads in LT see every address-carrying operation, LR included, on VA
+  assign sp_lp_bypass_sm_o = '{
+          valid: live_sm && !sm_q.fault && sm_q.op != MOP_SFENCE,
+          sq: sm_q.sq,
+          va: sm_q.va[XLEN-1:WORD_OFF_W],
+          mask: sm_q.mask
+      };
+
+  // A store that missed searches the loads when its replay has a PA
+  assign sp_viol_sm_o = '{
+          valid: live_sm && writes_sm && !sm_q.fault && !sm_q.miss,
+          sq: sm_q.sq,
+          lq_younger: sm_q.lq_younger,
+          pa: sm_q.pa[PA_W-1:WORD_OFF_W],
+          mask: sm_q.mask
+      };
+
+  // --------------------------------------------------------------------------
+  // SW: completion
+  // --------------------------------------------------------------------------
+
+  logic      sw_valid_q;
+  sw_stage_t sw_q;
+  logic      done_sm;
+
+  assign done_sm = live_sm & ~sm_q.miss;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_valid_q <= 1'b0;
+    end else begin
+      sw_valid_q <= done_sm;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_sm) begin
+      sw_q <= '{
+          sq: sm_q.sq,
+          rob_id: sm_q.rob_id,
+          va: sm_q.va,
+          fault: sm_q.fault,
+          cause: sm_q.cause
+      };
+    end
+  end
+
+  assign sp_core_done_valid_o = sw_valid_q & ~flushed(
+      core_sp_flush_valid_i, core_sp_flush_i.sq, sw_q.sq
+  );
+  assign sp_core_done_o = '{
+          rob_id: sw_q.rob_id,
+          sq: sw_q.sq,
+          exc: '{valid: sw_q.fault, cause: sw_q.cause, tval: sw_q.va}
+      };
+
+  // --------------------------------------------------------------------------
+  // Unused inputs
+  // --------------------------------------------------------------------------
+
+  // The DTLB grants every store-pipe miss, joining another walk when all
+  // slots are busy, so the grant flag carries no information here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{
+      core_sp_flush_i.lq, unused_set_sa, unused_bank_sa, tlb_sp_miss_sm_i.granted
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
