@@ -40,7 +40,7 @@ elab:
 	@for build in $(BUILDS); do \
 	  params="$$( [ $$build = minimal ] && echo '$(MIN_PARAMS)' || true )"; \
 	  echo "elab yosys $$build"; \
-	  yosys -q -l $(BUILD)/elab/$$build.log -p "read_slang --top $(TOP) $$params -f $(FILELIST); tcl syn/elab.tcl"; \
+	  ELAB_PARAMS="$$params" yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl; \
 	done
 
 # ----------------------------------------------------------------------------

@@ -17,7 +17,10 @@ Lagginhorn-LSU Interface Specification.
 
 Loads and stores are named by queue position (``lq_pos_t``, ``sq_pos_t``),
 index plus wrap bit. ``lq_older(a, b)`` and ``sq_older(a, b)`` give program
-order between two live positions. A load records ``sq_older``, the SQ tail at
+order between a live position ``a`` and a live or limit position ``b`` (a tail,
+a flush position, a recorded ``sq_older`` or ``lq_younger``). The same index
+with opposite wrap bits can only mean a full queue, where ``b`` is the limit,
+so ``a`` counts as older. A load records ``sq_older``, the SQ tail at
 its dispatch, so every SQ entry older than that position is older than the
 load. A store records ``lq_younger``, the LQ tail at its dispatch, so every LQ
 entry at or after that position is younger than the store.
@@ -73,8 +76,8 @@ committed, starting at the oldest uncommitted one.
 that pipe in the next cycle. The pipe registers its inverse as the issue
 ready, so a replay never meets an accepted issue. ``lq_lp_replay_la_o`` is a
 flop and is always taken by the pipe. ``lq_lp_info_la_o`` is a *comb* read of
-the ROB ID and ``sq_older`` of the position on ``lp_lq_info_idx_la_o``, used
-for a new issue. A replay carries its own copy.
+the ROB ID and ``sq_older`` of the position on ``lp_lq_info_idx_la_o``. The
+pipe drives that position for a replay as well as for a new issue.
 
 A replay with ``xlat.valid`` set carries the walker's answer. The pipe then
 skips the DTLB, composes the PA with ``compose_pa`` and checks permission with
@@ -168,6 +171,11 @@ known is not waited for. The store-to-load check of the store pipe covers it.
 The SB picks, per byte, the youngest entry holding that byte, and confirms in
 the same way. It answers replay with ``WAKE_DRAIN`` on a disagreement.
 
+Store data written on the store-data port in the very cycle of the LM confirm
+is not used by that confirm. The SQ then answers replay with ``WAKE_NEXT``,
+because the data event comes before the park. ``WAKE_ORDER`` is answered only
+while the overlapping atomic is still in the SQ in the LM cycle.
+
 A departed SQ entry stays readable for the LM confirm in the cycle after it
 leaves, and its slot is not reallocated before then. An SB entry stays visible
 to LT and LM searches up to and including the cycle after its
@@ -186,7 +194,9 @@ loads on ``sp_viol_sm_o``. The LQ searches its executed entries with it and
 raises a squash at the oldest overlapping one, and the load pipes flag their
 loads in LM and LW. SW reports completion or a fault on the store completion
 port. FENCE has no address and is not issued. SFENCE.VMA carries its VA as
-the address and its ASID as store data.
+the address and its ASID as store data. The core always sends both, and the
+SQ waits for the address only when ``sfence_va`` is set and for the data only
+when ``sfence_asid`` is set.
 
 6. Translation
 ==============
@@ -236,13 +246,23 @@ After 32 cycles of waiting an LR reservation is cleared. A broadcast on
 The update pipe takes, in priority order, ``coh_up_snp_*``, ``amo_up_req_*``,
 ``mshr_up_install_*`` and ``sb_up_drain_*``. Each ready is *comb* in U0. U0
 also asks ``up_coh_reserve_u0_o`` for what the operation may need and is
-granted *comb*. A writeback entry reserved and not used is returned on
-``up_coh_wb_release_o``. U2 looks up the snooped line in the writeback buffer
+granted *comb*. Every data install reserves a writeback entry and a Put
+credit together, and an UpgradeAck install reserves a CompAck credit alone.
+Snoops, atomics and drains reserve nothing. A writeback entry reserved and not
+used is returned in U2 on ``up_coh_wb_release_o``, together with its Put
+credit. An operation is admitted to U1 only when no operation on its set is in
+U1 to U4 in the admission cycle, because the U0 tag read would otherwise meet
+a U4 write of the same row. U2 looks up the snooped line in the writeback buffer
 (``up_coh_wb_lookup_u2_o``, answered *comb*). U4 writes the arrays, sends
 ``up_coh_evict_u4_o`` for a victim, ``up_installed_u4_o`` for an install,
 ``up_mshr_fill_upd_u4_o`` for every store it writes, and ``up_inv_u4_o`` for
 every line it invalidates or evicts. A downgrade to S is not broadcast. U5
-sends ``up_coh_snp_rsp_u5_o`` and ``up_coh_compack_u5_o``.
+sends ``up_coh_snp_rsp_u5_o`` and ``up_coh_compack_u5_o``. With ``from_wb``
+set, the pipe names SnoopData for FwdGetS and FwdGetM and InvAck for Inv,
+with ``dirty`` clear and no data, and the coherence controller takes the
+message, the dirty flag and the data from the writeback entry.
+``dc_lp_rd_t.collide`` is set when U4 writes the load's set (its tag, its
+state or the data of its bank) in the load's LA or LT cycle.
 
 The MSHR file sends Gets on ``mshr_coh_req_*``, takes response-in traffic on
 ``coh_mshr_rspi_*``, and presents a complete grant on ``mshr_up_install_*``.

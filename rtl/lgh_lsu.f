@@ -1,13 +1,16 @@
 rtl/lgh_pkg.sv
 rtl/lgh_ram_1r1w.sv
 rtl/lgh_agu.sv
+rtl/lgh_dtlb_walk.sv
 rtl/lgh_dtlb.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
 rtl/lgh_lq.sv
+rtl/lgh_sq_fwd.sv
 rtl/lgh_sq.sv
 rtl/lgh_sb.sv
 rtl/lgh_dcache.sv
+rtl/lgh_update_pipe_lookup.sv
 rtl/lgh_update_pipe.sv
 rtl/lgh_amo_alu.sv
 rtl/lgh_amo.sv

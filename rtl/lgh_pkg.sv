@@ -870,17 +870,19 @@ package lgh_pkg;
   // Helpers
   // --------------------------------------------------------------------------
 
+  // Position a is older than b, where b may be a limit such as a tail. The
+  // same index with opposite wrap bits is a full queue, so a counts as older.
   function automatic logic lq_older(lq_pos_t a, lq_pos_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   function automatic logic sq_older(sq_pos_t a, sq_pos_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   function automatic byte_mask_t size_mask(size_e size, logic [WORD_OFF_W-1:0] offset);
     byte_mask_t base_mask;
-    unique case (size)
+    case (size)
       SIZE_B:  base_mask = 8'h01;
       SIZE_H:  base_mask = 8'h03;
       SIZE_W:  base_mask = 8'h0f;
@@ -890,7 +892,7 @@ package lgh_pkg;
   endfunction
 
   function automatic logic misaligned(size_e size, logic [WORD_OFF_W-1:0] offset);
-    unique case (size)
+    case (size)
       SIZE_B:  return 1'b0;
       SIZE_H:  return offset[0];
       SIZE_W:  return |offset[1:0];

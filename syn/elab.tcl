@@ -3,6 +3,10 @@
 # Structural checks after elaboration
 # ----------------------------------------------------------------------------
 
+# RAM macros stay black boxes
+yosys read_liberty -lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
+yosys read_slang --top lgh_lsu {*}$::env(ELAB_PARAMS) -f rtl/lgh_lsu.f
+
 yosys hierarchy -check -top lgh_lsu
 yosys proc
 yosys flatten

@@ -1,0 +1,9 @@
+rtl/chk/lgh_dtlb_chk.sv
+rtl/chk/lgh_store_pipe_chk.sv
+rtl/chk/lgh_load_pipe_chk.sv
+rtl/chk/lgh_sq_chk.sv
+rtl/chk/lgh_lq_chk.sv
+rtl/chk/lgh_sb_chk.sv
+rtl/chk/lgh_dcache_chk.sv
+rtl/chk/lgh_update_pipe_chk.sv
+rtl/chk/lgh_amo_chk.sv
