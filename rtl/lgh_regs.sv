@@ -191,7 +191,7 @@ module lgh_regs
 
   always_comb begin
     rdata_d = '0;
-    unique case (1'b1)
+    case (1'b1)
       hit_feature: rdata_d = FEATURE_VALUE;
       hit_control: rdata_d = xlen_t'(ctrl_q);
       hit_status:  rdata_d = xlen_t'(status_q);
