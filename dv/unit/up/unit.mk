@@ -1,0 +1,32 @@
+# ----------------------------------------------------------------------------
+# unit.mk
+# Update pipe unit test build and run
+# ----------------------------------------------------------------------------
+
+UP_UNIT_DIR  := dv/unit/up
+UP_BUILD_DIR := build/unit-up
+UP_SEEDS     ?= 1 2 3
+UP_SOURCES   := rtl/lgh_pkg.sv \
+                rtl/lgh_ram_1r1w.sv \
+                rtl/lgh_dcache.sv \
+                rtl/lgh_amo_alu.sv \
+                rtl/lgh_update_pipe_lookup.sv \
+                rtl/lgh_update_pipe.sv \
+                rtl/lgh_amo.sv \
+                rtl/chk/lgh_dcache_chk.sv \
+                rtl/chk/lgh_update_pipe_chk.sv \
+                rtl/chk/lgh_amo_chk.sv \
+                $(UP_UNIT_DIR)/lgh_up_tb.sv
+
+.PHONY: unit-up
+
+$(UP_BUILD_DIR)/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/up_test.cpp
+	verilator --cc --exe --build -j 2 --assert \
+	  --top-module lgh_up_tb --Mdir $(UP_BUILD_DIR) \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(UP_SOURCES) $(abspath $(UP_UNIT_DIR)/up_test.cpp)
+
+unit-up: $(UP_BUILD_DIR)/Vlgh_up_tb
+	@for seed in $(UP_SEEDS); do \
+	  $(UP_BUILD_DIR)/Vlgh_up_tb $$seed || exit 1; \
+	done

@@ -1,0 +1,152 @@
+// ----------------------------------------------------------------------------
+// lgh_dcache_chk.sv
+// Cache array and bank arbitration assertions
+// ----------------------------------------------------------------------------
+
+// Assertions read single fields of wide structs and sample the reset
+// synchronously in disable iff, which lint would otherwise report.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module lgh_dcache_chk
+  import lgh_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input lp_dc_req_t [LP_N-1:0] lp_dc_req_la_i,
+    input logic       [LP_N-1:0] dc_lp_gnt_la_o,
+    input dc_lp_rd_t  [LP_N-1:0] dc_lp_rd_lt_o,
+    input up_tag_rd_t            up_dc_tag_rd_u0_i,
+    input dc_up_tag_t            dc_up_tag_u1_o,
+    input up_dc_rd_t             up_dc_data_rd_u1_i,
+    input up_dc_wr_t             up_dc_wr_u4_i
+);
+
+  logic [LP_N-1:0] up_blocks;
+  logic [LP_N-1:0] write_overlaps;
+  logic            same_bank;
+  logic            tag_write_lp;
+  logic            tag_write_up;
+  logic [WAYS-1:0] valid_way;
+  logic [WAYS-1:0] load_copies_match;
+  logic [WAYS-1:0] update_copy_match;
+  logic [LP_N-1:0] unique_tags;
+
+  // --------------------------------------------------------------------------
+  // Bank grant
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      up_blocks[pipe] = up_dc_data_rd_u1_i.valid &&
+          up_dc_data_rd_u1_i.banks[lp_dc_req_la_i[pipe].bank] &&
+          (up_dc_data_rd_u1_i.set != lp_dc_req_la_i[pipe].set);
+      write_overlaps[pipe] = up_dc_wr_u4_i.valid &&
+          (up_dc_wr_u4_i.set == lp_dc_req_la_i[pipe].set) &&
+          (up_dc_wr_u4_i.tag_we || up_dc_wr_u4_i.state_we ||
+           (|up_dc_wr_u4_i.data_we[lp_dc_req_la_i[pipe].bank*WORD_BYTES+:WORD_BYTES]));
+    end
+    same_bank = lp_dc_req_la_i[0].bank == lp_dc_req_la_i[1].bank;
+  end
+
+  for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_pipe
+    a_grant_needs_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     dc_lp_gnt_la_o[pipe] |-> lp_dc_req_la_i[pipe].valid);
+
+    a_update_pipe_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     up_blocks[pipe] |-> !dc_lp_gnt_la_o[pipe]);
+
+    a_free_bank_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lp_dc_req_la_i[pipe].valid && !up_blocks[pipe] &&
+                     !(lp_dc_req_la_i[1-pipe].valid && same_bank &&
+                       lp_dc_req_la_i[0].set != lp_dc_req_la_i[1].set) |->
+                     dc_lp_gnt_la_o[pipe]);
+
+    a_collide_in_la :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lp_dc_req_la_i[pipe].valid && write_overlaps[pipe] |=>
+                     dc_lp_rd_lt_o[pipe].collide);
+  end
+
+  a_shared_read_same_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   &dc_lp_gnt_la_o && same_bank |->
+                   lp_dc_req_la_i[0].set == lp_dc_req_la_i[1].set);
+
+  a_older_load_wins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_dc_req_la_i[0].valid && lp_dc_req_la_i[1].valid && same_bank &&
+                   lp_dc_req_la_i[0].set != lp_dc_req_la_i[1].set && !(|up_blocks) |->
+                   dc_lp_gnt_la_o[lq_older(
+      lp_dc_req_la_i[1].lq, lp_dc_req_la_i[0].lq
+  )]);
+
+  // --------------------------------------------------------------------------
+  // Tag copies agree
+  // --------------------------------------------------------------------------
+
+  assign tag_write_lp = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we &&
+      (up_dc_wr_u4_i.set == lp_dc_req_la_i[0].set);
+  assign tag_write_up = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we &&
+      (up_dc_wr_u4_i.set == up_dc_tag_rd_u0_i.set);
+
+  // Only valid ways are compared, because never-written rows differ per copy
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      valid_way[way] = coh_state_e'(dc_lp_rd_lt_o[0].state[way]) != COH_I;
+      load_copies_match[way] = !valid_way[way] ||
+          (dc_lp_rd_lt_o[0].tag[way] == dc_lp_rd_lt_o[1].tag[way]);
+      update_copy_match[way] = !valid_way[way] ||
+          (dc_lp_rd_lt_o[0].tag[way] == dc_up_tag_u1_o.tag[way]);
+    end
+  end
+
+  a_load_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_dc_req_la_i[0].valid && lp_dc_req_la_i[1].valid &&
+                   lp_dc_req_la_i[0].set == lp_dc_req_la_i[1].set && !tag_write_lp |=>
+                   &load_copies_match);
+
+  a_update_copy_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_dc_req_la_i[0].valid && up_dc_tag_rd_u0_i.valid &&
+                   lp_dc_req_la_i[0].set == up_dc_tag_rd_u0_i.set && !tag_write_up |=>
+                   &update_copy_match);
+
+  // A line is held in at most one way of its set
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      unique_tags[pipe] = 1'b1;
+      for (int first = 0; first < WAYS; first++) begin
+        for (int second = first + 1; second < WAYS; second++) begin
+          if (coh_state_e'(dc_lp_rd_lt_o[pipe].state[first]) != COH_I &&
+              coh_state_e'(dc_lp_rd_lt_o[pipe].state[second]) != COH_I &&
+              dc_lp_rd_lt_o[pipe].tag[first] == dc_lp_rd_lt_o[pipe].tag[second]) begin
+            unique_tags[pipe] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_unique
+    a_one_way_per_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        lp_dc_req_la_i[pipe].valid
+    ) && !dc_lp_rd_lt_o[pipe].collide |-> unique_tags[pipe]);
+  end
+
+  c_shared_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &dc_lp_gnt_la_o && same_bank);
+
+  c_update_blocks_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(up_blocks & {
+                  lp_dc_req_la_i[1].valid, lp_dc_req_la_i[0].valid}));
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lgh_dcache lgh_dcache_chk u_lgh_dcache_chk (.*);

@@ -1,0 +1,235 @@
+// ----------------------------------------------------------------------------
+// lgh_update_pipe_chk.sv
+// Update pipe assertions
+// ----------------------------------------------------------------------------
+
+// Assertions read single fields of wide structs and sample the reset
+// synchronously in disable iff, which lint would otherwise report.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module lgh_update_pipe_chk
+  import lgh_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          coh_up_snp_valid_i,
+    input logic          up_coh_snp_ready_o,
+    input up_snp_rsp_t   up_coh_snp_rsp_u5_o,
+    input logic          amo_up_req_valid_i,
+    input amo_up_req_t   amo_up_req_i,
+    input logic          up_amo_req_ready_o,
+    input up_amo_rsp_t   up_amo_rsp_u5_o,
+    input logic          mshr_up_install_valid_i,
+    input mshr_install_t mshr_up_install_i,
+    input logic          up_mshr_install_ready_o,
+    input mshr_event_t   up_installed_u4_o,
+    input mshr_event_t   up_coh_compack_u5_o,
+    input logic          sb_up_drain_valid_i,
+    input logic          up_sb_drain_ready_o,
+    input up_sb_fail_t   up_sb_fail_u2_o,
+    input up_sb_done_t   up_sb_done_u4_o,
+    input logic          sb_up_head_valid_i,
+    input sb_drain_t     sb_up_head_i,
+    input up_reserve_t   up_coh_reserve_u0_o,
+    input coh_reserve_t  coh_up_reserve_u0_i,
+    input wb_release_t   up_coh_wb_release_o,
+    input up_evict_t     up_coh_evict_u4_o,
+    input line_event_t   up_inv_u4_o,
+    input dc_up_tag_t    dc_up_tag_u1_i,
+    input up_dc_wr_t     up_dc_wr_u4_o,
+    input logic          u1_valid,
+    input line_addr_t    u1_line,
+    input logic          u1_install,
+    input logic          u1_upgrade,
+    input logic          u1_evict,
+    input logic          u1_snoop,
+    input logic          u1_cancel,
+    input logic          u2_valid,
+    input set_idx_t      u2_set,
+    input logic          u3_valid,
+    input set_idx_t      u3_set,
+    input logic          u4_busy_q,
+    input set_idx_t      u4_set_q,
+    input logic          look_victim_ok,
+    input logic          drain_fail_u2
+);
+
+  logic     [     3:0] stage_valid;
+  set_idx_t [     3:0] stage_set;
+  logic     [WAYS-1:0] way_hit;
+  logic     [WAYS-1:0] way_shared;
+  logic                done_seen_q;
+  sb_idx_t             done_last_q;
+  logic                handshake_count_ok;
+
+  // --------------------------------------------------------------------------
+  // Stage occupancy
+  // --------------------------------------------------------------------------
+
+  assign stage_valid = {u4_busy_q, u3_valid, u2_valid, u1_valid};
+  assign stage_set   = {u4_set_q, u3_set, u2_set, u1_line[SET_W-1:0]};
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      way_hit[way] = (coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I) &&
+          ({dc_up_tag_u1_i.tag[way], u1_line[SET_W-1:0]} == u1_line);
+      way_shared[way] = coh_state_e'(dc_up_tag_u1_i.state[way]) == COH_S;
+    end
+  end
+
+  // Stages advance every cycle
+  a_u1_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u1_valid && !u1_cancel |=> u2_valid);
+
+  a_u2_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u2_valid |=> u3_valid && $past(
+      u2_set
+  ) == u3_set);
+
+  a_u3_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u3_valid |=> u4_busy_q && $past(
+      u3_set
+  ) == u4_set_q);
+
+  a_snoop_answers_at_u5 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   u1_valid && u1_snoop |-> ##4 up_coh_snp_rsp_u5_o.valid);
+
+  a_install_compack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_installed_u4_o.valid |=> up_coh_compack_u5_o.valid &&
+                   up_coh_compack_u5_o.mshr == $past(
+      up_installed_u4_o.mshr
+  ));
+
+  // Same-set interlock
+  for (genvar first = 0; first < 4; first++) begin : g_interlock
+    for (genvar second = first + 1; second < 4; second++) begin : g_pair
+      a_one_op_per_set :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(stage_valid[first] && stage_valid[second] &&
+                         stage_set[first] == stage_set[second]));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sources
+  // --------------------------------------------------------------------------
+
+  assign handshake_count_ok = $onehot0(
+      {
+        up_coh_snp_ready_o && coh_up_snp_valid_i,
+        up_amo_req_ready_o && amo_up_req_valid_i,
+        up_mshr_install_ready_o && mshr_up_install_valid_i,
+        up_sb_drain_ready_o && sb_up_drain_valid_i
+      }
+  );
+
+  a_one_source_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handshake_count_ok);
+
+  a_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(up_coh_snp_ready_o && !coh_up_snp_valid_i) &&
+                   !(up_amo_req_ready_o && !amo_up_req_valid_i) &&
+                   !(up_mshr_install_ready_o && !mshr_up_install_valid_i) &&
+                   !(up_sb_drain_ready_o && !sb_up_drain_valid_i));
+
+  a_install_amo_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mshr_up_install_valid_i && up_mshr_install_ready_o && mshr_up_install_i.amo |->
+                   amo_up_req_i.pa[PA_W-1:LINE_OFF_W] == mshr_up_install_i.line);
+
+  a_install_head_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mshr_up_install_valid_i && up_mshr_install_ready_o &&
+                   mshr_up_install_i.sb_head |->
+                   sb_up_head_valid_i && sb_up_head_i.line == mshr_up_install_i.line);
+
+  a_reserve_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_mshr_install_ready_o |-> coh_up_reserve_u0_i.granted);
+
+  a_no_drain_while_failing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_fail_u2 |-> !up_sb_drain_ready_o);
+
+  // --------------------------------------------------------------------------
+  // Lookup and victims
+  // --------------------------------------------------------------------------
+
+  a_one_way_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u1_valid |-> $onehot0(way_hit));
+
+  a_victim_evictable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   u1_valid && u1_install && u1_evict |-> look_victim_ok);
+
+  a_upgrade_finds_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   u1_valid && u1_install && u1_upgrade |-> |(way_hit & way_shared));
+
+  a_evict_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_coh_evict_u4_o.valid |-> up_coh_evict_u4_o.state != COH_I &&
+                   up_inv_u4_o.valid && up_inv_u4_o.line == up_coh_evict_u4_o.line);
+
+  a_evict_no_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_coh_evict_u4_o.valid |-> !up_coh_wb_release_o.valid ||
+                   up_coh_wb_release_o.wb != up_coh_evict_u4_o.wb);
+
+  // --------------------------------------------------------------------------
+  // Store order
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_seen_q <= 1'b0;
+      done_last_q <= '0;
+    end else if (up_sb_done_u4_o.valid) begin
+      done_seen_q <= 1'b1;
+      done_last_q <= up_sb_done_u4_o.idx;
+    end
+  end
+
+  a_stores_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_sb_done_u4_o.valid && done_seen_q |->
+                   up_sb_done_u4_o.idx == done_last_q + 1'b1);
+
+  a_store_writes_array :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_sb_done_u4_o.valid |-> up_dc_wr_u4_o.valid &&
+                   up_dc_wr_u4_o.data_we != '0);
+
+  a_store_leaves_line_writable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_sb_done_u4_o.valid && up_dc_wr_u4_o.state_we |->
+                   up_dc_wr_u4_o.state == COH_M);
+
+  c_drain_fail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drain_fail_u2);
+
+  c_drain_cancel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u1_cancel && u1_valid);
+
+  c_eviction :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) up_coh_evict_u4_o.valid);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lgh_update_pipe lgh_update_pipe_chk u_lgh_update_pipe_chk (
+    .*,
+    .u1_valid  (u1_q.valid),
+    .u1_line   (u1_q.line),
+    .u1_install(u1_q.kind == KIND_INSTALL),
+    .u1_upgrade(u1_q.upgrade),
+    .u1_evict  (u1_look.evict),
+    .u1_snoop  (u1_q.kind == KIND_SNOOP),
+    .u2_valid  (u2_q.valid),
+    .u2_set    (u2_q.line[SET_W-1:0]),
+    .u3_valid  (u3_q.valid),
+    .u3_set    (u3_q.line[SET_W-1:0])
+);

@@ -1,0 +1,312 @@
+// ----------------------------------------------------------------------------
+// lgh_dcache.sv
+// L1 data, tag, state and pseudo-LRU arrays
+// ----------------------------------------------------------------------------
+
+module lgh_dcache
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load pipes
+    input  lp_dc_req_t  [LP_N-1:0] lp_dc_req_la_i,
+    output logic        [LP_N-1:0] dc_lp_gnt_la_o,
+    output dc_lp_rd_t   [LP_N-1:0] dc_lp_rd_lt_o,
+    input  plru_touch_t [LP_N-1:0] lp_dc_touch_lm_i,
+
+    // Update pipe
+    input  up_tag_rd_t  up_dc_tag_rd_u0_i,
+    output dc_up_tag_t  dc_up_tag_u1_o,
+    input  up_dc_rd_t   up_dc_data_rd_u1_i,
+    output line_data_t  dc_up_data_u2_o,
+    input  up_dc_wr_t   up_dc_wr_u4_i,
+    input  plru_touch_t up_dc_touch_u4_i
+);
+
+  // verilog_format: off
+  localparam int unsigned TAG_COPIES = LP_N + 1;
+  localparam int unsigned UP_COPY    = LP_N;
+  localparam int unsigned TAG_ROW_W  = WAYS * TAG_W;
+  // verilog_format: on
+
+  typedef logic [TAG_ROW_W-1:0] tag_row_t;
+  typedef logic [PLRU_W-1:0] plru_t;
+
+  // Bank arbitration
+  logic       [     BANKS-1:0]                      up_claim;
+  logic       [      LP_N-1:0]                      lp_eligible;
+  logic       [      LP_N-1:0]                      lp_gnt;
+  logic                                             lp_conflict;
+  logic                                             lp1_older;
+  logic       [      LP_N-1:0][BANKS-1:0]           lp_on_bank;
+  set_idx_t   [     BANKS-1:0]                      bank_set;
+  logic       [     BANKS-1:0][ WAYS-1:0]           bank_rd_en;
+  logic       [     BANKS-1:0][ WAYS-1:0]           bank_wr_en;
+  logic       [     BANKS-1:0][ XLEN-1:0]           bank_wr_mask;
+  logic       [     BANKS-1:0][ WAYS-1:0][XLEN-1:0] bank_rd_data;
+
+  // Tag copies
+  logic       [TAG_COPIES-1:0]                      tag_rd_en;
+  set_idx_t   [TAG_COPIES-1:0]                      tag_rd_set;
+  tag_row_t   [TAG_COPIES-1:0]                      tag_rd_row;
+  logic                                             tag_wr_en;
+  tag_row_t                                         tag_wr_mask;
+
+  // Read registers
+  set_idx_t   [      LP_N-1:0]                      lp_set_q;
+  bank_idx_t  [      LP_N-1:0]                      lp_bank_q;
+  logic       [      LP_N-1:0]                      lp_collide_q;
+  set_idx_t                                         up_tag_set_q;
+  way_idx_t                                         up_data_way_q;
+
+  // State and pseudo-LRU flops
+  coh_state_e [      SETS-1:0][ WAYS-1:0]           state_q;
+  plru_t      [      SETS-1:0]                      plru_q;
+  plru_t      [      SETS-1:0]                      plru_d;
+  logic       [      SETS-1:0]                      plru_en;
+
+  // --------------------------------------------------------------------------
+  // Write overlap
+  // --------------------------------------------------------------------------
+
+  function automatic logic write_hits(set_idx_t set, bank_idx_t bank);
+    return up_dc_wr_u4_i.valid && (up_dc_wr_u4_i.set == set) &&
+        (up_dc_wr_u4_i.tag_we || up_dc_wr_u4_i.state_we ||
+         (|up_dc_wr_u4_i.data_we[bank*WORD_BYTES+:WORD_BYTES]));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Bank arbitration
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      up_claim[bank] = up_dc_data_rd_u1_i.valid && up_dc_data_rd_u1_i.banks[bank];
+    end
+
+    // An update-pipe read owns its banks, and a load shares one only on the same set
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      lp_eligible[pipe] = lp_dc_req_la_i[pipe].valid &&
+          !(up_claim[lp_dc_req_la_i[pipe].bank] &&
+            (up_dc_data_rd_u1_i.set != lp_dc_req_la_i[pipe].set));
+    end
+
+    lp_conflict = (lp_dc_req_la_i[0].bank == lp_dc_req_la_i[1].bank) &&
+        (lp_dc_req_la_i[0].set != lp_dc_req_la_i[1].set);
+    lp1_older = lq_older(lp_dc_req_la_i[1].lq, lp_dc_req_la_i[0].lq);
+
+    lp_gnt[0] = lp_eligible[0] && !(lp_conflict && lp_eligible[1] && lp1_older);
+    lp_gnt[1] = lp_eligible[1] && !(lp_conflict && lp_eligible[0] && !lp1_older);
+  end
+
+  assign dc_lp_gnt_la_o = lp_gnt;
+
+  // Bank addresses
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        lp_on_bank[pipe][bank] = lp_gnt[pipe] && (lp_dc_req_la_i[pipe].bank == bank_idx_t'(bank));
+      end
+
+      if (up_claim[bank]) begin
+        bank_set[bank] = up_dc_data_rd_u1_i.set;
+      end else if (lp_on_bank[0][bank]) begin
+        bank_set[bank] = lp_dc_req_la_i[0].set;
+      end else begin
+        bank_set[bank] = lp_dc_req_la_i[1].set;
+      end
+
+      for (int way = 0; way < WAYS; way++) begin
+        bank_rd_en[bank][way] = (up_claim[bank] && (up_dc_data_rd_u1_i.way == way_idx_t'(way))) ||
+            lp_on_bank[0][bank] || lp_on_bank[1][bank];
+        bank_wr_en[bank][way] = up_dc_wr_u4_i.valid && (up_dc_wr_u4_i.way == way_idx_t'(way)) &&
+            (|up_dc_wr_u4_i.data_we[bank*WORD_BYTES+:WORD_BYTES]);
+      end
+
+      for (int byte_idx = 0; byte_idx < WORD_BYTES; byte_idx++) begin
+        bank_wr_mask[bank][byte_idx*8+:8] = {8{up_dc_wr_u4_i.data_we[bank*WORD_BYTES+byte_idx]}};
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Data banks
+  // --------------------------------------------------------------------------
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
+      lgh_ram_1r1w #(
+          .DEPTH(SETS),
+          .WIDTH(XLEN)
+      ) u_data (
+          .clk_i    (clk_i),
+          .rd_en_i  (bank_rd_en[bank][way]),
+          .rd_addr_i(bank_set[bank]),
+          .rd_data_o(bank_rd_data[bank][way]),
+          .wr_en_i  (bank_wr_en[bank][way]),
+          .wr_addr_i(up_dc_wr_u4_i.set),
+          .wr_mask_i(bank_wr_mask[bank]),
+          .wr_data_i(up_dc_wr_u4_i.data[bank*XLEN+:XLEN])
+      );
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tag copies
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      tag_rd_en[pipe]  = lp_dc_req_la_i[pipe].valid;
+      tag_rd_set[pipe] = lp_dc_req_la_i[pipe].set;
+    end
+    tag_rd_en[UP_COPY]                          = up_dc_tag_rd_u0_i.valid;
+    tag_rd_set[UP_COPY]                         = up_dc_tag_rd_u0_i.set;
+
+    tag_wr_en                                   = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we;
+    tag_wr_mask                                 = '0;
+    tag_wr_mask[up_dc_wr_u4_i.way*TAG_W+:TAG_W] = '1;
+  end
+
+  for (genvar copy = 0; copy < TAG_COPIES; copy++) begin : g_tag
+    lgh_ram_1r1w #(
+        .DEPTH(SETS),
+        .WIDTH(TAG_ROW_W)
+    ) u_tag (
+        .clk_i    (clk_i),
+        .rd_en_i  (tag_rd_en[copy]),
+        .rd_addr_i(tag_rd_set[copy]),
+        .rd_data_o(tag_rd_row[copy]),
+        .wr_en_i  (tag_wr_en),
+        .wr_addr_i(up_dc_wr_u4_i.set),
+        .wr_mask_i(tag_wr_mask),
+        .wr_data_i({WAYS{up_dc_wr_u4_i.tag}})
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Read registers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_set_q     <= '0;
+      lp_bank_q    <= '0;
+      lp_collide_q <= '0;
+    end else begin
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        if (lp_dc_req_la_i[pipe].valid) begin
+          lp_set_q[pipe]     <= lp_dc_req_la_i[pipe].set;
+          lp_bank_q[pipe]    <= lp_dc_req_la_i[pipe].bank;
+          lp_collide_q[pipe] <= write_hits(lp_dc_req_la_i[pipe].set, lp_dc_req_la_i[pipe].bank);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_tag_set_q  <= '0;
+      up_data_way_q <= '0;
+    end else begin
+      if (up_dc_tag_rd_u0_i.valid) begin
+        up_tag_set_q <= up_dc_tag_rd_u0_i.set;
+      end
+      if (up_dc_data_rd_u1_i.valid) begin
+        up_data_way_q <= up_dc_data_rd_u1_i.way;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Load read data
+  // --------------------------------------------------------------------------
+
+  // A write in the LA cycle corrupts the RAM read. One in the LT cycle is
+  // flagged as well, so every load that overlaps a U4 write on its set replays.
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        dc_lp_rd_lt_o[pipe].tag[way]   = tag_rd_row[pipe][way*TAG_W+:TAG_W];
+        dc_lp_rd_lt_o[pipe].state[way] = state_q[lp_set_q[pipe]][way];
+        dc_lp_rd_lt_o[pipe].data[way]  = bank_rd_data[lp_bank_q[pipe]][way];
+      end
+      dc_lp_rd_lt_o[pipe].collide = lp_collide_q[pipe] ||
+          write_hits(lp_set_q[pipe], lp_bank_q[pipe]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Update-pipe read data
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      dc_up_tag_u1_o.tag[way]   = tag_rd_row[UP_COPY][way*TAG_W+:TAG_W];
+      dc_up_tag_u1_o.state[way] = state_q[up_tag_set_q][way];
+    end
+    dc_up_tag_u1_o.plru = plru_q[up_tag_set_q];
+
+    for (int bank = 0; bank < BANKS; bank++) begin
+      dc_up_data_u2_o[bank*XLEN+:XLEN] = bank_rd_data[bank][up_data_way_q];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Coherence state
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {(SETS * WAYS) {COH_I}};
+    end else if (up_dc_wr_u4_i.valid && up_dc_wr_u4_i.state_we) begin
+      state_q[up_dc_wr_u4_i.set][up_dc_wr_u4_i.way] <= up_dc_wr_u4_i.state;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pseudo-LRU
+  // --------------------------------------------------------------------------
+
+  // Each node points to the half that holds the next victim
+  function automatic plru_t plru_touch(plru_t tree, way_idx_t way);
+    plru_t next;
+    next                     = tree;
+    next[0]                  = ~way[2];
+    next[1+way[2]]           = ~way[1];
+    next[3+{1'b0, way[2:1]}] = ~way[0];
+    return next;
+  endfunction
+
+  // Touches on one set apply in the order update pipe, LP0, LP1
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      plru_d[set]  = plru_q[set];
+      plru_en[set] = 1'b0;
+      if (up_dc_touch_u4_i.valid && (up_dc_touch_u4_i.set == set_idx_t'(set))) begin
+        plru_d[set]  = plru_touch(plru_d[set], up_dc_touch_u4_i.way);
+        plru_en[set] = 1'b1;
+      end
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        if (lp_dc_touch_lm_i[pipe].valid && (lp_dc_touch_lm_i[pipe].set == set_idx_t'(set))) begin
+          plru_d[set]  = plru_touch(plru_d[set], lp_dc_touch_lm_i[pipe].way);
+          plru_en[set] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_q <= '0;
+    end else begin
+      for (int set = 0; set < SETS; set++) begin
+        if (plru_en[set]) begin
+          plru_q[set] <= plru_d[set];
+        end
+      end
+    end
+  end
+
+endmodule

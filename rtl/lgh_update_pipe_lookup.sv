@@ -1,0 +1,114 @@
+// ----------------------------------------------------------------------------
+// lgh_update_pipe_lookup.sv
+// U1 tag compare, free way and victim choice
+// ----------------------------------------------------------------------------
+
+module lgh_update_pipe_lookup
+  import lgh_pkg::*;
+(
+    input  dc_up_tag_t   dc_up_tag_u1_i,
+    input  line_addr_t   line_i,
+    input  mshr_barred_t mshr_up_barred_i,
+    input  logic         sb_up_head_valid_i,
+    input  line_addr_t   sb_up_head_line_i,
+    // An AMO hold and an LR reservation bar the line alike
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  amo_hold_t    amo_up_hold_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         hit_o,
+    output way_idx_t     hit_way_o,
+    output coh_state_e   hit_state_o,
+    output logic         free_o,
+    output way_idx_t     free_way_o,
+    output way_idx_t     victim_way_o,
+    output logic         victim_ok_o
+);
+
+  set_idx_t              set;
+  tag_t                  tag;
+  logic       [WAYS-1:0] way_valid;
+  logic       [WAYS-1:0] way_hit;
+  logic       [WAYS-1:0] way_barred;
+  logic       [WAYS-1:0] way_head;
+  logic       [WAYS-1:0] first_choice;
+  logic       [WAYS-1:0] second_choice;
+  logic       [WAYS-1:0] candidates;
+  line_addr_t [WAYS-1:0] way_line;
+
+  assign set = line_i[SET_W-1:0];
+  assign tag = line_i[LINE_W-1:SET_W];
+
+  // --------------------------------------------------------------------------
+  // Masked pseudo-LRU
+  // --------------------------------------------------------------------------
+
+  // Follows the tree but turns away from a half that holds no candidate
+  function automatic way_idx_t plru_pick(logic [PLRU_W-1:0] tree, logic [WAYS-1:0] choice);
+    logic       upper;
+    logic       upper_pair;
+    logic       odd;
+    logic [3:0] half;
+    logic [1:0] pair;
+    upper      = tree[0] ? (|choice[7:4]) : !(|choice[3:0]);
+    half       = upper ? choice[7:4] : choice[3:0];
+    upper_pair = tree[1+upper] ? (|half[3:2]) : !(|half[1:0]);
+    pair       = upper_pair ? half[3:2] : half[1:0];
+    odd        = tree[3+{upper, upper_pair}] ? pair[1] : !pair[0];
+    return {upper, upper_pair, odd};
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Way compare
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      way_line[way]   = {dc_up_tag_u1_i.tag[way], set};
+      way_valid[way]  = coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I;
+      way_hit[way]    = way_valid[way] && (dc_up_tag_u1_i.tag[way] == tag);
+      way_head[way]   = sb_up_head_valid_i && (sb_up_head_line_i == way_line[way]);
+      way_barred[way] = amo_up_hold_i.valid && (amo_up_hold_i.line == way_line[way]);
+      for (int entry = 0; entry < MSHR_N; entry++) begin
+        if (mshr_up_barred_i.valid[entry] && (mshr_up_barred_i.line[entry] == way_line[way])) begin
+          way_barred[way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    hit_o     = |way_hit;
+    hit_way_o = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (way_hit[way]) begin
+        hit_way_o = way_idx_t'(way);
+      end
+    end
+    hit_state_o = coh_state_e'(dc_up_tag_u1_i.state[hit_way_o]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Free way and victim
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    free_o     = !(&way_valid);
+    free_way_o = plru_pick(dc_up_tag_u1_i.plru, ~way_valid);
+  end
+
+  // The SB head's line is given up before a set runs out of victims
+  always_comb begin
+    first_choice  = way_valid & ~way_barred & ~way_head;
+    second_choice = way_valid & ~way_barred;
+    victim_ok_o   = |second_choice;
+    if (|first_choice) begin
+      candidates = first_choice;
+    end else if (|second_choice) begin
+      candidates = second_choice;
+    end else begin
+      candidates = '1;
+    end
+    victim_way_o = plru_pick(dc_up_tag_u1_i.plru, candidates);
+  end
+
+endmodule
