@@ -1,0 +1,223 @@
+#!/usr/bin/env bash
+# ----------------------------------------------------------------------------
+# run.sh
+# Apply each mutant to a copy and run its test
+# ----------------------------------------------------------------------------
+set -euo pipefail
+export LC_ALL=C
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+enabled=$root/dv/mutants/enabled.txt
+out=${MUTANT_BUILD:-$root/build/mutants}
+all=0
+
+usage() {
+  echo "usage: run.sh [-a] [-t table] [-e enabled] [id]..." >&2
+  exit 2
+}
+
+while getopts at:e: option; do
+  case $option in
+    a) all=1 ;;
+    t) table=$(realpath -m "$OPTARG") ;;
+    e) enabled=$(realpath -m "$OPTARG") ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+
+# The nested builds must not inherit a job server or flags from a calling make
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+fail() {
+  echo "run.sh: $*" >&2
+  exit 1
+}
+
+[ -f "$table" ] || fail "no table $table"
+head -1 "$table" | grep -q '^# Deliberate test bugs' || fail "$table lacks its header line"
+
+# Rows are drawn blind, so only a committed table may run
+if [ "$table" = "$root/dv/mutants/mutants.tsv" ]; then
+  changes=$(git -C "$root" status --porcelain -- dv/mutants/mutants.tsv)
+  [ -z "$changes" ] || fail "commit the table before any run"
+fi
+
+# ----------------------------------------------------------------------------
+# Table checks
+# ----------------------------------------------------------------------------
+
+rows=$(awk -F'\t' '!/^#/ && $1 != "id"' "$table")
+[ -n "$rows" ] || fail "the table has no rows"
+
+bad=$(awk -F'\t' 'NF != 9 { print $1 }' <<<"$rows")
+[ -z "$bad" ] || fail "rows without nine fields: $bad"
+
+waived=$(awk -F'\t' '$9 ~ /^waived/' <<<"$rows" | wc -l)
+[ "$waived" -le 2 ] || fail "$waived rows are waived, at most 2 may be"
+bad=$(awk -F'\t' '$9 ~ /^waived/ && $9 !~ /^waived [^ ]/ { print $1 }' <<<"$rows")
+[ -z "$bad" ] || fail "waivers without a reason: $bad"
+bad=$(awk -F'\t' '$9 !~ /^(open|waived .+|equivalent (eqy|mcy) [^ ]+)$/ { print $1 }' <<<"$rows")
+[ -z "$bad" ] || fail "unknown status: $bad"
+while read -r id proof; do
+  [ -f "$root/$proof" ] || fail "$id names $proof, which does not exist"
+done < <(awk -F'\t' '$9 ~ /^equivalent/ { split($9, word, " "); print $1, word[3] }' <<<"$rows")
+
+# ----------------------------------------------------------------------------
+# Selection
+# ----------------------------------------------------------------------------
+
+if [ "$#" -gt 0 ]; then
+  selected=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<<"$rows")
+elif [ "$all" -eq 1 ]; then
+  selected=$rows
+else
+  [ -f "$enabled" ] || fail "no list of enabled units $enabled"
+  units=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$enabled" | tr -s ' \t\n' ' ')
+  selected=$(awk -F'\t' -v units=" $units " 'index(units, " " $6 " ")' <<<"$rows")
+fi
+[ -n "$selected" ] || fail "no mutants selected"
+
+# ----------------------------------------------------------------------------
+# Copies and builds
+# ----------------------------------------------------------------------------
+
+# Verilator creates only the last level of its --Mdir, so build/ is made here
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1/build"
+  cp -a "$root/rtl" "$root/dv" "$root/Makefile" "$1/"
+}
+
+# A unit test runs from its own makefile, so another unit's makefile cannot break it
+makefile_of() {
+  local unit_mk=dv/unit/${1#unit-}/unit.mk
+  if [[ $1 == unit-* && -f $root/$unit_mk ]]; then
+    echo "$unit_mk"
+  else
+    echo Makefile
+  fi
+}
+
+# The build goal is the test target's prerequisites, except where the test
+# target builds inside its own recipe
+build_goal_of() {
+  local copy=$1 target=$2
+  case $target in
+    test-top) echo tb-build ;;
+    *)
+      { make -C "$copy" -f "$(makefile_of "$target")" BUILD="$copy/build" -pRrq "$target" 2>/dev/null || true; } |
+        awk -v rule="$target:" 'index($0, rule) == 1 { sub(/^[^:]*:[ \t]*/, ""); print; exit }'
+      ;;
+  esac
+}
+
+build() {
+  local copy=$1 target=$2 goal
+  goal=$(build_goal_of "$copy" "$target")
+  [ -n "$goal" ] || fail "no build step known for $target"
+  # shellcheck disable=SC2086
+  make -C "$copy" -f "$(makefile_of "$target")" BUILD="$copy/build" $goal >>"$copy/mutant.log" 2>&1
+}
+
+run_test() {
+  local copy=$1 target=$2 limit=$3
+  timeout --kill-after=30 "$limit" \
+    make -C "$copy" -f "$(makefile_of "$target")" BUILD="$copy/build" "$target" >>"$copy/mutant.log" 2>&1
+}
+
+# ----------------------------------------------------------------------------
+# Unmutated runs
+# ----------------------------------------------------------------------------
+
+# Every test must pass on the unmutated tree, or each mutant would count as killed
+declare -A limit
+for target in $(cut -f8 <<<"$selected" | sort -u); do
+  copy=$out/base-$target
+  copy_tree "$copy"
+  build "$copy" "$target" || fail "$target does not build unmutated, see $copy/mutant.log"
+  start=$(date +%s)
+  run_test "$copy" "$target" 3600 ||
+    fail "$target fails unmutated, see $copy/mutant.log"
+  seconds=$(($(date +%s) - start))
+  limit[$target]=${MUTANT_TIMEOUT:-$((10 * seconds + 60))}
+  printf '%-6s %-12s %-8s %-10s %-10s %5ss\n' base - - "$target" passed "$seconds"
+  rm -rf "$copy/build"
+done
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+
+squeeze() { tr -s ' ' <<<"$1" | sed -e 's/^ //' -e 's/ $//'; }
+
+# A line that moved is found by its text when that text occurs once in the file
+locate() {
+  local path=$1 line=$2 old
+  old=$(squeeze "$3")
+  if [ "$(squeeze "$(sed -n "${line}p" "$path")")" = "$old" ]; then
+    echo "$line"
+    return
+  fi
+  tr -s ' ' <"$path" | sed -e 's/^ //' -e 's/ $//' |
+    awk -v old="$old" '$0 == old { found = found " " NR; hits++ } END { if (hits == 1) print found + 0 }'
+}
+
+declare -A total
+failed=0
+mkdir -p "$out"
+: >"$out/results.tsv"
+
+while IFS=$'\t' read -r -u 3 id file line old new unit kind target status; do
+  copy=$out/$id
+  copy_tree "$copy"
+  note=
+  start=$(date +%s)
+
+  at=$(locate "$copy/$file" "$line" "$old")
+  if [ -z "$at" ]; then
+    result="line gone"
+  else
+    [ "$at" = "$line" ] || note="moved to line $at"
+    original=$(sed -n "${at}p" "$copy/$file")
+    LINE_TEXT="${original%%[! ]*}$new" awk -v at="$at" \
+      'NR == at { print ENVIRON["LINE_TEXT"]; next } { print }' \
+      "$root/$file" >"$copy/$file"
+    cmp -s "$root/$file" "$copy/$file" && fail "$id changes nothing"
+
+    if ! build "$copy" "$target"; then
+      result=no-build
+    elif run_test "$copy" "$target" "${limit[$target]}"; then
+      result=survived
+    else
+      case $? in
+        124 | 137) result=timeout ;;
+        *) result=killed ;;
+      esac
+    fi
+  fi
+  seconds=$(($(date +%s) - start))
+
+  case $result:$status in
+    survived:waived*) result=waived note="${status#waived }" ;;
+    survived:equivalent*) result=equivalent note="${status#equivalent }" ;;
+    killed:waived* | killed:equivalent*) note="killed although marked $status" ;;
+  esac
+  case $result in
+    killed | waived | equivalent) ;;
+    *) failed=1 ;;
+  esac
+  [ "$result" = survived ] || rm -rf "$copy/build"
+
+  total[$result]=$((${total[$result]:-0} + 1))
+  printf '%-6s %-12s %-8s %-10s %-10s %5ss  %s\n' "$id" "$unit" "$kind" "$target" "$result" "$seconds" "$note"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$seconds" "$note" >>"$out/results.tsv"
+done 3<<<"$selected"
+
+summary=
+for result in killed survived no-build "line gone" timeout waived equivalent; do
+  summary+="${summary:+, }${total[$result]:-0} $result"
+done
+echo "mutants: $summary"
+exit "$failed"
