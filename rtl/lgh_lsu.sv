@@ -189,6 +189,7 @@ module lgh_lsu
   wb_release_t  up_coh_wb_release;
   up_evict_t    up_coh_evict_u4;
   line_event_t  up_coh_wb_lookup_u2;
+  line_event_t  up_coh_victim_u2;
   wb_match_t    coh_up_wb_match_u2;
   wb_lines_t    coh_wb_lines;
   logic         coh_wb_retire;
@@ -470,6 +471,7 @@ module lgh_lsu
       .up_coh_wb_release_o    (up_coh_wb_release),
       .up_coh_evict_u4_o      (up_coh_evict_u4),
       .up_coh_wb_lookup_u2_o  (up_coh_wb_lookup_u2),
+      .up_coh_victim_u2_o     (up_coh_victim_u2),
       .coh_up_wb_match_u2_i   (coh_up_wb_match_u2),
       .up_inv_u4_o            (up_inv_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
@@ -575,6 +577,7 @@ module lgh_lsu
       .up_coh_evict_u4_i      (up_coh_evict_u4),
       .up_coh_compack_u5_i    (up_coh_compack_u5),
       .up_coh_wb_lookup_u2_i  (up_coh_wb_lookup_u2),
+      .up_coh_victim_u2_i     (up_coh_victim_u2),
       .coh_up_wb_match_u2_o   (coh_up_wb_match_u2),
       .coh_wb_lines_o         (coh_wb_lines),
       .coh_wb_retire_o        (coh_wb_retire),

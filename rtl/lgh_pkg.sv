@@ -725,8 +725,9 @@ package lgh_pkg;
   } mshr_install_t;
 
   typedef struct packed {
-    logic      valid;
-    mshr_idx_t mshr;
+    logic       valid;
+    mshr_idx_t  mshr;
+    line_addr_t line;
   } mshr_event_t;
 
   // Store written into a line whose fill buffer still has readers

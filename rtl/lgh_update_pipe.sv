@@ -46,6 +46,7 @@ module lgh_update_pipe
     output wb_release_t  up_coh_wb_release_o,
     output up_evict_t    up_coh_evict_u4_o,
     output line_event_t  up_coh_wb_lookup_u2_o,
+    output line_event_t  up_coh_victim_u2_o,
     input  wb_match_t    coh_up_wb_match_u2_i,
     output line_event_t  up_inv_u4_o,
 
@@ -468,6 +469,9 @@ module lgh_update_pipe
     up_coh_wb_lookup_u2_o.valid = u2_q.valid && (u2_q.kind == KIND_SNOOP);
     up_coh_wb_lookup_u2_o.line = u2_q.line;
 
+    up_coh_victim_u2_o.valid = u2_q.valid && (u2_q.kind == KIND_INSTALL) && u2_look_q.evict;
+    up_coh_victim_u2_o.line = {u2_look_q.victim_tag, u2_q.line[SET_W-1:0]};
+
     up_coh_wb_release_o.valid = u2_q.valid && (u2_q.kind == KIND_INSTALL) && u2_q.wb_held &&
         !u2_look_q.evict;
     up_coh_wb_release_o.wb = u2_q.wb;
@@ -629,6 +633,7 @@ module lgh_update_pipe
 
     u4_installed_d.valid = u3_q.valid && (u3_q.kind == KIND_INSTALL);
     u4_installed_d.mshr = u3_q.mshr;
+    u4_installed_d.line = u3_q.line;
     u4_compack_d = u4_installed_d;
 
     u4_sb_done_d.valid = u3_q.valid && u3_look_q.perform &&

@@ -160,6 +160,7 @@ module lgh_up_tb
   wb_release_t                   up_coh_wb_release;
   up_evict_t                     up_coh_evict_u4;
   line_event_t                   up_coh_wb_lookup_u2;
+  line_event_t                   up_coh_victim_u2;
   wb_match_t                     coh_up_wb_match_u2;
   line_event_t                   up_inv_u4;
   up_tag_rd_t                    up_dc_tag_rd_u0;
@@ -273,6 +274,7 @@ module lgh_up_tb
       .up_coh_wb_release_o    (up_coh_wb_release),
       .up_coh_evict_u4_o      (up_coh_evict_u4),
       .up_coh_wb_lookup_u2_o  (up_coh_wb_lookup_u2),
+      .up_coh_victim_u2_o     (up_coh_victim_u2),
       .coh_up_wb_match_u2_i   (coh_up_wb_match_u2),
       .up_inv_u4_o            (up_inv_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
