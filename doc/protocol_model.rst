@@ -1,0 +1,312 @@
+===============
+Protocol Models
+===============
+
+The coherence protocol and the update pipe are model-checked in Murphi with
+rumur before the coherence RTL is written. Two models are kept in
+``dv/model``. The message model (``lgh_msg.m``) holds two L1s and the home
+node and checks the protocol of the Coherence Port and Protocol section of
+the architecture. The pipeline model (``lgh_pipe.m``) holds one L1's update
+pipe cycle by cycle, with its load queue and store buffer, against an
+abstract home and a second hart. ``make model`` generates each checker,
+compiles it with ``cc -O2 -mcx16`` and runs it on one thread. The target is
+not part of CI.
+
+1. Message Model
+================
+
+1.1 Contents
+------------
+
+Each L1 holds the array states M, E, S and I, an MSHR state per line (IS_D,
+IM_D, SM_A and the grant held in the fill buffer until it is installed) and
+a writeback entry per line (MI_A, EI_A, SI_A, II_A). The home holds a
+directory entry per line (I, S with a sharer set, or one owner), memory, the
+open transaction and the queue of waiting Gets in arrival order. Every
+message of the port is modeled, and the channels between an L1 and the home
+are unordered, one slot per hart, line and channel.
+
+A message that arrives in a state that does not expect it stops the check
+with an error. This covers both sides: an L1 that receives a grant it did
+not ask for, a snoop for a line that is granted but not yet installed, or an
+Inv to an owner, and a home that receives an InvAck or SnoopData it did not
+ask for, a CompAck from a hart that is not the requester, or a SnoopAck from
+the recorded owner.
+
+The sizes are given in the following table.
+
+==========================  =====  ==========================================
+Item                        Value  Note
+==========================  =====  ==========================================
+Harts                       2      scalarset, symmetry reduced
+Lines                       2      scalarset, both in one set
+Ways per set                2      so one Upgrade per set may be outstanding
+Data values                 2      scalarset
+MSHRs per L1                2
+Writeback entries per L1    1
+Snoop buffer entries        2      home grants as many snoop credits
+Snoop-response credits      2      equal to the snoop buffer
+Get, Put, CompAck credits   1      per L1, returned on acceptance
+LR hold bound               1      abstract count of the 32-cycle bound
+==========================  =====  ==========================================
+
+Stores, AMOs, LR, SC, Gets, Upgrades and evictions are issued by the core
+side at any time their guard allows. An AMO holds its line from its start to
+its write, and a snoop to that line waits. An LR opens a reservation on a
+line in M, a snoop to it waits, and each step of a waiting snoop advances
+the hold count until the reservation is cleared. Neither hold starts on a
+line on which a snoop already waits.
+
+1.2 Properties
+--------------
+
+The checks are listed below.
+
+=========================  ==================================================
+Check                      Form
+=========================  ==================================================
+Single writer              A line in E or M at one L1 is I at every other
+Data value                 Every S, E or M copy, every writeback entry whose
+                           Put is still in flight, every fill and memory
+                           without an owner hold the last value written
+One transaction per line   Never an MSHR and a writeback entry for one line
+Holds                      AMO and LR holds only on lines in M
+Evictable way              Upgrades and reservations never bar every way
+Unexpected message         Error in every receive rule
+Snoop not blocked          A snoop waits only for an AMO or LR hold on its
+                           own line, and finds a snoop-response credit
+Deadlock                   rumur stuttering detection
+Progress                   From every state, a state is reachable with no
+                           open transaction, writeback or snoop
+=========================  ==================================================
+
+1.3 Left Out
+------------
+
+The model leaves out the following, to keep the run within five minutes.
+
+- A third L1. Inv is therefore sent to at most one sharer at a time.
+- More than two lines. At two lines neither deadlock of section 4.4 can
+  form, so both are checked in the reduced configurations of that section.
+- The store buffer. A store writes a line in E or M in one step, and the
+  install that performs the SB head's store is checked in the pipeline
+  model.
+- PutM data as a separate writeback-class message. The PutM carries its
+  data, which is equivalent because the home pairs them by writeback entry.
+- Credit return latency. A credit returns in the step that accepts the
+  message, and the response-in channel has no credits because an L1 always
+  sinks a response into its MSHR or writeback entry.
+- Store order. It follows here from atomic stores and the data-value check,
+  and it is checked directly in the pipeline model.
+
+2. Pipeline Model
+=================
+
+2.1 Contents
+------------
+
+The model steps the update pipe one clock per rule, with registers U0 to U5
+and the work of section 5 of the architecture in each stage. The sources are
+snoops (first priority), fill installs and SB drains. U0 holds its operation
+while an older operation on the same set is in U1 to U4. A drain that finds
+its line without write permission at U2 cancels every younger drain behind
+it and rewinds the SB to its entry. An install with an M grant performs the
+SB head's store in the same operation. U4 writes the array and broadcasts an
+invalidated or evicted line to the load queue, and U5 answers the snoop or
+sends CompAck.
+
+Two lines share each set and each set has one way. The modeled hart holds a
+store buffer of two committed stores (A then B) and a load queue of two
+loads (D then C), which read the array in LT and are squashed by the
+broadcast under rules 1 and 2 of the Ordering section. The other hart stores
+C then D and loads B then A through the home, which sends Inv, FwdGetS and
+FwdGetM and grants the modeled hart's GetS and GetM. A dirty victim reaches
+memory at U4, and the home holds a granted line until CompAck.
+
+The lines are placed as shown in the following table.
+
+=====  ===  ===========================================
+Line   Set  Use
+=====  ===  ===========================================
+A      0    Stored by this hart, loaded by the other
+B      1    Stored by this hart, loaded by the other
+C      0    Stored by the other hart, loaded by this one
+D      1    Stored by the other hart, loaded by this one
+=====  ===  ===========================================
+
+When both programs finish, the model returns to reset, so a state that
+cannot finish shows as a deadlock or a failed liveness check.
+
+2.2 Properties
+--------------
+
+The checks are listed below.
+
+=======================  ====================================================
+Check                    Form
+=======================  ====================================================
+Single writer            A line in E or M at this hart is recorded as owned
+Data value               A present line not owned here equals memory
+Store order              A drain or install performs only the SB head, and
+                         the other hart never loads B=1 and then A=0
+Load order               This hart never commits D=1 and then C=0
+Row conflict             A load never commits a value read from a tag row
+                         that U4 wrote in the same cycle
+Deadlock and progress    rumur stuttering detection, and every run finishes
+=======================  ====================================================
+
+2.3 Left Out
+------------
+
+The model leaves out the following.
+
+- AMO, LR and SC, the starvation counter, scrubs and prefetches other than
+  a GetS of B. Holds are checked in the message model.
+- The writeback buffer. A victim's data reaches memory at U4.
+- More than one way per set and more than two SB entries.
+- Forwarding from the SQ and SB, because the loads read lines that this
+  hart does not store.
+- Load-pipe stages after LT. The broadcast is applied to loads in the same
+  cycle they read, which is the case the architecture calls out.
+
+3. Results
+==========
+
+The runs of ``make model`` are given in the following table. Both ran on
+one thread of a shared machine under heavy load, and the time includes the
+liveness pass that follows the search.
+
+=========  =========  ===========  =====  ===============
+Model      States     Rules fired  Time   Result
+=========  =========  ===========  =====  ===============
+lgh_msg    2,240,058  17,782,767   602 s  No error found
+lgh_pipe   642,963    2,912,853    238 s  No error found
+=========  =========  ===========  =====  ===============
+
+The message model runs past the five-minute limit at this size and must be
+cut down further before it is relied on as part of ``make model``. Its
+search alone took 466 s.
+
+4. Findings and Decisions
+=========================
+
+4.1 Load Reads a Tag Row Written at U4
+--------------------------------------
+
+The tag RAMs return an undefined row when a row is read and written in the
+same cycle. A load in LT that reads the set that an install writes at U4 in
+the same cycle is not caught by the squash broadcast, because the install
+broadcasts only its victim, so the load could complete with an undefined
+hit. The pipeline model found it on the first run. U4 therefore drives the
+set of every tag write to the load pipes, and a load in LT on that set
+replays. The broadcast of section 6 remains for invalidations and
+evictions, which change state flops only.
+
+4.2 Install Performs a Store That a Drain Also Carries
+------------------------------------------------------
+
+After the SB head's drain fails and the head waits for ownership, the grant
+clears the wait and the SB may issue the next drain before a pending
+install of the younger entry's line has reached U4. That install then
+performs the younger entry as the new head, and the drain of the same entry
+behind it writes it a second time. An install that performs the SB head's
+store therefore cancels any drain of that entry still in U0 to U3.
+
+4.3 Requests Against a Victim in Flight
+---------------------------------------
+
+An install chooses its victim at U2 and evicts it at U4. A request for the
+victim line (an SB ownership request from S, a load miss) issued between
+the two would give the line a Put and a Get at once. The following rules
+were needed.
+
+- A line chosen as victim at U2 counts as a writeback in flight from that
+  cycle, so no request for it starts until the writeback entry retires.
+- Victim choice at U2 skips a line with an MSHR outstanding. When no way is
+  evictable the install is dropped at U2 and reissued from U0 later, like a
+  failed drain.
+
+4.4 Drain Cancel and Rewind
+---------------------------
+
+With the cancel of younger drains removed, the pipeline model fails in 12
+steps: B is owned after a prefetch, drain A fails at U2 because A is
+absent, and drain B one cycle behind writes B while A is still the SB head.
+With the cancel in place the model passes.
+
+4.5 Deadlocks of the Lead Rules
+-------------------------------
+
+With one way per set and the evictable-way rule removed, the message model
+deadlocks in 30 steps: each hart holds its one way in SM_A with its Upgrade
+queued at the home behind the other hart's GetS, and each hart's GetS grant
+waits for a victim. With the rule an Upgrade is issued only while another
+way stays evictable. At the model's two ways this allows one Upgrade per
+set, and no deadlock or progress failure is found.
+
+The writeback-buffer deadlock needs three lines at one way and was not run
+within the time of this check. The model implements the lead rule (a Put
+waits only for messages its own L1 owes for the line), and at its size no
+deadlock is found.
+
+4.6 Decisions Written Down
+--------------------------
+
+The decisions below were made while writing the models and bind the designs
+of lgh_coh, lgh_mshr and lgh_update_pipe.
+
+- A FwdGetS or FwdGetM answered from a writeback entry in MI_A or EI_A moves
+  it to II_A. The home keeps the hart as a sharer after FwdGetS, treats its
+  later PutM as stale, and may later send it an Inv, which is answered with
+  InvAck.
+- The home records a grant in the directory when it sends the grant, and
+  removes a sharer when its InvAck arrives.
+- A Put that the home has processed leaves the writeback entry holding data
+  that is no longer current until PutAck arrives. The entry must not be used
+  as a data source for anything but a snoop answered before the PutAck.
+- A SnoopAck from the recorded owner is a protocol error. The owner always
+  holds the line in the array or in the writeback buffer.
+- The response-in channel needs no credit checks at the L1 because a
+  response always has its MSHR or writeback entry.
+- After a failed drain of the SB head, no drain is issued until the head's
+  line is held in E or M or its install has performed the store.
+
+5. Directed Tests
+=================
+
+Each counterexample is restated below as a directed test for the RTL
+testbench. The cycle offsets are those of the update pipe.
+
+.. list-table:: Directed tests from the models
+   :header-rows: 1
+
+   * - Test
+     - Initial state
+     - Sequence
+     - Expected outcome
+   * - Tag row written under a load
+     - Set s empty, load X (set s) missing, GetS X granted
+     - Issue load X so that its LT coincides with the install of X at U4
+     - The load replays and then completes with the installed data
+   * - Install and drain of one entry
+     - SB holds A then B, both lines absent, the head's drain has failed
+     - GetM A and GetM B granted in order, install A, then install B while
+       the drain of B is issued
+     - B is written exactly once, and the SB head advances past B once
+   * - Request against a victim
+     - B in S, SB holds a store to B, install of D (same set) past U2
+     - Ownership request for B in the cycle after the U2 victim decision
+     - The request waits until the writeback of B retires, and B is never
+       owned while the home records it as I
+   * - Drain behind a failed drain
+     - B held in E after a prefetch, A absent, SB holds A then B
+     - Drain A and drain B issued on consecutive cycles
+     - Drain B is cancelled at U2 of drain A, the SB rewinds to A, B is
+       written only after A, and a second hart never reads B=1 then A=0
+   * - All ways in SM_A
+     - One way per set (or every way of a set in SM_A), two harts, each
+       holding the other's line in S
+     - Each hart issues GetS for the other hart's line, then upgrades its
+       own line
+     - The second Upgrade is held back by the evictable-way rule and both
+       GetS installs complete

@@ -1,0 +1,29 @@
+# ----------------------------------------------------------------------------
+# model.mk
+# Murphi protocol models checked with rumur
+# ----------------------------------------------------------------------------
+
+MODEL_DIR   := dv/model
+MODEL_BUILD := build/model
+MODEL_NAMES := lgh_msg lgh_pipe
+MODEL_CC    := cc
+MODEL_FLAGS := -O2 -mcx16
+
+.PHONY: model
+model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES)))
+
+# One thread, so the run time matches the five-minute limit on one core.
+# The checker exits non-zero on any error, and the grep fails a run that
+# did not reach its final report.
+$(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
+	@mkdir -p $(MODEL_BUILD)
+	rumur --threads 1 --colour off --output $@ $<
+
+$(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
+	$(MODEL_CC) $(MODEL_FLAGS) -o $@ $< -lpthread
+
+$(MODEL_BUILD)/%.log: $(MODEL_BUILD)/%.bin
+	./$< > $@.tmp 2>&1 || (tail -n 40 $@.tmp; exit 1)
+	grep -q "No error found" $@.tmp
+	grep -E "states, .* rules fired" $@.tmp
+	mv $@.tmp $@
