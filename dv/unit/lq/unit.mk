@@ -1,0 +1,35 @@
+# ----------------------------------------------------------------------------
+# unit.mk
+# Load queue and store buffer unit tests
+# ----------------------------------------------------------------------------
+
+LQ_UNIT_DIR  := dv/unit/lq
+LQ_BUILD_DIR := build/unit-lq
+LQ_SEEDS     ?= 1 2 3 4
+LQ_CFLAGS    := -O1 -std=c++17 -I$(abspath dv/tb)
+LQ_SOURCES   := rtl/lgh_pkg.sv \
+                rtl/lgh_lq.sv \
+                rtl/chk/lgh_lq_chk.sv
+SB_SOURCES   := rtl/lgh_pkg.sv \
+                rtl/lgh_sb.sv \
+                rtl/chk/lgh_sb_chk.sv
+
+.PHONY: unit-lq
+
+$(LQ_BUILD_DIR)/lq/Vlgh_lq: $(LQ_SOURCES) $(LQ_UNIT_DIR)/lq_test.cpp dv/tb/lgh_tb_bits.h
+	@mkdir -p $(LQ_BUILD_DIR)/lq
+	verilator --cc --exe --build -j 2 --assert -Wno-fatal \
+	  --top-module lgh_lq --Mdir $(LQ_BUILD_DIR)/lq -CFLAGS "$(LQ_CFLAGS)" \
+	  $(LQ_SOURCES) $(abspath $(LQ_UNIT_DIR)/lq_test.cpp)
+
+$(LQ_BUILD_DIR)/sb/Vlgh_sb: $(SB_SOURCES) $(LQ_UNIT_DIR)/sb_test.cpp dv/tb/lgh_tb_bits.h
+	@mkdir -p $(LQ_BUILD_DIR)/sb
+	verilator --cc --exe --build -j 2 --assert -Wno-fatal \
+	  --top-module lgh_sb --Mdir $(LQ_BUILD_DIR)/sb -CFLAGS "$(LQ_CFLAGS)" \
+	  $(SB_SOURCES) $(abspath $(LQ_UNIT_DIR)/sb_test.cpp)
+
+unit-lq: $(LQ_BUILD_DIR)/lq/Vlgh_lq $(LQ_BUILD_DIR)/sb/Vlgh_sb
+	@for seed in $(LQ_SEEDS); do \
+	  $(LQ_BUILD_DIR)/lq/Vlgh_lq $$seed || exit 1; \
+	  $(LQ_BUILD_DIR)/sb/Vlgh_sb $$seed || exit 1; \
+	done

@@ -1,0 +1,588 @@
+// ----------------------------------------------------------------------------
+// lgh_lq.sv
+// Load queue with replay scheduling and squash tracking
+// ----------------------------------------------------------------------------
+
+module lgh_lq
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic    [DISP_N-1:0] core_lq_disp_valid_i,
+    input  disp_t   [DISP_N-1:0] core_lq_disp_i,
+    input  sq_pos_t [DISP_N-1:0] sq_lq_disp_pos_i,
+    output lq_pos_t [DISP_N-1:0] lq_disp_pos_o,
+    output logic                 lq_disp_ready_o,
+
+    // Commit and flush
+    input commit_t core_lq_commit_i,
+    input logic    core_lq_flush_valid_i,
+    input flush_t  core_lq_flush_i,
+
+    // Load pipes
+    input  lq_pos_t    [LP_N-1:0] lp_lq_info_idx_la_i,
+    output lq_info_t   [LP_N-1:0] lq_lp_info_la_o,
+    output logic       [LP_N-1:0] lq_lp_replay_soon_o,
+    output lq_replay_t [LP_N-1:0] lq_lp_replay_la_o,
+    input  lp_lq_wb_t  [LP_N-1:0] lp_lq_wb_lw_i,
+
+    // Squash sources
+    input line_event_t up_lq_inv_u4_i,
+    input sp_viol_t    sp_lq_viol_sm_i,
+
+    // Wake-up events
+    input sp_sq_wr_t   sp_lq_addr_sm_i,
+    input logic        core_lq_std_valid_i,
+    input st_data_t    core_lq_std_i,
+    input tlb_wake_t   tlb_lq_wake_i,
+    input mshr_event_t up_lq_installed_u4_i,
+    input mshr_event_t mshr_lq_retire_i,
+    input logic        coh_lq_wb_retire_i,
+    input up_sb_done_t up_lq_drain_done_u4_i,
+    input sq_order_t   sq_lq_order_i,
+    input logic        sq_lq_ord_done_i,
+
+    // MSHR release and squash request
+    output lq_vec_t lq_mshr_free_o,
+    output logic    lq_core_squash_valid_o,
+    output squash_t lq_core_squash_o
+);
+
+  localparam int unsigned PTR_W = LQ_IDX_W + 1;
+  localparam int unsigned SUB_N = LQ_N / LP_N;
+  localparam int unsigned SUB_W = $clog2(SUB_N);
+  localparam int unsigned PIPE_W = $clog2(LP_N);
+  localparam int unsigned WAKE_TAG_W = 6;
+  localparam int unsigned LIMIT = LQ_N - DISP_N;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [LQ_IDX_W-1:0] idx_t;
+  typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
+
+  // Events of this cycle that can wake a parked load
+  typedef struct packed {
+    logic      walk;
+    walk_idx_t walk_slot;
+    logic      fill;
+    mshr_idx_t fill_mshr;
+    logic      mshr_free;
+    logic      store_data;
+    sq_pos_t   store_data_sq;
+    logic      store_addr;
+    sq_pos_t   store_addr_sq;
+    logic      drain;
+    logic      order;
+  } wake_events_t;
+
+  function automatic logic wake_hit(wake_e wake, wake_tag_t tag, wake_events_t source);
+    case (wake)
+      WAKE_NEXT: return 1'b1;
+      WAKE_WALK:
+      return source.walk && (tag == WAKE_TAG_ANY || tag == wake_tag_t'(source.walk_slot));
+      WAKE_FILL: return source.fill && (tag == wake_tag_t'(source.fill_mshr));
+      WAKE_MSHR_FREE: return source.mshr_free;
+      WAKE_STORE_DATA: return source.store_data && (tag == wake_tag_t'(source.store_data_sq.idx));
+      WAKE_STORE_ADDR: return source.store_addr && (tag == wake_tag_t'(source.store_addr_sq.idx));
+      WAKE_DRAIN: return source.drain;
+      // No scrub-done event reaches the queue, so a scrub waiter retries at
+      // once and parks again while the error is still in the array.
+      WAKE_SCRUB: return 1'b1;
+      default: return source.order;
+    endcase
+  endfunction
+
+  function automatic logic walk_match(wake_e wake, wake_tag_t tag, logic walk_valid,
+                                      walk_idx_t slot);
+    return wake == WAKE_WALK && walk_valid && tag == wake_tag_t'(slot);
+  endfunction
+
+  function automatic logic fill_hit(wake_e wake, wake_tag_t tag, logic fill_valid, mshr_idx_t mshr);
+    return wake == WAKE_FILL && fill_valid && tag == wake_tag_t'(mshr);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  ptr_t                                    head_q;
+  ptr_t                                    tail_q;
+  logic                                    ready_q;
+
+  logic       [      LQ_N-1:0]             valid_q;
+  logic       [      LQ_N-1:0]             wrap_q;
+  logic       [      LQ_N-1:0]             exec_q;
+  logic       [      LQ_N-1:0]             wait_q;
+  logic       [      LQ_N-1:0]             woken_q;
+  logic       [      LQ_N-1:0]             flight_q;
+  logic       [      LQ_N-1:0]             fill_q;
+  logic       [      LQ_N-1:0]             mark_q;
+
+  rob_id_t    [      LQ_N-1:0]             rob_id_q;
+  sq_pos_t    [      LQ_N-1:0]             sq_older_q;
+  wake_e      [      LQ_N-1:0]             wake_q;
+  wake_tag_t  [      LQ_N-1:0]             tag_q;
+  vaddr_t     [      LQ_N-1:0]             va_q;
+  size_e      [      LQ_N-1:0]             size_q;
+  logic       [      LQ_N-1:0]             sign_q;
+  xlat_t      [      LQ_N-1:0]             xlat_q;
+  mshr_idx_t  [      LQ_N-1:0]             mshr_q;
+  word_addr_t [      LQ_N-1:0]             word_q;
+  byte_mask_t [      LQ_N-1:0]             bytes_q;
+
+  lq_replay_t [      LP_N-1:0]             replay_q;
+  lq_vec_t                                 free_q;
+  logic                                    squash_valid_q;
+  squash_t                                 squash_q;
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+
+  logic       [    DISP_N-1:0]             disp_load;
+  logic       [DISP_CNT_W-1:0]             disp_count;
+  logic       [      LQ_N-1:0]             alloc;
+  logic       [      LQ_N-1:0][DISP_N-1:0] alloc_slot;
+
+  always_comb begin
+    disp_count = '0;
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      disp_load[slot]     = core_lq_disp_valid_i[slot] && core_lq_disp_i[slot].op == MOP_LOAD;
+      lq_disp_pos_o[slot] = lq_pos_t'(tail_q + ptr_t'(disp_count));
+      disp_count          = disp_count + DISP_CNT_W'(disp_load[slot]);
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      for (int slot = 0; slot < DISP_N; slot++) begin
+        alloc_slot[entry][slot] = disp_load[slot] && !core_lq_flush_valid_i &&
+            lq_disp_pos_o[slot].idx == idx_t'(entry);
+      end
+      alloc[entry] = |alloc_slot[entry];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Commit and flush
+  // --------------------------------------------------------------------------
+
+  logic [LQ_N-1:0] commit_free;
+  logic [LQ_N-1:0] flush_free;
+  logic [LQ_N-1:0] free;
+  ptr_t            head_d;
+  ptr_t            tail_d;
+  ptr_t            used_d;
+
+  idx_t [LQ_N-1:0] head_offset;
+  ptr_t            flush_offset;
+
+  // Ages are compared as distances from the head, because a flush at the
+  // tail of a full queue names the index of the head with the other wrap bit.
+  assign flush_offset = ptr_t'(core_lq_flush_i.lq) - head_q;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      head_offset[entry] = idx_t'(entry) - head_q[LQ_IDX_W-1:0];
+      commit_free[entry] = valid_q[entry] &&
+          {1'b0, head_offset[entry]} < PTR_W'(core_lq_commit_i.ld_count);
+      flush_free[entry] = valid_q[entry] && core_lq_flush_valid_i &&
+          {1'b0, head_offset[entry]} >= flush_offset;
+    end
+    free   = commit_free | flush_free;
+    head_d = head_q + ptr_t'(core_lq_commit_i.ld_count);
+    tail_d = core_lq_flush_valid_i ? ptr_t'(core_lq_flush_i.lq) : tail_q + ptr_t'(disp_count);
+    used_d = tail_d - head_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      ready_q <= 1'b1;
+      free_q  <= '0;
+    end else begin
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      ready_q <= used_d <= PTR_W'(LIMIT);
+      free_q  <= free;
+    end
+  end
+
+  assign lq_disp_ready_o = ready_q;
+  assign lq_mshr_free_o  = free_q;
+
+  // The SQ side of the flush and commit belongs to the SQ
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^core_lq_commit_i.st_count ^ ^core_lq_flush_i.sq ^ ^sp_lq_viol_sm_i.sq ^
+      ^core_lq_std_i.data ^ ^mshr_lq_retire_i ^ ^up_lq_installed_u4_i ^ ^up_lq_drain_done_u4_i.idx ^
+      ^sp_lq_addr_sm_i.va ^ ^sp_lq_addr_sm_i.pa ^ ^sp_lq_addr_sm_i.size ^
+      ^sp_lq_addr_sm_i.mask ^ ^sp_lq_addr_sm_i.exc ^ ^sp_lq_addr_sm_i.walk;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Info read
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      lq_lp_info_la_o[pipe].rob_id   = rob_id_q[lp_lq_info_idx_la_i[pipe].idx];
+      lq_lp_info_la_o[pipe].sq_older = sq_older_q[lp_lq_info_idx_la_i[pipe].idx];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Wake-up events
+  // --------------------------------------------------------------------------
+
+  wake_events_t            events;
+  logic         [LQ_N-1:0] event_wake;
+  logic         [LQ_N-1:0] event_fill;
+  logic         [LQ_N-1:0] event_walk;
+
+  always_comb begin
+    events.walk          = tlb_lq_wake_i.valid;
+    events.walk_slot     = tlb_lq_wake_i.slot;
+    events.fill          = up_lq_installed_u4_i.valid;
+    events.fill_mshr     = up_lq_installed_u4_i.mshr;
+    events.mshr_free     = mshr_lq_retire_i.valid || coh_lq_wb_retire_i;
+    events.store_data    = core_lq_std_valid_i;
+    events.store_data_sq = core_lq_std_i.sq;
+    events.store_addr    = sp_lq_addr_sm_i.valid && !sp_lq_addr_sm_i.park;
+    events.store_addr_sq = sp_lq_addr_sm_i.sq;
+    events.drain         = up_lq_drain_done_u4_i.valid;
+    events.order         = sq_lq_ord_done_i;
+  end
+
+  // A parking load also counts the events of the two previous cycles, because
+  // the SQ and SB choose its wake cause in LT or LM and an event there would
+  // otherwise be lost. Walker and fill tags can be granted again at once, so
+  // their events are not kept.
+  wake_events_t [1:0] recent_q;
+  wake_events_t       recent_next;
+
+  always_comb begin
+    recent_next      = events;
+    recent_next.walk = 1'b0;
+    recent_next.fill = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= '0;
+    end else begin
+      recent_q <= {recent_q[0], recent_next};
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      event_wake[entry] = wait_q[entry] && wake_hit(wake_q[entry], tag_q[entry], events);
+      event_fill[entry] = wait_q[entry] &&
+          fill_hit(wake_q[entry], tag_q[entry], events.fill, events.fill_mshr);
+      event_walk[entry] = wait_q[entry] &&
+          walk_match(wake_q[entry], tag_q[entry], events.walk, events.walk_slot);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Writeback decode
+  // --------------------------------------------------------------------------
+
+  logic [LP_N-1:0]             wb_live;
+  logic [LP_N-1:0]             wb_woken;
+  logic [LP_N-1:0]             wb_fill;
+  logic [LP_N-1:0]             wb_walk;
+  logic [LQ_N-1:0]             wb_write;
+  logic [LQ_N-1:0][PIPE_W-1:0] wb_pipe;
+
+  always_comb begin
+    wb_write = '0;
+    wb_pipe  = '0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      wb_live[pipe] = lp_lq_wb_lw_i[pipe].valid && valid_q[lp_lq_wb_lw_i[pipe].lq.idx] &&
+          wrap_q[lp_lq_wb_lw_i[pipe].lq.idx] == lp_lq_wb_lw_i[pipe].lq.wrap &&
+          !free[lp_lq_wb_lw_i[pipe].lq.idx];
+      wb_woken[pipe] = wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, events) ||
+          wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, recent_q[0]) ||
+          wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, recent_q[1]);
+      wb_fill[pipe] = fill_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, events.fill,
+                               events.fill_mshr);
+      wb_walk[pipe] = walk_match(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag,
+                                 events.walk, events.walk_slot);
+      if (wb_live[pipe]) begin
+        wb_write[lp_lq_wb_lw_i[pipe].lq.idx] = 1'b1;
+        wb_pipe[lp_lq_wb_lw_i[pipe].lq.idx]  = PIPE_W'(pipe);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Replay pick
+  // --------------------------------------------------------------------------
+
+  // Pipe p serves the entries whose index is p modulo LP_N, oldest first.
+  logic [LQ_N-1:0]            pickable;
+  logic [LP_N-1:0][SUB_N-1:0] pick_request;
+  logic [LP_N-1:0][SUB_N-1:0] pick_upper;
+  idx_t [LP_N-1:0]            pick_start;
+  logic [LP_N-1:0][SUB_W-1:0] pick_low;
+  logic [LP_N-1:0][SUB_W-1:0] pick_high;
+  logic [LP_N-1:0]            pick_found;
+  idx_t [LP_N-1:0]            pick_idx;
+  logic [LQ_N-1:0]            picked;
+
+  always_comb begin
+    pickable = woken_q & ~flight_q & valid_q;
+    picked   = '0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      pick_start[pipe] = (head_q[LQ_IDX_W-1:0] + idx_t'(LP_N - 1 - pipe)) >> PIPE_W;
+      for (int sub = 0; sub < SUB_N; sub++) begin
+        pick_request[pipe][sub] = pickable[sub*LP_N+pipe];
+        pick_upper[pipe][sub]   = pickable[sub*LP_N+pipe] && idx_t'(sub) >= pick_start[pipe];
+      end
+      pick_low[pipe]  = '0;
+      pick_high[pipe] = '0;
+      for (int sub = SUB_N - 1; sub >= 0; sub--) begin
+        if (pick_request[pipe][sub]) pick_low[pipe] = SUB_W'(sub);
+        if (pick_upper[pipe][sub]) pick_high[pipe] = SUB_W'(sub);
+      end
+      pick_found[pipe] = |pick_request[pipe];
+      pick_idx[pipe]   = |pick_upper[pipe] ? idx_t'({pick_high[pipe], PIPE_W'(pipe)})
+                                           : idx_t'({pick_low[pipe], PIPE_W'(pipe)});
+      if (pick_found[pipe] && !free[pick_idx[pipe]]) picked[pick_idx[pipe]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      lq_lp_replay_soon_o[pipe] = pick_found[pipe] && !free[pick_idx[pipe]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q <= '0;
+    end else begin
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        replay_q[pipe].valid <= lq_lp_replay_soon_o[pipe];
+        if (lq_lp_replay_soon_o[pipe]) begin
+          replay_q[pipe].lq       <= lq_pos_t'({wrap_q[pick_idx[pipe]], pick_idx[pipe]});
+          replay_q[pipe].sq_older <= sq_older_q[pick_idx[pipe]];
+          replay_q[pipe].va       <= va_q[pick_idx[pipe]];
+          replay_q[pipe].size     <= size_q[pick_idx[pipe]];
+          replay_q[pipe].sign     <= sign_q[pick_idx[pipe]];
+          replay_q[pipe].xlat     <= xlat_q[pick_idx[pipe]];
+          replay_q[pipe].fill     <= fill_q[pick_idx[pipe]];
+          replay_q[pipe].mshr     <= mshr_q[pick_idx[pipe]];
+        end
+      end
+    end
+  end
+
+  assign lq_lp_replay_la_o = replay_q;
+
+  // --------------------------------------------------------------------------
+  // Entry control
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      wrap_q   <= '0;
+      exec_q   <= '0;
+      wait_q   <= '0;
+      woken_q  <= '0;
+      flight_q <= '0;
+      fill_q   <= '0;
+    end else begin
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        if (free[entry]) begin
+          valid_q[entry]  <= 1'b0;
+          exec_q[entry]   <= 1'b0;
+          wait_q[entry]   <= 1'b0;
+          woken_q[entry]  <= 1'b0;
+          flight_q[entry] <= 1'b0;
+          fill_q[entry]   <= 1'b0;
+        end else if (alloc[entry]) begin
+          valid_q[entry]  <= 1'b1;
+          wrap_q[entry]   <= tail_q[LQ_IDX_W] ^ (idx_t'(entry) < tail_q[LQ_IDX_W-1:0]);
+          exec_q[entry]   <= 1'b0;
+          wait_q[entry]   <= 1'b0;
+          woken_q[entry]  <= 1'b0;
+          flight_q[entry] <= 1'b0;
+          fill_q[entry]   <= 1'b0;
+        end else if (wb_write[entry]) begin
+          flight_q[entry] <= 1'b0;
+          case (lp_lq_wb_lw_i[wb_pipe[entry]].outcome)
+            LDO_DONE: begin
+              exec_q[entry]  <= 1'b1;
+              wait_q[entry]  <= 1'b0;
+              woken_q[entry] <= 1'b0;
+            end
+            LDO_PARK: begin
+              exec_q[entry]  <= fill_q[entry] || wb_fill[wb_pipe[entry]];
+              fill_q[entry]  <= fill_q[entry] || wb_fill[wb_pipe[entry]];
+              wait_q[entry]  <= !wb_woken[wb_pipe[entry]];
+              woken_q[entry] <= wb_woken[wb_pipe[entry]];
+            end
+            default: begin
+              exec_q[entry]  <= 1'b0;
+              wait_q[entry]  <= 1'b0;
+              woken_q[entry] <= 1'b0;
+            end
+          endcase
+        end else begin
+          if (event_wake[entry]) begin
+            wait_q[entry]  <= 1'b0;
+            woken_q[entry] <= 1'b1;
+          end
+          if (event_fill[entry]) begin
+            exec_q[entry] <= 1'b1;
+            fill_q[entry] <= 1'b1;
+          end
+          if (picked[entry]) begin
+            woken_q[entry]  <= 1'b0;
+            flight_q[entry] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry payload
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      if (alloc[entry]) begin
+        for (int slot = 0; slot < DISP_N; slot++) begin
+          if (alloc_slot[entry][slot]) begin
+            rob_id_q[entry]   <= core_lq_disp_i[slot].rob_id;
+            sq_older_q[entry] <= sq_lq_disp_pos_i[slot];
+          end
+        end
+      end
+
+      if (wb_write[entry]) begin
+        if (lp_lq_wb_lw_i[wb_pipe[entry]].pa_valid) begin
+          word_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].pa[PA_W-1:WORD_OFF_W];
+          bytes_q[entry] <= size_mask(
+              lp_lq_wb_lw_i[wb_pipe[entry]].size, lp_lq_wb_lw_i[wb_pipe[entry]].pa[WORD_OFF_W-1:0]
+          );
+        end
+      end
+
+      if (wb_write[entry] && lp_lq_wb_lw_i[wb_pipe[entry]].outcome == LDO_PARK) begin
+        wake_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].wake;
+        tag_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].wake_tag;
+        va_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].va;
+        size_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].size;
+        sign_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].sign;
+        xlat_q[entry] <= wb_walk[wb_pipe[entry]] ? tlb_lq_wake_i.xlat
+                                                  : lp_lq_wb_lw_i[wb_pipe[entry]].xlat;
+        if (wb_fill[wb_pipe[entry]]) mshr_q[entry] <= up_lq_installed_u4_i.mshr;
+      end else begin
+        if (event_walk[entry]) xlat_q[entry] <= tlb_lq_wake_i.xlat;
+        if (event_fill[entry]) mshr_q[entry] <= up_lq_installed_u4_i.mshr;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Squash marks
+  // --------------------------------------------------------------------------
+
+  idx_t               head_idx;
+  idx_t               oldest_idx;
+  ptr_t               viol_offset;
+  sq_pos_t            oldest_sq_older;
+  logic               oldest_exempt;
+  logic    [LQ_N-1:0] exempt;
+  logic    [LQ_N-1:0] inv_mark;
+  logic    [LQ_N-1:0] viol_mark;
+  logic    [LQ_N-1:0] wb_mark;
+
+  // The exemption goes to the oldest load left after this cycle's commits
+  assign head_idx = head_q[LQ_IDX_W-1:0];
+  assign oldest_idx = head_d[LQ_IDX_W-1:0];
+  assign viol_offset = ptr_t'(sp_lq_viol_sm_i.lq_younger) - head_q;
+  assign oldest_sq_older = sq_older_q[oldest_idx];
+
+  assign oldest_exempt = !(sq_lq_order_i.valid && sq_older(sq_lq_order_i.sq, oldest_sq_older));
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      exempt[entry] = oldest_exempt && oldest_idx == idx_t'(entry);
+
+      inv_mark[entry] = up_lq_inv_u4_i.valid && exec_q[entry] && !exempt[entry] &&
+          word_q[entry][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == up_lq_inv_u4_i.line;
+
+      viol_mark[entry] = sp_lq_viol_sm_i.valid && exec_q[entry] &&
+          {1'b0, head_offset[entry]} >= viol_offset &&
+          word_q[entry] == sp_lq_viol_sm_i.pa && |(bytes_q[entry] & sp_lq_viol_sm_i.mask);
+
+      wb_mark[entry] = wb_write[entry] &&
+          lp_lq_wb_lw_i[wb_pipe[entry]].outcome == LDO_DONE &&
+          (lp_lq_wb_lw_i[wb_pipe[entry]].viol_hit ||
+           (lp_lq_wb_lw_i[wb_pipe[entry]].inv_hit && !exempt[entry]));
+    end
+  end
+
+  // A commit in the same cycle frees the entry first, so a load that
+  // commits is never marked.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= (mark_q | inv_mark | viol_mark | wb_mark) & valid_q & ~free;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Squash request
+  // --------------------------------------------------------------------------
+
+  // The request is taken from the marks held at the start of the cycle less
+  // the entries freed in it, so the registered output never names a load
+  // that has committed. New marks are reported one cycle later.
+  logic [LQ_N-1:0] squash_live;
+  logic [LQ_N-1:0] squash_upper;
+  idx_t            squash_low_idx;
+  idx_t            squash_upper_idx;
+  idx_t            squash_idx;
+
+  always_comb begin
+    squash_live      = mark_q & ~free;
+    squash_low_idx   = '0;
+    squash_upper_idx = '0;
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      squash_upper[entry] = squash_live[entry] && idx_t'(entry) >= head_idx;
+    end
+    for (int entry = LQ_N - 1; entry >= 0; entry--) begin
+      if (squash_live[entry]) squash_low_idx = idx_t'(entry);
+      if (squash_upper[entry]) squash_upper_idx = idx_t'(entry);
+    end
+    squash_idx = |squash_upper ? squash_upper_idx : squash_low_idx;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_valid_q <= 1'b0;
+      squash_q       <= '0;
+    end else begin
+      squash_valid_q <= |squash_live;
+      if (|squash_live) begin
+        squash_q.rob_id <= rob_id_q[squash_idx];
+        squash_q.lq     <= lq_pos_t'({wrap_q[squash_idx], squash_idx});
+      end
+    end
+  end
+
+  assign lq_core_squash_valid_o = squash_valid_q;
+  assign lq_core_squash_o       = squash_q;
+
+endmodule
