@@ -40,7 +40,14 @@ A load is parked by its LW writeback. Every wake-up event that occurs in the
 same cycle as that writeback is applied to the entry being written, so no
 event is lost between the grant of a wait tag and the park. A unit that grants
 a wait tag (a walker slot, an MSHR) guarantees that the event for that tag
-occurs at least one cycle after the grant.
+occurs at least one cycle after the grant. The untagged events (drain done,
+retirements, store data and address, ordering completion) of the two cycles
+before the park are also applied, because the condition that parked the load
+was sampled in its LT or LM cycle.
+
+``lq_mshr_free_o`` is registered and pulses in the cycle after an entry is
+freed. The SB wakes a refused ownership request on an MSHR retirement or a
+writeback-buffer retirement.
 
 2. Dispatch, Commit and Flush
 =============================

@@ -199,6 +199,7 @@ module lgh_lsu
   logic         coh_mshr_rspi_valid;
   home_rspi_t   coh_mshr_rspi;
   mshr_event_t  mshr_lq_retire;
+  mshr_event_t  sb_retire;
   lq_vec_t      lq_mshr_free;
 
   // Registers
@@ -317,8 +318,14 @@ module lgh_lsu
       .sb_mshr_req_valid_o(sb_mshr_req_valid),
       .sb_mshr_req_o      (sb_mshr_req),
       .mshr_sb_req_ready_i(mshr_sb_req_ready),
-      .mshr_sb_retire_i   (mshr_lq_retire)
+      .mshr_sb_retire_i   (sb_retire)
   );
+
+  // A refused ownership request waits for an MSHR or a writeback entry
+  always_comb begin
+    sb_retire       = mshr_lq_retire;
+    sb_retire.valid = mshr_lq_retire.valid | coh_wb_retire;
+  end
 
   // --------------------------------------------------------------------------
   // Load pipes
