@@ -14,7 +14,11 @@ rtl/lgh_update_pipe_lookup.sv
 rtl/lgh_update_pipe.sv
 rtl/lgh_amo_alu.sv
 rtl/lgh_amo.sv
+rtl/lgh_mshr_alloc.sv
 rtl/lgh_mshr.sv
+rtl/lgh_coh_snoop.sv
+rtl/lgh_coh_wb.sv
+rtl/lgh_coh_rspo.sv
 rtl/lgh_coh.sv
 rtl/lgh_regs.sv
 rtl/lgh_lsu.sv
