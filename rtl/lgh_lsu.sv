@@ -202,10 +202,13 @@ module lgh_lsu
   mshr_event_t  sb_retire;
   lq_vec_t      lq_mshr_free;
 
-  // Registers
+  // Registers. Control and injection feed the optional units, none of which
+  // is built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   ctrl_t       regs_ctrl;
-  ecc_event_t  ecc_regs_event;
   ecc_inject_t regs_ecc_inject;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ecc_event_t  ecc_regs_event;
 
   // --------------------------------------------------------------------------
   // Dispatch

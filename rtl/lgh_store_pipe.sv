@@ -197,7 +197,7 @@ module lgh_store_pipe
 
   always_comb begin
     walked_exc_st = perm_check(st_q.xlat.perm, store_st, core_sp_ctx_i, st_q.va);
-    unique case (st_q.xlat.result)
+    case (st_q.xlat.result)
       PTW_PAGE_FAULT: begin
         walked_exc_st.valid = 1'b1;
         walked_exc_st.cause = store_st ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
