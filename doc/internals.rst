@@ -253,9 +253,10 @@ After 32 cycles of waiting an LR reservation is cleared. A broadcast on
 The update pipe takes, in priority order, ``coh_up_snp_*``, ``amo_up_req_*``,
 ``mshr_up_install_*`` and ``sb_up_drain_*``. Each ready is *comb* in U0. U0
 also asks ``up_coh_reserve_u0_o`` for what the operation may need and is
-granted *comb*. Every data install reserves a writeback entry and a Put
-credit together, and an UpgradeAck install reserves a CompAck credit alone.
-Snoops, atomics and drains reserve nothing. A writeback entry reserved and not
+granted *comb*. Every install reserves a CompAck credit, and a data install
+also reserves a writeback entry and a Put credit. Snoops, atomics and drains
+reserve nothing. A CompAck reservation holds one of 8 CompAck queue slots in
+the coherence controller until the CompAck leaves. A writeback entry reserved and not
 used is returned in U2 on ``up_coh_wb_release_o``, together with its Put
 credit. An operation is admitted to U1 only when no operation on its set is in
 U1 to U4 in the admission cycle, because the U0 tag read would otherwise meet
@@ -274,10 +275,17 @@ state or the data of its bank) in the load's LA or LT cycle.
 The MSHR file sends Gets on ``mshr_coh_req_*``, takes response-in traffic on
 ``coh_mshr_rspi_*``, and presents a complete grant on ``mshr_up_install_*``.
 It moves an entry in SM_A to IM_D when ``up_inv_u4`` names its line.
-``mshr_up_barred_o`` lists the lines with an Upgrade outstanding, which the
-victim choice skips together with the SB head's line and the line held by
-``lgh_amo``. The MSHR file refuses an Upgrade that would leave a set with no
-evictable way. It retires an entry when the install is done and every LQ entry
-merged on it has been freed (``lq_mshr_free``), and pulses ``mshr_retire_o``.
+``mshr_up_barred_o`` lists the line of every Upgrade and GetM entry from its
+allocation until its install reaches U4, because a GetM can be sent for a line
+still held in S. The victim choice skips these lines together with the SB
+head's line and the line held by ``lgh_amo``. The MSHR file refuses an Upgrade
+or GetM when the barred entries of its set, the SB head's line and the held
+line in that set would reach WAYS-1, and opens none in the set of an install
+accepted in the previous cycle, whose victim is chosen from the list before
+the new entry shows. It retires an entry when the install is done and every
+LQ entry merged on it has been released on ``lq_mshr_free``, and pulses
+``mshr_retire_o``. The LQ releases an entry when it is freed and when its
+load finishes after reading the fill buffer, so a merged load never holds an
+MSHR until it commits.
 ``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
 matching entry to retire before it allocates an MSHR for the line.

@@ -211,7 +211,7 @@ module lgh_lq
   end
 
   assign lq_disp_ready_o = ready_q;
-  assign lq_mshr_free_o  = free_q;
+
 
   // The SQ side of the flush and commit belongs to the SQ
   /* verilator lint_off UNUSEDSIGNAL */
@@ -318,6 +318,26 @@ module lgh_lq
       end
     end
   end
+
+  // A load that read its fill buffer and finished releases its MSHR at once.
+  // Holding the entry until commit could leave an older load with no MSHR
+  // while younger merged loads wait for it to commit.
+  logic [LQ_N-1:0] fill_release;
+  logic [LQ_N-1:0] fill_release_q;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      fill_release[entry] = wb_write[entry] && fill_q[entry] &&
+          lp_lq_wb_lw_i[wb_pipe[entry]].outcome != LDO_PARK;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fill_release_q <= '0;
+    else fill_release_q <= fill_release;
+  end
+
+  assign lq_mshr_free_o = free_q | fill_release_q;
 
   // --------------------------------------------------------------------------
   // Replay pick

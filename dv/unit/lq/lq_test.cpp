@@ -667,6 +667,7 @@ void Bench::Step() {
 
   // Writebacks
   bool wb_hit[kEntries] = {};
+  uint64_t release_mask = 0;
   for (int pipe = 0; pipe < kPipes; pipe++) {
     const Writeback& w = wb[pipe];
     if (!w.valid) continue;
@@ -682,10 +683,12 @@ void Bench::Step() {
       entry.bytes    = SizeMask(w.size, w.pa & 7);
     }
     if (w.outcome == kDone) {
+      if (entry.fill) release_mask |= 1ull << w.lq.idx;
       entry.state = kComplete;
       entry.exec  = true;
       entry.complete_cycle = cycle_;
     } else if (w.outcome == kFault) {
+      if (entry.fill) release_mask |= 1ull << w.lq.idx;
       entry.state = kComplete;
       entry.exec  = false;
       entry.complete_cycle = cycle_;
@@ -783,7 +786,7 @@ void Bench::Step() {
   }
   exp_ready_ = Used() <= kReadyLimit;
   if (!exp_ready_) full_cycles_++;
-  exp_free_  = free_mask;
+  exp_free_  = free_mask | release_mask;
 
   // Load pipes: a replay presented now writes back kPipeDepth cycles later,
   // and a pipe with no replay may take a new load from the core
