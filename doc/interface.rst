@@ -503,7 +503,7 @@ rspo msg     0        InvAck       Invalidated
 rspo msg     1        SnoopAck     Snooped line not held
 rspo msg     2        SnoopData    Line data, two beats (``dirty`` set if it was M)
 rspo msg     3        CompAck      Grant installed
-rspo msg     4        WbData       PutM data, two beats
+rspo msg     4        WbData       PutM data, two beats (``dirty`` set)
 coh state    0 to 3   I, S, E, M   Coherence state
 ===========  =======  ===========  ====================================================
 

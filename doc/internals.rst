@@ -261,7 +261,9 @@ used is returned in U2 on ``up_coh_wb_release_o``, together with its Put
 credit. An operation is admitted to U1 only when no operation on its set is in
 U1 to U4 in the admission cycle, because the U0 tag read would otherwise meet
 a U4 write of the same row. U2 looks up the snooped line in the writeback buffer
-(``up_coh_wb_lookup_u2_o``, answered *comb*). U4 writes the arrays, sends
+(``up_coh_wb_lookup_u2_o``, answered *comb*) and names the victim of an
+install on ``up_coh_victim_u2_o``, exactly two cycles after the U0
+reservation of its writeback entry. U4 writes the arrays, sends
 ``up_coh_evict_u4_o`` for a victim, ``up_installed_u4_o`` for an install,
 ``up_mshr_fill_upd_u4_o`` for every store it writes, and ``up_inv_u4_o`` for
 every line it invalidates or evicts. A downgrade to S is not broadcast. U5
