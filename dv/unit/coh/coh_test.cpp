@@ -1,0 +1,412 @@
+// ----------------------------------------------------------------------------
+// coh_test.cpp
+// Random and directed tests of lgh_coh with lgh_mshr
+// ----------------------------------------------------------------------------
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "coh_env.h"
+
+using coh::Config;
+using coh::Env;
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+
+bool run_until(Env& env, const std::function<bool()>& done, uint64_t limit, const char* what) {
+  uint64_t start = env.now();
+  while (!env.failed() && !done()) {
+    if (env.now() - start > limit) {
+      env.fail("%s did not happen within %llu cycles", what, static_cast<unsigned long long>(limit));
+      return false;
+    }
+    env.step();
+  }
+  return !env.failed();
+}
+
+bool expect(Env& env, bool condition, const char* what) {
+  if (!condition && !env.failed()) env.fail("%s", what);
+  return !env.failed();
+}
+
+Config quiet_config(const char* name) {
+  Config config;
+  config.name = name;
+  config.load_rate = 0;
+  config.store_rate = 0;
+  config.prefetch_rate = 0;
+  config.amo_rate = 0;
+  config.lr_rate = 0;
+  config.remote_rate = 0;
+  config.probe_rate = 0;
+  config.flush_rate = 0;
+  config.evict_poison_rate = 0;
+  config.grant_poison_rate = 0;
+  return config;
+}
+
+// Bring a line into the array with a load, in S when another hart shares it
+bool fetch_line(Env& env, uint64_t line, bool shared) {
+  if (shared) env.remote_get(3, line, coh::kGetS, 0);
+  env.run(2);
+  env.issue_load(line);
+  return run_until(
+      env, [&] { return env.array_state(line) != coh::kStateI && !env.has_mshr(line); }, 3000, "line fetch");
+}
+
+// ----------------------------------------------------------------------------
+// Random tests
+// ----------------------------------------------------------------------------
+
+Config random_config() {
+  Config config;
+  config.name = "random";
+  config.cycles = 30000;
+  return config;
+}
+
+Config slow_credit_config() {
+  Config config;
+  config.name = "slow_credit";
+  config.cycles = 30000;
+  config.sets = 1;
+  config.tags = 16;
+  config.load_rate = 8;
+  config.store_rate = 20;
+  config.credit_lat_min = 10;
+  config.credit_lat_max = 120;
+  config.starve_every = 3000;
+  config.starve_len = 700;
+  config.probe_rate = 8;
+  config.remote_rate = 3;
+  config.depth_compack = 1;
+  config.depth_wb = 1;
+  config.depth_put = 1;
+  config.depth_get = 2;
+  return config;
+}
+
+Config slow_putack_config() {
+  Config config;
+  config.name = "slow_putack";
+  config.cycles = 30000;
+  config.sets = 2;
+  config.tags = 24;
+  config.store_rate = 35;
+  config.sb_limit = 12;
+  config.prefetch_rate = 40;
+  config.load_rate = 25;
+  config.put_lat_min = 150;
+  config.put_lat_max = 450;
+  config.probe_rate = 10;
+  config.remote_rate = 12;
+  return config;
+}
+
+Config lr_hold_config() {
+  Config config;
+  config.name = "lr_hold";
+  config.cycles = 30000;
+  config.sets = 2;
+  config.tags = 8;
+  config.store_rate = 15;
+  config.amo_rate = 6;
+  config.lr_rate = 25;
+  config.remote_rate = 18;
+  config.probe_rate = 10;
+  return config;
+}
+
+Config r23_config() {
+  Config config;
+  config.name = "r23";
+  config.cycles = 20000;
+  config.sets = 8;
+  config.tags = 30;
+  config.load_rate = 90;
+  config.store_rate = 15;
+  config.prefetch_rate = 60;
+  config.get_lat_min = 80;
+  config.get_lat_max = 200;
+  config.remote_rate = 2;
+  config.probe_rate = 2;
+  return config;
+}
+
+bool run_random(Env& env, const Config& config) {
+  env.reset(6);
+  if (!env.run(config.cycles)) return false;
+  return env.drain_out(20000);
+}
+
+// ----------------------------------------------------------------------------
+// Directed tests
+// ----------------------------------------------------------------------------
+
+// FwdGetM queued behind a grant while the install is held back
+bool test_fwdgetm_grant(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  uint64_t owned = env.line_of(1, 0);
+  if (!fetch_line(env, owned, false)) return false;
+  for (int round = 0; round < 6; round++) {
+    uint64_t line = env.line_of(0, round);
+    env.issue_load(line);
+    if (!run_until(env, [&] { return env.home_saw_get(line); }, 2000, "Get at the home")) return false;
+    env.remote_get(1, line, coh::kGetM, 0);
+    if (!run_until(env, [&] { return env.grant_delivered(line); }, 2000, "grant delivery")) return false;
+
+    // Hold the install with same-set snoops in the pipe, and snoop another line at once
+    env.stall_installs = true;
+    env.step();
+    if (round % 2 == 0) env.remote_get(2, owned, coh::kGetM, 0);
+    for (int probe = 0; probe < 3; probe++) env.probe(env.line_of(0, 20 + probe + 3 * round), coh::kInv);
+    env.run(40 + 10 * round);
+    env.stall_installs = false;
+    if (!run_until(env, [&] { return env.compack_cycle.count(line) != 0; }, 2000, "CompAck")) return false;
+    if (!run_until(env, [&] { return env.snoop_cycle.count(line) != 0; }, 200, "FwdGetM after CompAck"))
+      return false;
+    if (!expect(env, env.snoop_cycle[line] <= env.compack_cycle[line] + 2,
+                "FwdGetM not sent within two cycles of CompAck"))
+      return false;
+    if (!run_until(env, [&] { return env.pending_snoops() == 0 && !env.has_mshr(line); }, 2000, "snoop answer"))
+      return false;
+    if (!expect(env, env.array_state(line) == coh::kStateI, "line still held after FwdGetM")) return false;
+    if (round % 2 == 0 && !fetch_line(env, owned, false)) return false;
+  }
+  return env.drain_out(5000);
+}
+
+// A load to each victim, issued while the victim's Put waits for a slow PutAck
+bool test_get_after_put(Env& env) {
+  env.reset(6);
+  uint64_t target = 12;
+  uint64_t seen = 0;
+  while (!env.failed() && env.stats().get_after_put < target && env.now() < 60000) {
+    env.step();
+    if (env.victim_lines.size() > seen) {
+      for (; seen < env.victim_lines.size(); seen++) env.issue_load(env.victim_lines[seen]);
+    }
+  }
+  if (env.failed()) return false;
+  if (!expect(env, env.stats().get_after_put >= target, "too few Gets after their own Put")) return false;
+  return env.drain_out(20000);
+}
+
+// Inv while the SB head's Upgrade is outstanding
+bool test_upgrade_inv(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  for (int round = 0; round < 8; round++) {
+    uint64_t line = env.line_of(round % 3, round);
+    if (!fetch_line(env, line, true)) return false;
+    if (!expect(env, env.array_state(line) == coh::kStateS, "line not shared before the Upgrade")) return false;
+    uint64_t lost = env.upgrade_lost();
+    env.push_store(line);
+    if (!run_until(env, [&] { return env.has_mshr(line); }, 500, "Upgrade accepted")) return false;
+    env.remote_get(1 + round % 2, line, coh::kGetM, round % 4);
+    if (!run_until(env, [&] { return env.sb_empty() && !env.has_mshr(line); }, 5000, "store after lost Upgrade"))
+      return false;
+    if (!expect(env, env.upgrade_lost() == lost + 1, "Inv did not meet the Upgrade in SM_A")) return false;
+    if (!expect(env, env.array_state(line) == coh::kStateM, "store not performed in M")) return false;
+  }
+  return env.drain_out(5000);
+}
+
+// Ownership requests for a victim in its U2 cycle and the cycle after
+bool test_victim_request(Env& env) {
+  env.reset(6);
+  env.request_at_victim = true;
+  if (!env.run(20000)) return false;
+  if (!expect(env, env.stats().forced_requests >= 40, "too few requests against victims")) return false;
+  return env.drain_out(20000);
+}
+
+// Every way of a set shared, with Upgrades requested for all of them
+bool test_all_ways_sm_a(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  std::vector<uint64_t> lines;
+  for (int tag = 0; tag < coh::kWays; tag++) lines.push_back(env.line_of(0, tag));
+  for (uint64_t line : lines)
+    if (!fetch_line(env, line, true)) return false;
+  for (uint64_t line : lines) {
+    if (!expect(env, env.array_state(line) == coh::kStateS, "set not filled with shared lines")) return false;
+    env.push_store(line);
+  }
+
+  // Let the Upgrades queue up, then miss into the same set
+  env.run(300);
+  uint64_t extra = env.line_of(0, coh::kWays);
+  env.remote_get(2, extra, coh::kGetS, 0);
+  env.run(2);
+  env.issue_load(extra);
+  if (!run_until(env, [&] { return env.array_state(extra) != coh::kStateI; }, 6000, "miss into a barred set"))
+    return false;
+  if (!run_until(env, [&] { return env.sb_empty(); }, 20000, "stores of the barred set")) return false;
+  if (!expect(env, env.stats().upgrade_refusals > 0, "no Upgrade refused by the evictable-way rule"))
+    return false;
+  return env.drain_out(10000);
+}
+
+// Reset in the middle of traffic, and a snoop as soon as the home holds a credit
+bool test_reset_mid(Env& env) {
+  env.reset(6);
+  for (int round = 0; round < 4; round++) {
+    if (!env.run(2500 + 700 * round)) return false;
+    env.async_reset(3 + round);
+    env.probe(env.line_of(round % 4, round), round % 3);
+    if (!env.run(3)) return false;
+    // The first snoop credit comes back in cycle 0, so cycle 1 is the earliest snoop
+    if (!expect(env, env.first_snoop_delay() == 1, "snoop not sent in the first cycle with a credit"))
+      return false;
+  }
+  if (!env.run(3000)) return false;
+  return env.drain_out(20000);
+}
+
+// ----------------------------------------------------------------------------
+// Table
+// ----------------------------------------------------------------------------
+
+struct Test {
+  const char* name;
+  std::function<Config()> config;
+  std::function<bool(Env&, const Config&)> body;
+  std::function<bool(Env&)> extra;
+};
+
+std::vector<Test> tests() {
+  std::vector<Test> table;
+  table.push_back({"random", random_config, run_random, nullptr});
+  table.push_back({"slow_credit", slow_credit_config, run_random, nullptr});
+  table.push_back({"slow_putack", slow_putack_config, run_random,
+                   [](Env& env) { return expect(env, env.stats().snoops_from_wb > 0, "no snoop met a writeback"); }});
+  table.push_back({"lr_hold", lr_hold_config, run_random,
+                   [](Env& env) { return expect(env, env.stats().lr_snoop_waits > 0, "no snoop waited on an LR"); }});
+  table.push_back({"r23", r23_config, run_random,
+                   [](Env& env) { return expect(env, env.stats().mshr_full_cycles > 0, "MSHR file never filled"); }});
+  table.push_back({"fwdgetm_grant", [] { return quiet_config("fwdgetm_grant"); },
+                   [](Env& env, const Config&) { return test_fwdgetm_grant(env); }, nullptr});
+  table.push_back({"get_after_put",
+                   [] {
+                     Config config = quiet_config("get_after_put");
+                     config.sets = 1;
+                     config.tags = 12;
+                     config.store_rate = 40;
+                     config.load_rate = 10;
+                     config.put_lat_min = 100;
+                     config.put_lat_max = 300;
+                     config.probe_rate = 3;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_get_after_put(env); }, nullptr});
+  table.push_back({"upgrade_inv", [] { return quiet_config("upgrade_inv"); },
+                   [](Env& env, const Config&) { return test_upgrade_inv(env); }, nullptr});
+  table.push_back({"victim_request",
+                   [] {
+                     Config config;
+                     config.name = "victim_request";
+                     config.sets = 1;
+                     config.tags = 12;
+                     config.store_rate = 20;
+                     config.remote_rate = 15;
+                     config.load_rate = 30;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_victim_request(env); }, nullptr});
+  table.push_back({"all_ways_sm_a",
+                   [] {
+                     Config config = quiet_config("all_ways_sm_a");
+                     config.prefetch_rate = 100;
+                     config.get_lat_min = 200;
+                     config.get_lat_max = 300;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_all_ways_sm_a(env); }, nullptr});
+  table.push_back({"compack_credit",
+                   [] {
+                     Config config = random_config();
+                     config.name = "compack_credit";
+                     config.cycles = 10000;
+                     config.depth_compack = 1;
+                     return config;
+                   },
+                   run_random, nullptr});
+  table.push_back({"reset_mid",
+                   [] {
+                     Config config = random_config();
+                     config.name = "reset_mid";
+                     return config;
+                   }, [](Env& env, const Config&) { return test_reset_mid(env); },
+                   nullptr});
+  return table;
+}
+
+void summary(const char* name, uint32_t seed, bool pass, const coh::Stats& stats) {
+  printf("%-14s seed=%-3u %s cycles=%llu snoops=%llu/%llu/%llu from_wb=%llu max_lat=%llu gets=%llu/%llu/%llu "
+         "puts=%llu/%llu/%llu stale=%llu installs=%llu upg=%llu evict=%llu loads=%llu merged=%llu refused=%llu "
+         "fill_reads=%llu sm_a_lost=%llu amo=%llu lr_waits=%llu retire=%llu wb_retire=%llu\n",
+         name, seed, pass ? "PASS" : "FAIL", static_cast<unsigned long long>(stats.cycles),
+         static_cast<unsigned long long>(stats.snoops[0]), static_cast<unsigned long long>(stats.snoops[1]),
+         static_cast<unsigned long long>(stats.snoops[2]), static_cast<unsigned long long>(stats.snoops_from_wb),
+         static_cast<unsigned long long>(stats.snoop_max_latency), static_cast<unsigned long long>(stats.gets[0]),
+         static_cast<unsigned long long>(stats.gets[1]), static_cast<unsigned long long>(stats.gets[2]),
+         static_cast<unsigned long long>(stats.puts[0]), static_cast<unsigned long long>(stats.puts[1]),
+         static_cast<unsigned long long>(stats.puts[2]), static_cast<unsigned long long>(stats.stale_puts),
+         static_cast<unsigned long long>(stats.installs), static_cast<unsigned long long>(stats.upgrade_installs),
+         static_cast<unsigned long long>(stats.evictions), static_cast<unsigned long long>(stats.loads),
+         static_cast<unsigned long long>(stats.load_merges), static_cast<unsigned long long>(stats.load_refusals),
+         static_cast<unsigned long long>(stats.fill_reads), static_cast<unsigned long long>(stats.sm_a_lost),
+         static_cast<unsigned long long>(stats.amos), static_cast<unsigned long long>(stats.lr_snoop_waits),
+         static_cast<unsigned long long>(stats.retires), static_cast<unsigned long long>(stats.wb_retires));
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<std::string> names;
+  std::vector<uint32_t> seeds;
+  for (int index = 1; index < argc; index++) {
+    const char* arg = argv[index];
+    if (arg[0] == '+') continue;
+    if (arg[0] >= '0' && arg[0] <= '9') {
+      seeds.push_back(static_cast<uint32_t>(strtoul(arg, nullptr, 10)));
+    } else {
+      names.emplace_back(arg);
+    }
+  }
+  if (seeds.empty()) seeds.push_back(1);
+
+  int failures = 0;
+  int runs = 0;
+  for (const Test& test : tests()) {
+    if (!names.empty() && std::find(names.begin(), names.end(), test.name) == names.end()) continue;
+    for (uint32_t seed : seeds) {
+      Config config = test.config();
+      Env env(config, seed, argc, argv);
+      bool pass = test.body(env, config);
+      if (pass && test.extra) pass = test.extra(env);
+      pass = pass && !env.failed();
+      summary(test.name, seed, pass, env.stats());
+      runs++;
+      if (!pass) failures++;
+    }
+  }
+  if (runs == 0) {
+    printf("FAIL no test matched\n");
+    return 1;
+  }
+  printf("%d of %d runs passed\n", runs - failures, runs);
+  return failures == 0 ? 0 : 1;
+}

@@ -1,0 +1,37 @@
+# ----------------------------------------------------------------------------
+# unit.mk
+# Coherence controller and MSHR unit test build and run
+# ----------------------------------------------------------------------------
+
+COH_UNIT_DIR  := dv/unit/coh
+COH_BUILD_DIR := build/unit-coh
+COH_SEEDS     ?= 1 2 3
+COH_RANDOM    := random slow_credit slow_putack lr_hold r23
+COH_DIRECTED  := compack_credit fwdgetm_grant get_after_put upgrade_inv victim_request all_ways_sm_a reset_mid
+COH_RTL       := $(filter rtl/lgh_mshr% rtl/lgh_coh%,$(shell cat rtl/lgh_lsu.f))
+COH_SOURCES   := rtl/lgh_pkg.sv \
+                 $(COH_RTL) \
+                 $(wildcard rtl/chk/lgh_mshr_chk.sv) \
+                 $(wildcard rtl/chk/lgh_coh_chk.sv) \
+                 $(COH_UNIT_DIR)/lgh_coh_tb.sv
+COH_CPP       := $(COH_UNIT_DIR)/coh_test.cpp \
+                 $(COH_UNIT_DIR)/coh_env.cpp \
+                 $(COH_UNIT_DIR)/coh_pipe.cpp \
+                 $(COH_UNIT_DIR)/coh_req.cpp
+COH_HEADERS   := $(COH_UNIT_DIR)/coh_env.h \
+                 $(COH_UNIT_DIR)/coh_bits.h
+COH_PLUSARGS  := +verilator+rand+reset+2
+
+.PHONY: unit-coh
+
+$(COH_BUILD_DIR)/Vlgh_coh_tb: $(COH_SOURCES) $(COH_CPP) $(COH_HEADERS)
+	verilator --cc --exe --build -j 2 --assert \
+	  --top-module lgh_coh_tb --Mdir $(COH_BUILD_DIR) \
+	  -CFLAGS "-O1 -std=c++17 -I$(abspath $(COH_UNIT_DIR))" \
+	  $(COH_SOURCES) $(foreach file,$(COH_CPP),$(abspath $(file)))
+
+unit-coh: $(COH_BUILD_DIR)/Vlgh_coh_tb
+	@for seed in $(COH_SEEDS); do \
+	  $(COH_BUILD_DIR)/Vlgh_coh_tb $(COH_PLUSARGS) +verilator+seed+$$seed $(COH_RANDOM) $$seed || exit 1; \
+	done
+	@$(COH_BUILD_DIR)/Vlgh_coh_tb $(COH_PLUSARGS) $(COH_DIRECTED) 1
