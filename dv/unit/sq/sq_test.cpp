@@ -1,0 +1,738 @@
+// ----------------------------------------------------------------------------
+// sq_test.cpp
+// Store queue forwarding and hand-off against a byte model
+// ----------------------------------------------------------------------------
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vlgh_sq_tb.h"
+#include "verilated.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+
+constexpr unsigned kEntries     = 48;
+constexpr unsigned kSlots       = 4;
+constexpr unsigned kPipes       = 2;
+constexpr unsigned kWalkSlots   = 8;
+constexpr unsigned kCycles      = 40000;
+constexpr unsigned kWords       = 6;
+constexpr uint64_t kVaBase      = 0x0000'1234'5670'0000ull;
+constexpr uint64_t kPaBase      = 0x0000'0089'abc0'0000ull;
+constexpr uint64_t kPpnMask     = (1ull << 44) - 1;
+
+enum Op : uint8_t { kLoad = 0, kStore = 1, kAmo = 2, kFence = 5, kSfence = 6 };
+enum Wake : uint8_t { kWakeNext = 0, kWakeStoreData = 4, kWakeDrain = 6, kWakeOrder = 8 };
+
+// VA word 3 is a synonym of word 0, so the PA confirm must catch it
+constexpr std::array<unsigned, kWords> kPaWordOf = {0, 1, 2, 0, 3, 4};
+
+// ----------------------------------------------------------------------------
+// Positions
+// ----------------------------------------------------------------------------
+
+struct Pos {
+  bool     wrap = false;
+  unsigned idx  = 0;
+
+  unsigned Raw() const { return (wrap ? 64u : 0u) | idx; }
+  bool operator==(const Pos& other) const { return wrap == other.wrap && idx == other.idx; }
+  bool operator!=(const Pos& other) const { return !(*this == other); }
+  Pos Add(unsigned count) const {
+    Pos next = *this;
+    next.idx += count;
+    if (next.idx >= kEntries) {
+      next.idx -= kEntries;
+      next.wrap = !next.wrap;
+    }
+    return next;
+  }
+};
+
+bool Older(const Pos& a, const Pos& b) { return a.wrap == b.wrap ? a.idx < b.idx : a.idx > b.idx; }
+
+unsigned Distance(const Pos& younger, const Pos& older) {
+  return younger.wrap == older.wrap ? younger.idx - older.idx : younger.idx + kEntries - older.idx;
+}
+
+// ----------------------------------------------------------------------------
+// Model
+// ----------------------------------------------------------------------------
+
+struct Entry {
+  bool     valid      = false;
+  Pos      pos;
+  uint8_t  op         = kLoad;
+  uint8_t  rob        = 0;
+  unsigned lq_younger = 0;
+  bool     sfence_va   = false;
+  bool     sfence_asid = false;
+  bool     addr_known = false;
+  bool     parked     = false;
+  bool     pending    = false;
+  bool     replayed   = false;
+  unsigned walk       = 0;
+  bool     xlat_valid = false;
+  uint64_t ppn        = 0;
+  uint64_t va         = 0;
+  unsigned size       = 0;
+  uint64_t pa         = 0;
+  uint8_t  mask       = 0;
+  bool     data_known = false;
+  uint64_t data       = 0;
+};
+
+// Stores and atomics take part in forwarding; SFENCE.VMA uses its address and
+// data only when its operands are named
+bool Forwards(uint8_t op) { return op == kStore || op == kAmo; }
+bool NeedsAddr(const Entry& entry) { return Forwards(entry.op) || (entry.op == kSfence && entry.sfence_va); }
+bool NeedsData(const Entry& entry) { return Forwards(entry.op) || (entry.op == kSfence && entry.sfence_asid); }
+
+uint8_t ByteLane(const Entry& entry, unsigned lane) {
+  const unsigned offset = entry.va & 7;
+  return static_cast<uint8_t>(entry.data >> (8 * (lane - offset)));
+}
+
+// One load in LT, with the answer the rule gives from the entries it saw
+struct Search {
+  bool                    valid    = false;
+  bool                    skip     = false;
+  Pos                     sq_older;
+  uint64_t                va_word  = 0;
+  uint64_t                pa_word  = 0;
+  uint8_t                 mask     = 0;
+  std::array<int, 8>      pick{};
+  bool                    disagree = false;
+  std::vector<unsigned>   atomics;
+};
+
+struct Counters {
+  unsigned checks     = 0;
+  unsigned forwarded  = 0;
+  unsigned multi      = 0;
+  unsigned store_data = 0;
+  unsigned next       = 0;
+  unsigned drain      = 0;
+  unsigned handoffs   = 0;
+  unsigned fences     = 0;
+  unsigned amos       = 0;
+  unsigned sfences    = 0;
+  unsigned order      = 0;
+  unsigned replays    = 0;
+  unsigned flushes    = 0;
+  unsigned full       = 0;
+};
+
+class Test {
+ public:
+  explicit Test(unsigned seed) : rng_(seed), seed_(seed) { dut_.reset(new Vlgh_sq_tb); }
+
+  int Run();
+
+ private:
+  bool Chance(unsigned percent) { return rng_() % 100 < percent; }
+  unsigned Pick(unsigned limit) { return limit ? rng_() % limit : 0; }
+  void Fail(const char* what, uint64_t got, uint64_t expected);
+  void Tick();
+  void Cycle(unsigned cycle);
+  Search StartSearch(uint64_t va_word, uint64_t pa_word, uint8_t mask, Pos sq_older) const;
+  void CheckSearch(unsigned pipe, const Search& search, bool std_valid, unsigned std_idx);
+
+  std::unique_ptr<Vlgh_sq_tb> dut_;
+  std::mt19937                rng_;
+  unsigned                    seed_;
+  unsigned                    errors_ = 0;
+  unsigned                    cycle_  = 0;
+  Counters                    count_;
+
+  std::array<Entry, kEntries> entry_{};
+  Pos                         head_;
+  Pos                         tail_;
+  Pos                         commit_;
+  uint8_t                     rob_next_ = 0;
+
+  // Registered outputs expected in the next cycle
+  bool     ord_done_valid_ = false;
+  uint8_t  ord_done_rob_   = 0;
+  Pos      ord_done_pos_;
+  uint64_t ord_done_data_  = 0;
+  bool     ord_done_refetch_ = false;
+  bool     sfence_wait_    = false;
+  unsigned sfence_delay_   = 0;
+  bool     amo_wait_       = false;
+  bool     sb_empty_       = true;
+  unsigned amo_delay_      = 0;
+  bool     replay_valid_   = false;
+  unsigned replay_idx_     = 0;
+
+  std::array<Search, kPipes> in_lm_{};
+};
+
+void Test::Fail(const char* what, uint64_t got, uint64_t expected) {
+  if (errors_ < 20) {
+    std::printf("seed %u cycle %u: %s got %llx expected %llx\n", seed_, cycle_, what,
+                static_cast<unsigned long long>(got), static_cast<unsigned long long>(expected));
+  }
+  errors_++;
+}
+
+void Test::Tick() {
+  dut_->clk_i = 1;
+  dut_->eval();
+  dut_->clk_i = 0;
+  dut_->eval();
+}
+
+// Per byte, the youngest store older than sq_older whose address covers it
+Search Test::StartSearch(uint64_t va_word, uint64_t pa_word, uint8_t mask, Pos sq_older) const {
+  Search search;
+  search.valid    = true;
+  search.sq_older = sq_older;
+  search.va_word  = va_word;
+  search.pa_word  = pa_word;
+  search.mask     = mask;
+  search.pick.fill(-1);
+  for (unsigned distance = 0; distance < Distance(sq_older, head_); distance++) {
+    const Entry& entry = entry_[head_.Add(distance).idx];
+    if (!entry.valid || !Forwards(entry.op) || !entry.addr_known) continue;
+    if ((entry.mask & mask) == 0) continue;
+    if (entry.op == kAmo) {
+      if ((entry.pa >> 3) == pa_word) search.atomics.push_back(entry.pos.idx);
+      continue;
+    }
+    const bool va_match = (entry.va >> 3) == va_word;
+    const bool pa_match = (entry.pa >> 3) == pa_word;
+    if (va_match != pa_match) search.disagree = true;
+    if (!va_match) continue;
+    for (unsigned lane = 0; lane < 8; lane++) {
+      if ((entry.mask >> lane) & (mask >> lane) & 1) search.pick[lane] = static_cast<int>(entry.pos.idx);
+    }
+  }
+  return search;
+}
+
+void Test::CheckSearch(unsigned pipe, const Search& search, bool std_valid, unsigned std_idx) {
+  const bool     replay = pipe ? dut_->rsp1_replay_o : dut_->rsp0_replay_o;
+  const unsigned wake   = pipe ? dut_->rsp1_wake_o : dut_->rsp0_wake_o;
+  const unsigned tag    = pipe ? dut_->rsp1_tag_o : dut_->rsp0_tag_o;
+  const uint8_t  mask   = pipe ? dut_->rsp1_mask_o : dut_->rsp0_mask_o;
+  const uint64_t data   = pipe ? dut_->rsp1_data_o : dut_->rsp0_data_o;
+  count_.checks++;
+
+  if (search.disagree) {
+    count_.drain++;
+    if (!replay) Fail("drain replay", replay, 1);
+    if (wake != kWakeDrain) Fail("drain wake", wake, kWakeDrain);
+    return;
+  }
+
+  // An atomic that has completed has left the queue and no longer blocks
+  bool order = false;
+  for (unsigned idx : search.atomics) order |= entry_[idx].valid;
+  if (order) {
+    count_.order++;
+    if (!replay) Fail("order replay", replay, 1);
+    if (wake != kWakeOrder) Fail("order wake", wake, kWakeOrder);
+    return;
+  }
+
+  std::vector<unsigned> missing;
+  uint8_t               expect_mask = 0;
+  int                   first_pick  = -1;
+  bool                  two_stores  = false;
+  for (unsigned lane = 0; lane < 8; lane++) {
+    const int pick = search.pick[lane];
+    if (pick < 0) continue;
+    expect_mask |= 1u << lane;
+    if (first_pick < 0) first_pick = pick;
+    if (pick != first_pick) two_stores = true;
+    if (!entry_[pick].data_known) missing.push_back(static_cast<unsigned>(pick));
+  }
+
+  if (!missing.empty()) {
+    if (!replay) {
+      Fail("data replay", replay, 1);
+      return;
+    }
+    // The tag names the first byte's missing store, and a retry on the next
+    // cycle is expected when that store's data is being written right now.
+    bool written_now = false;
+    bool tag_ok      = false;
+    for (unsigned idx : missing) {
+      written_now |= std_valid && idx == std_idx;
+      tag_ok |= idx == tag;
+    }
+    const unsigned expect_wake = (wake == kWakeNext && written_now) ? kWakeNext : kWakeStoreData;
+    if (wake != expect_wake) Fail("data replay wake", wake, expect_wake);
+    if (expect_wake == kWakeStoreData && !tag_ok) Fail("data replay tag", tag, missing.front());
+    if (expect_wake == kWakeStoreData && std_valid && std_idx == tag) Fail("data replay written", tag, 0);
+    if (expect_wake == kWakeNext) count_.next++;
+    else count_.store_data++;
+    return;
+  }
+
+  if (replay) {
+    Fail("unexpected replay", wake, 0);
+    return;
+  }
+  if (mask != expect_mask) Fail("forward mask", mask, expect_mask);
+  for (unsigned lane = 0; lane < 8; lane++) {
+    if (search.pick[lane] < 0) continue;
+    const uint8_t got = static_cast<uint8_t>(data >> (8 * lane));
+    const uint8_t expected = ByteLane(entry_[search.pick[lane]], lane);
+    if (got != expected) Fail("forward byte", got, expected);
+  }
+  if (expect_mask) count_.forwarded++;
+  if (two_stores) count_.multi++;
+}
+
+void Test::Cycle(unsigned cycle) {
+  cycle_ = cycle;
+  const unsigned in_use = Distance(tail_, head_);
+  if (in_use == kEntries) count_.full++;
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+
+  const bool flush = in_use && Chance(1) && Chance(40);
+  Pos        flush_pos;
+  if (flush) flush_pos = commit_.Add(Pick(Distance(tail_, commit_) + 1));
+
+  const bool ready = in_use <= kEntries - kSlots;
+  std::array<bool, kSlots>    disp_valid{};
+  std::array<uint8_t, kSlots> disp_op{};
+  std::array<bool, kSlots>    disp_sfence_va{};
+  std::array<bool, kSlots>    disp_sfence_asid{};
+  std::array<unsigned, kSlots> disp_lq{};
+  if (ready && Chance(60)) {
+    const unsigned slots = 1 + Pick(kSlots);
+    for (unsigned slot = 0; slot < slots; slot++) {
+      disp_valid[slot] = Chance(85);
+      const unsigned kind = Pick(100);
+      disp_op[slot] = kind < 55 ? kStore : kind < 86 ? kLoad : kind < 91 ? kFence : kind < 97 ? kAmo : kSfence;
+      disp_sfence_va[slot]   = Chance(50);
+      disp_sfence_asid[slot] = Chance(50);
+      disp_lq[slot]          = Pick(128);
+    }
+  }
+
+  // Commit finished stores and fences in order
+  unsigned ready_to_commit = 0;
+  for (Pos pos = commit_; pos != tail_ && ready_to_commit < kSlots; pos = pos.Add(1)) {
+    const Entry& entry = entry_[pos.idx];
+    if ((NeedsAddr(entry) && !entry.addr_known) || (NeedsData(entry) && !entry.data_known)) break;
+    ready_to_commit++;
+  }
+  if (flush && ready_to_commit > Distance(flush_pos, commit_)) ready_to_commit = Distance(flush_pos, commit_);
+  const unsigned commit_count = Chance(50) ? Pick(ready_to_commit + 1) : 0;
+
+  // Store data for a random entry still waiting for it
+  std::vector<unsigned> need_data;
+  std::vector<unsigned> need_addr;
+  std::vector<unsigned> parked;
+  for (unsigned idx = 0; idx < kEntries; idx++) {
+    const Entry& entry = entry_[idx];
+    if (!entry.valid) continue;
+    if (NeedsData(entry) && !entry.data_known) need_data.push_back(idx);
+    if (NeedsAddr(entry) && !entry.addr_known && ((!entry.parked && !entry.pending) || entry.replayed)) {
+      need_addr.push_back(idx);
+    }
+    if (entry.parked) parked.push_back(idx);
+  }
+  const bool     std_valid = !need_data.empty() && Chance(45);
+  const unsigned std_idx   = std_valid ? need_data[Pick(need_data.size())] : 0;
+  const uint64_t std_data  = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+
+  // Store address, parked on the walker now and then
+  const bool     wr_valid = !need_addr.empty() && Chance(45);
+  const unsigned wr_idx   = wr_valid ? need_addr[Pick(need_addr.size())] : 0;
+  // A store that comes back from the walker keeps its own address and size
+  const bool     again    = wr_valid && entry_[wr_idx].replayed;
+  const unsigned wr_size  = again ? entry_[wr_idx].size : Pick(4);
+  const unsigned wr_word  = again ? static_cast<unsigned>((entry_[wr_idx].va - kVaBase) >> 3) : Pick(kWords);
+  const unsigned wr_off   = again ? static_cast<unsigned>(entry_[wr_idx].va & 7) : Pick(8 >> wr_size) << wr_size;
+  const uint64_t wr_va    = kVaBase + 8 * wr_word + wr_off;
+  const uint64_t wr_pa    = kPaBase + 8 * kPaWordOf[wr_word] + wr_off;
+  const uint8_t  wr_mask  = static_cast<uint8_t>(((1u << (1u << wr_size)) - 1) << wr_off);
+  const bool     wr_park  = wr_valid && !again && entry_[wr_idx].op != kSfence && Chance(10);
+  const unsigned wr_walk  = Pick(kWalkSlots);
+
+  // Walker response, usually for a slot that has waiters
+  const bool     wake_valid = Chance(8);
+  const unsigned wake_slot  = (!parked.empty() && Chance(80)) ? entry_[parked[Pick(parked.size())]].walk
+                                                              : Pick(kWalkSlots);
+  const bool     wake_xlat  = Chance(60);
+  const uint64_t wake_ppn   = ((static_cast<uint64_t>(rng_()) << 32) | rng_()) & kPpnMask;
+
+  const bool     sb_ready  = Chance(70);
+  const bool     amo_ready = Chance(60);
+  const bool     amo_done  = amo_wait_ && amo_delay_ == 0;
+  const bool     sfence_done = sfence_wait_ && sfence_delay_ == 0;
+  const unsigned info_raw  = (Pick(2) << 6) | Pick(kEntries);
+  const uint64_t amo_data  = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+  // The store buffer fills only from the queue and drains at its own pace
+  if (!sb_empty_ && Chance(25)) sb_empty_ = true;
+  const bool sb_empty = sb_empty_;
+
+  // New searches, with sq_older anywhere between the head and the tail, and
+  // often at the tail of a full queue where the wrap bit alone tells age
+  std::array<Search, kPipes> in_lt{};
+  std::array<uint64_t, kPipes> lt_va{};
+  std::array<unsigned, kPipes> lt_size{};
+  for (unsigned pipe = 0; pipe < kPipes; pipe++) {
+    if (!Chance(75)) continue;
+    const unsigned size = Pick(4);
+    const unsigned word = Pick(kWords);
+    const unsigned off  = Pick(8 >> size) << size;
+    const uint8_t  mask = static_cast<uint8_t>(((1u << (1u << size)) - 1) << off);
+    const Pos      older = (in_use == kEntries && Chance(50)) ? tail_ : head_.Add(Pick(in_use + 1));
+    lt_va[pipe] = kVaBase + 8 * word + off;
+    in_lt[pipe] = StartSearch(lt_va[pipe] >> 3, (kPaBase >> 3) + kPaWordOf[word], mask, older);
+  }
+
+  // --------------------------------------------------------------------------
+  // Drive
+  // --------------------------------------------------------------------------
+
+  uint16_t disp_valid_bits = 0;
+  uint16_t disp_op_bits    = 0;
+  uint32_t disp_rob_bits   = 0;
+  uint8_t  disp_va_bits    = 0;
+  uint8_t  disp_asid_bits  = 0;
+  uint32_t disp_lq_bits    = 0;
+  for (unsigned slot = 0; slot < kSlots; slot++) {
+    disp_valid_bits |= static_cast<uint16_t>(disp_valid[slot]) << slot;
+    disp_op_bits |= static_cast<uint16_t>(disp_op[slot] & 7) << (3 * slot);
+    disp_rob_bits |= static_cast<uint32_t>(static_cast<uint8_t>(rob_next_ + slot)) << (8 * slot);
+    disp_va_bits |= static_cast<uint8_t>(disp_sfence_va[slot] << slot);
+    disp_asid_bits |= static_cast<uint8_t>(disp_sfence_asid[slot] << slot);
+    disp_lq_bits |= static_cast<uint32_t>(disp_lq[slot]) << (7 * slot);
+  }
+  dut_->disp_valid_i   = disp_valid_bits;
+  dut_->disp_op_i      = disp_op_bits;
+  dut_->disp_rob_i     = disp_rob_bits;
+  dut_->disp_sfence_va_i   = disp_va_bits;
+  dut_->disp_sfence_asid_i = disp_asid_bits;
+  dut_->disp_lq_i      = disp_lq_bits;
+  dut_->info_sq_i      = info_raw;
+  dut_->sfence_done_i  = sfence_done;
+  dut_->commit_count_i = commit_count;
+  dut_->flush_valid_i  = flush;
+  dut_->flush_sq_i     = flush_pos.Raw();
+  dut_->std_valid_i    = std_valid;
+  dut_->std_sq_i       = entry_[std_idx].pos.Raw();
+  dut_->std_data_i     = std_data;
+  dut_->wr_valid_i     = wr_valid;
+  dut_->wr_sq_i        = entry_[wr_idx].pos.Raw();
+  dut_->wr_va_i        = wr_va;
+  dut_->wr_pa_i        = wr_pa;
+  dut_->wr_size_i      = wr_size;
+  dut_->wr_mask_i      = wr_mask;
+  dut_->wr_exc_i       = 0;
+  dut_->wr_park_i      = wr_park;
+  dut_->wr_walk_i      = wr_walk;
+  dut_->wake_valid_i   = wake_valid;
+  dut_->wake_slot_i    = wake_slot;
+  dut_->wake_xlat_valid_i = wake_xlat;
+  dut_->wake_ppn_i     = wake_ppn;
+  dut_->sb_ready_i     = sb_ready;
+  dut_->sb_empty_i     = sb_empty;
+  dut_->amo_ready_i    = amo_ready;
+  dut_->amo_done_valid_i = amo_done;
+  dut_->amo_done_sq_i  = head_.Raw();
+  dut_->amo_done_data_i = amo_data;
+  dut_->lt0_valid_i    = in_lt[0].valid;
+  dut_->lt0_sq_older_i = in_lt[0].sq_older.Raw();
+  dut_->lt0_va_i       = lt_va[0] >> 3;
+  dut_->lt0_mask_i     = in_lt[0].mask;
+  dut_->lt1_valid_i    = in_lt[1].valid;
+  dut_->lt1_sq_older_i = in_lt[1].sq_older.Raw();
+  dut_->lt1_va_i       = lt_va[1] >> 3;
+  dut_->lt1_mask_i     = in_lt[1].mask;
+  dut_->lm0_valid_i    = in_lm_[0].valid;
+  dut_->lm0_pa_i       = in_lm_[0].pa_word;
+  dut_->lm1_valid_i    = in_lm_[1].valid;
+  dut_->lm1_pa_i       = in_lm_[1].pa_word;
+  dut_->eval();
+
+  // --------------------------------------------------------------------------
+  // Check
+  // --------------------------------------------------------------------------
+
+  if (dut_->disp_ready_o != ready) Fail("dispatch ready", dut_->disp_ready_o, ready);
+
+  {
+    Pos pos = tail_;
+    for (unsigned slot = 0; slot < kSlots; slot++) {
+      const unsigned got = (dut_->disp_pos_o >> (7 * slot)) & 0x7f;
+      if (got != pos.Raw()) Fail("dispatch position", got, pos.Raw());
+      if (disp_valid[slot] && disp_op[slot] != kLoad) pos = pos.Add(1);
+    }
+  }
+
+  // Hand-off of the head
+  const Entry& head = entry_[head_.idx];
+  const bool   head_committed = head.valid && head_ != commit_;
+  const bool   expect_sb = head_committed && head.op == kStore && head.addr_known && head.data_known;
+  if (dut_->sb_valid_o != expect_sb) Fail("store buffer valid", dut_->sb_valid_o, expect_sb);
+  if (expect_sb && dut_->sb_valid_o) {
+    if (dut_->sb_pa_o != (head.pa >> 3)) Fail("store buffer pa", dut_->sb_pa_o, head.pa >> 3);
+    if (dut_->sb_va_o != (head.va >> 3)) Fail("store buffer va", dut_->sb_va_o, head.va >> 3);
+    if (dut_->sb_mask_o != head.mask) Fail("store buffer mask", dut_->sb_mask_o, head.mask);
+    for (unsigned lane = 0; lane < 8; lane++) {
+      if (!((head.mask >> lane) & 1)) continue;
+      const uint8_t got = static_cast<uint8_t>(dut_->sb_data_o >> (8 * lane));
+      if (got != ByteLane(head, lane)) Fail("store buffer byte", got, ByteLane(head, lane));
+    }
+  }
+  const bool fence_done = head_committed && head.op == kFence && sb_empty;
+
+  // Atomic at the head
+  const bool expect_amo = head_committed && head.op == kAmo && head.addr_known && head.data_known && sb_empty &&
+                          !amo_wait_;
+  if (dut_->amo_valid_o != expect_amo) Fail("amo valid", dut_->amo_valid_o, expect_amo);
+  if (expect_amo && dut_->amo_valid_o) {
+    if (dut_->amo_sq_o != head.pos.Raw()) Fail("amo position", dut_->amo_sq_o, head.pos.Raw());
+    if (dut_->amo_rob_o != head.rob) Fail("amo rob", dut_->amo_rob_o, head.rob);
+    if (dut_->amo_pa_o != head.pa) Fail("amo pa", dut_->amo_pa_o, head.pa);
+    if (dut_->amo_data_o != head.data) Fail("amo data", dut_->amo_data_o, head.data);
+  }
+
+  // SFENCE.VMA at the head
+  const bool sfence_operands = (!head.sfence_va || head.addr_known) && (!head.sfence_asid || head.data_known);
+  const bool expect_sfence =
+      head_committed && head.op == kSfence && sfence_operands && sb_empty && !sfence_wait_;
+  if (dut_->sfence_valid_o != expect_sfence) Fail("sfence valid", dut_->sfence_valid_o, expect_sfence);
+  if (expect_sfence && dut_->sfence_valid_o) {
+    if (dut_->sfence_all_va_o != !head.sfence_va) Fail("sfence all va", dut_->sfence_all_va_o, !head.sfence_va);
+    if (dut_->sfence_all_asid_o != !head.sfence_asid) {
+      Fail("sfence all asid", dut_->sfence_all_asid_o, !head.sfence_asid);
+    }
+    const uint64_t vpn = (head.va >> 12) & ((1ull << 36) - 1);
+    if (head.sfence_va && dut_->sfence_vpn_o != vpn) Fail("sfence vpn", dut_->sfence_vpn_o, vpn);
+    if (head.sfence_asid && dut_->sfence_asid_o != (head.data & 0xffff)) {
+      Fail("sfence asid", dut_->sfence_asid_o, head.data & 0xffff);
+    }
+  }
+
+  // Store pipe info read
+  {
+    const Entry& entry = entry_[info_raw & 63];
+    if (dut_->info_rob_o != entry.rob) Fail("info rob", dut_->info_rob_o, entry.rob);
+    if (dut_->info_lq_o != entry.lq_younger) Fail("info lq_younger", dut_->info_lq_o, entry.lq_younger);
+    if (dut_->info_op_o != entry.op) Fail("info op", dut_->info_op_o, entry.op);
+  }
+
+  // Oldest fence
+  bool expect_order = false;
+  Pos  order_pos;
+  for (unsigned distance = 0; distance < in_use; distance++) {
+    const Entry& entry = entry_[head_.Add(distance).idx];
+    if (entry.valid && (entry.op == kFence || entry.op == kAmo)) {
+      expect_order = true;
+      order_pos    = entry.pos;
+      break;
+    }
+  }
+  if (dut_->order_valid_o != expect_order) Fail("order valid", dut_->order_valid_o, expect_order);
+  if (expect_order && dut_->order_sq_o != order_pos.Raw()) Fail("order position", dut_->order_sq_o, order_pos.Raw());
+
+  // Ordering completion
+  if (dut_->ord_done_valid_o != ord_done_valid_) Fail("ord done valid", dut_->ord_done_valid_o, ord_done_valid_);
+  if (ord_done_valid_ && dut_->ord_done_valid_o) {
+    if (dut_->ord_done_rob_o != ord_done_rob_) Fail("ord done rob", dut_->ord_done_rob_o, ord_done_rob_);
+    if (dut_->ord_done_sq_o != ord_done_pos_.Raw()) Fail("ord done position", dut_->ord_done_sq_o, ord_done_pos_.Raw());
+    if (dut_->ord_done_refetch_o != ord_done_refetch_) Fail("ord done refetch", dut_->ord_done_refetch_o, ord_done_refetch_);
+    if (dut_->ord_done_data_o != ord_done_data_) Fail("ord done data", dut_->ord_done_data_o, ord_done_data_);
+  }
+
+  // Store pipe replay, oldest pending entry first
+  int oldest_pending = -1;
+  for (unsigned distance = 0; distance < in_use; distance++) {
+    const Entry& entry = entry_[head_.Add(distance).idx];
+    if (entry.valid && entry.pending) {
+      oldest_pending = static_cast<int>(entry.pos.idx);
+      break;
+    }
+  }
+  if (dut_->replay_soon_o != (oldest_pending >= 0)) Fail("replay soon", dut_->replay_soon_o, oldest_pending >= 0);
+  if (dut_->replay_valid_o != replay_valid_) Fail("replay valid", dut_->replay_valid_o, replay_valid_);
+  if (replay_valid_ && dut_->replay_valid_o) {
+    const Entry& entry = entry_[replay_idx_];
+    count_.replays++;
+    if (dut_->replay_sq_o != entry.pos.Raw()) Fail("replay position", dut_->replay_sq_o, entry.pos.Raw());
+    if (dut_->replay_va_o != entry.va) Fail("replay va", dut_->replay_va_o, entry.va);
+    if (dut_->replay_size_o != entry.size) Fail("replay size", dut_->replay_size_o, entry.size);
+    if (dut_->replay_xlat_valid_o != entry.xlat_valid) Fail("replay xlat", dut_->replay_xlat_valid_o, entry.xlat_valid);
+    if (entry.xlat_valid && dut_->replay_ppn_o != entry.ppn) Fail("replay ppn", dut_->replay_ppn_o, entry.ppn);
+  }
+
+  // Forwarding answers of the loads now in LM
+  for (unsigned pipe = 0; pipe < kPipes; pipe++) {
+    if (in_lm_[pipe].valid && !in_lm_[pipe].skip && !flush) CheckSearch(pipe, in_lm_[pipe], std_valid, std_idx);
+  }
+
+  Tick();
+
+  // --------------------------------------------------------------------------
+  // Model update
+  // --------------------------------------------------------------------------
+
+  const bool store_depart = expect_sb && sb_ready;
+  ord_done_valid_ = fence_done || amo_done || sfence_done;
+  if (ord_done_valid_) {
+    ord_done_rob_     = head.rob;
+    ord_done_pos_     = head.pos;
+    ord_done_data_    = amo_done ? amo_data : 0;
+    ord_done_refetch_ = sfence_done;
+  }
+  if (sfence_done) count_.sfences++;
+  if (sfence_wait_ && !sfence_done) sfence_delay_--;
+  if (sfence_done) sfence_wait_ = false;
+  if (expect_sfence) {
+    sfence_wait_  = true;
+    sfence_delay_ = Pick(4);
+  }
+  if (fence_done) count_.fences++;
+  if (amo_done) count_.amos++;
+  if (store_depart) {
+    count_.handoffs++;
+    sb_empty_ = false;
+  }
+  if (amo_wait_ && !amo_done) amo_delay_--;
+  if (amo_done) amo_wait_ = false;
+  if (expect_amo && amo_ready) {
+    amo_wait_  = true;
+    amo_delay_ = Pick(4);
+  }
+  if (store_depart || fence_done || amo_done || sfence_done) {
+    entry_[head_.idx].valid = false;
+    head_ = head_.Add(1);
+  }
+  commit_ = commit_.Add(commit_count);
+
+  if (wr_valid) {
+    Entry& entry = entry_[wr_idx];
+    entry.replayed = false;
+    entry.va       = wr_va;
+    entry.size     = wr_size;
+    if (wr_park) {
+      // A walker answer in the same cycle wakes the entry at once
+      const bool now   = wake_valid && wake_slot == wr_walk;
+      entry.parked     = !now;
+      entry.pending    = now;
+      entry.walk       = wr_walk;
+      entry.xlat_valid = now && wake_xlat;
+      entry.ppn        = wake_ppn;
+    } else {
+      entry.addr_known = true;
+      entry.pa         = wr_pa;
+      entry.mask       = wr_mask;
+    }
+  }
+  if (std_valid) {
+    entry_[std_idx].data_known = true;
+    entry_[std_idx].data       = std_data;
+  }
+  if (wake_valid) {
+    for (Entry& entry : entry_) {
+      if (!entry.valid || !entry.parked || entry.walk != wake_slot) continue;
+      if (wr_valid && &entry == &entry_[wr_idx]) continue;
+      entry.parked     = false;
+      entry.pending    = true;
+      entry.xlat_valid = wake_xlat;
+      entry.ppn        = wake_ppn;
+    }
+  }
+
+  replay_valid_ = false;
+  if (oldest_pending >= 0) {
+    Entry& entry   = entry_[oldest_pending];
+    entry.pending  = false;
+    entry.replayed = true;
+    replay_valid_  = !(flush && !Older(entry.pos, flush_pos));
+    replay_idx_    = static_cast<unsigned>(oldest_pending);
+  }
+
+  if (flush) {
+    count_.flushes++;
+    for (Entry& entry : entry_) {
+      if (entry.valid && !Older(entry.pos, flush_pos)) {
+        entry.valid   = false;
+        entry.pending = false;
+        entry.parked  = false;
+      }
+    }
+    tail_ = flush_pos;
+  } else {
+    for (unsigned slot = 0; slot < kSlots; slot++) {
+      if (!disp_valid[slot] || disp_op[slot] == kLoad) continue;
+      Entry& entry = entry_[tail_.idx];
+      entry        = Entry{};
+      entry.valid  = true;
+      entry.pos    = tail_;
+      entry.op     = disp_op[slot];
+      entry.rob    = static_cast<uint8_t>(rob_next_ + slot);
+      entry.lq_younger  = disp_lq[slot];
+      entry.sfence_va   = disp_sfence_va[slot];
+      entry.sfence_asid = disp_sfence_asid[slot];
+      tail_        = tail_.Add(1);
+    }
+  }
+  rob_next_ = static_cast<uint8_t>(rob_next_ + kSlots);
+
+  // Searches move to LM; one cut by a flush is not checked
+  for (unsigned pipe = 0; pipe < kPipes; pipe++) {
+    in_lm_[pipe] = in_lt[pipe];
+    if (flush) in_lm_[pipe].skip = true;
+  }
+}
+
+int Test::Run() {
+  dut_->clk_i  = 0;
+  dut_->rst_ni = 0;
+  dut_->eval();
+  Tick();
+  Tick();
+  dut_->rst_ni = 1;
+  dut_->eval();
+
+  for (unsigned cycle = 0; cycle < kCycles; cycle++) Cycle(cycle);
+  dut_->final();
+
+  std::printf(
+      "seed %u: %u searches, %u forwarded, %u from two stores, %u wait data, %u retry next, "
+      "%u drain, %u order, %u hand-offs, %u fences, %u atomics, %u sfences, %u replays, %u flushes, %u full, "
+      "%u errors\n",
+      seed_, count_.checks, count_.forwarded, count_.multi, count_.store_data, count_.next, count_.drain,
+      count_.order, count_.handoffs, count_.fences, count_.amos, count_.sfences, count_.replays, count_.flushes, count_.full, errors_);
+
+  // Every case must have been reached, or the run proves nothing about it
+  const bool covered = count_.forwarded > 100 && count_.multi > 10 && count_.store_data > 10 && count_.next > 0 &&
+                       count_.drain > 10 && count_.handoffs > 100 && count_.fences > 10 && count_.amos > 10 && count_.sfences > 10 &&
+                       count_.order > 10 && count_.replays > 10 &&
+                       count_.flushes > 2 && count_.full > 0;
+  if (!covered) std::printf("seed %u: a case was not reached\n", seed_);
+  return (errors_ == 0 && covered) ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const unsigned seed = argc > 1 ? static_cast<unsigned>(std::strtoul(argv[1], nullptr, 0)) : 1;
+  Verilated::commandArgs(argc, argv);
+  Test test(seed);
+  const int status = test.Run();
+  std::printf("%s\n", status ? "FAIL" : "PASS");
+  return status;
+}

@@ -1,0 +1,26 @@
+# ----------------------------------------------------------------------------
+# unit.mk
+# Store queue unit test build and run
+# ----------------------------------------------------------------------------
+
+SQ_UNIT_DIR   := dv/unit/sq
+SQ_BUILD_DIR  := build/unit-sq
+SQ_SEEDS      ?= 1 2 3
+SQ_SOURCES    := rtl/lgh_pkg.sv \
+                 rtl/lgh_sq_fwd.sv \
+                 rtl/lgh_sq.sv \
+                 rtl/chk/lgh_sq_chk.sv \
+                 $(SQ_UNIT_DIR)/lgh_sq_tb.sv
+
+.PHONY: unit-sq
+
+$(SQ_BUILD_DIR)/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp
+	verilator --cc --exe --build -j 2 --assert -Wall \
+	  --top-module lgh_sq_tb --Mdir $(SQ_BUILD_DIR) \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(SQ_SOURCES) $(abspath $(SQ_UNIT_DIR)/sq_test.cpp)
+
+unit-sq: $(SQ_BUILD_DIR)/Vlgh_sq_tb
+	@for seed in $(SQ_SEEDS); do \
+	  $(SQ_BUILD_DIR)/Vlgh_sq_tb $$seed || exit 1; \
+	done

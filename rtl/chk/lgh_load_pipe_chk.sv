@@ -1,0 +1,153 @@
+// ----------------------------------------------------------------------------
+// lgh_load_pipe_chk.sv
+// Load pipe assertions
+// ----------------------------------------------------------------------------
+
+// Checkers read only the fields they test
+/* verilator lint_off UNUSEDSIGNAL */
+module lgh_load_pipe_chk
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic         core_lp_flush_valid_i,
+    input flush_t       core_lp_flush_i,
+    input logic         core_lp_issue_valid_i,
+    input logic         lp_core_issue_ready_o,
+    input logic         lq_lp_replay_soon_i,
+    input lq_replay_t   lq_lp_replay_la_i,
+    input tlb_miss_t    lp_tlb_miss_lm_o,
+    input lp_mshr_req_t lp_mshr_req_lw_o,
+    input lp_lq_wb_t    lp_lq_wb_lw_o,
+    input logic         lp_core_result_valid_o,
+    input ld_result_t   lp_core_result_o,
+
+    input logic    lm_valid_q,
+    input logic    lw_valid_q,
+    input lq_pos_t lw_lq
+);
+
+  logic wb_final;
+  logic flushed;
+  logic wb_park;
+
+  assign wb_final = lp_lq_wb_lw_o.valid && (lp_lq_wb_lw_o.outcome != LDO_PARK);
+  // The LQ position is a counter modulo twice the queue, so a load is at or
+  // after the flush position when their difference is under one queue.
+  logic [LQ_IDX_W:0] flush_distance;
+
+  assign flush_distance = lw_lq - core_lp_flush_i.lq;
+  assign flushed        = core_lp_flush_valid_i && !flush_distance[LQ_IDX_W];
+  assign wb_park        = lp_lq_wb_lw_o.valid && (lp_lq_wb_lw_o.outcome == LDO_PARK);
+
+  // --------------------------------------------------------------------------
+  // Issue and replay
+  // --------------------------------------------------------------------------
+
+  a_replay_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_lp_replay_la_i.valid |-> $past(
+      lq_lp_replay_soon_i
+  ));
+
+  a_issue_not_with_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_lp_issue_valid_i && lp_core_issue_ready_o |-> !lq_lp_replay_la_i.valid);
+
+  // --------------------------------------------------------------------------
+  // Writeback
+  // --------------------------------------------------------------------------
+
+  a_wb_from_lw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lw_o.valid |-> lw_valid_q && (lp_lq_wb_lw_o.lq == lw_lq));
+
+  a_wb_for_every_live_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lw_valid_q && !flushed
+      |-> lp_lq_wb_lw_o.valid);
+
+  a_wb_flushed_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flushed |-> !lp_lq_wb_lw_o.valid);
+
+  // A replay needs a park first, so one position cannot write back in LW
+  // again within the depth of the pipe.
+  a_wb_once_per_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lp_lq_wb_lw_o.valid |-> !($past(
+      lp_lq_wb_lw_o.valid, 1
+  ) && ($past(
+      lp_lq_wb_lw_o.lq, 1
+  ) == lp_lq_wb_lw_o.lq)) && !($past(
+      lp_lq_wb_lw_o.valid, 2
+  ) && ($past(
+      lp_lq_wb_lw_o.lq, 2
+  ) == lp_lq_wb_lw_o.lq)) && !($past(
+      lp_lq_wb_lw_o.valid, 3
+  ) && ($past(
+      lp_lq_wb_lw_o.lq, 3
+  ) == lp_lq_wb_lw_o.lq)));
+
+  a_wb_outcome_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lw_o.valid |-> lp_lq_wb_lw_o.outcome inside {LDO_DONE, LDO_FAULT, LDO_PARK});
+
+  a_done_has_pa :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lw_o.valid && (lp_lq_wb_lw_o.outcome == LDO_DONE) |-> lp_lq_wb_lw_o.pa_valid);
+
+  // --------------------------------------------------------------------------
+  // Result
+  // --------------------------------------------------------------------------
+
+  a_result_after_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lp_core_result_valid_o |-> $past(
+      wb_final
+  ) && (lp_core_result_o.lq == $past(
+      lp_lq_wb_lw_o.lq
+  )));
+
+  a_final_gives_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_final |=> lp_core_result_valid_o);
+
+  a_park_gives_no_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_park |=> !lp_core_result_valid_o);
+
+  a_fault_matches_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_core_result_valid_o |-> lp_core_result_o.exc.valid == $past(
+      lp_lq_wb_lw_o.outcome == LDO_FAULT
+  ));
+
+  // --------------------------------------------------------------------------
+  // Requests
+  // --------------------------------------------------------------------------
+
+  a_walk_from_lm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lp_tlb_miss_lm_o.valid |-> lm_valid_q);
+
+  a_mshr_req_parks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_mshr_req_lw_o.valid |-> wb_park &&
+      (lp_lq_wb_lw_o.wake inside {WAKE_FILL, WAKE_MSHR_FREE}));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lgh_load_pipe lgh_load_pipe_chk u_load_pipe_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .core_lp_flush_valid_i (core_lp_flush_valid_i),
+    .core_lp_flush_i       (core_lp_flush_i),
+    .core_lp_issue_valid_i (core_lp_issue_valid_i),
+    .lp_core_issue_ready_o (lp_core_issue_ready_o),
+    .lq_lp_replay_soon_i   (lq_lp_replay_soon_i),
+    .lq_lp_replay_la_i     (lq_lp_replay_la_i),
+    .lp_tlb_miss_lm_o      (lp_tlb_miss_lm_o),
+    .lp_mshr_req_lw_o      (lp_mshr_req_lw_o),
+    .lp_lq_wb_lw_o         (lp_lq_wb_lw_o),
+    .lp_core_result_valid_o(lp_core_result_valid_o),
+    .lp_core_result_o      (lp_core_result_o),
+    .lm_valid_q            (lm_valid_q),
+    .lw_valid_q            (lw_valid_q),
+    .lw_lq                 (lw_q.lq)
+);

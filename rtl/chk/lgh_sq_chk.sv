@@ -1,0 +1,227 @@
+// ----------------------------------------------------------------------------
+// lgh_sq_chk.sv
+// Store queue assertions
+// ----------------------------------------------------------------------------
+
+// Checkers read only the fields they test
+/* verilator lint_off UNUSEDSIGNAL */
+module lgh_sq_chk
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic         [DISP_N-1:0] core_sq_disp_valid_i,
+    input disp_t        [DISP_N-1:0] core_sq_disp_i,
+    input logic                      sq_disp_ready_o,
+    input commit_t                   core_sq_commit_i,
+    input logic                      core_sq_flush_valid_i,
+    input flush_t                    core_sq_flush_i,
+    input logic                      sq_sp_replay_soon_o,
+    input sq_replay_t                sq_sp_replay_sa_o,
+    input logic                      sq_sb_valid_o,
+    input sq_sb_t                    sq_sb_o,
+    input logic                      sb_sq_ready_i,
+    input logic                      sq_amo_valid_o,
+    input sq_amo_t                   sq_amo_o,
+    input logic                      amo_sq_ready_i,
+    input logic                      amo_sq_done_valid_i,
+    input amo_sq_done_t              amo_sq_done_i,
+    input sfence_req_t               sq_tlb_sfence_o,
+    input logic                      tlb_sq_sfence_done_i,
+    input logic                      sq_core_ord_done_valid_o,
+
+    input sq_pos_t            head_q,
+    input sq_pos_t            tail_q,
+    input sq_pos_t            commit_q,
+    input logic    [SQ_N-1:0] valid_q,
+    input logic    [SQ_N-1:0] alloc_en,
+    input logic    [SQ_N-1:0] faulted_q,
+    input logic    [SQ_N-1:0] store_op,
+    input logic               head_depart,
+    input logic    [     1:0] head_state_q
+);
+
+  localparam int unsigned COUNT_W = SQ_IDX_W + 2;
+
+  function automatic logic [COUNT_W-1:0] pos_diff(sq_pos_t younger, sq_pos_t older);
+    if (younger.wrap == older.wrap) return COUNT_W'(younger.idx) - COUNT_W'(older.idx);
+    return COUNT_W'(younger.idx) + COUNT_W'(SQ_N) - COUNT_W'(older.idx);
+  endfunction
+
+  function automatic sq_pos_t pos_next(sq_pos_t pos);
+    sq_pos_t result;
+    result = pos;
+    if (pos.idx == SQ_IDX_W'(SQ_N - 1)) begin
+      result.idx  = '0;
+      result.wrap = ~pos.wrap;
+    end else begin
+      result.idx = pos.idx + 1'b1;
+    end
+    return result;
+  endfunction
+
+  logic [COUNT_W-1:0] in_use;
+  logic [COUNT_W-1:0] committed;
+  logic [COUNT_W-1:0] disp_ops;
+
+  assign in_use    = pos_diff(tail_q, head_q);
+  assign committed = pos_diff(commit_q, head_q);
+
+  always_comb begin
+    disp_ops = '0;
+    for (int unsigned slot = 0; slot < DISP_N; slot++) begin
+      disp_ops = disp_ops + COUNT_W'(core_sq_disp_valid_i[slot] &&
+                                     (core_sq_disp_i[slot].op != MOP_LOAD));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pointers and count
+  // --------------------------------------------------------------------------
+
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_use <= COUNT_W'(SQ_N));
+
+  a_count_matches_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == int'(in_use));
+
+  a_commit_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committed <= in_use);
+
+  a_head_valid_when_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (in_use != '0) |-> valid_q[head_q.idx]);
+
+  // --------------------------------------------------------------------------
+  // Allocation
+  // --------------------------------------------------------------------------
+
+  a_disp_needs_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (disp_ops != '0) && !core_sq_flush_valid_i |-> sq_disp_ready_o);
+
+  a_disp_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !core_sq_flush_valid_i |-> in_use + disp_ops <= COUNT_W'(SQ_N));
+
+  a_alloc_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_en & valid_q) == '0);
+
+  // --------------------------------------------------------------------------
+  // Commit, flush and faults
+  // --------------------------------------------------------------------------
+
+  a_commit_within_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      committed + COUNT_W'(core_sq_commit_i.st_count) <= in_use);
+
+  a_flush_spares_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_sq_flush_valid_i |-> !sq_older(
+      core_sq_flush_i.sq, commit_q
+  ));
+
+  a_faulted_never_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (committed != '0) |-> !faulted_q[head_q.idx]);
+
+  // --------------------------------------------------------------------------
+  // Hand-off order
+  // --------------------------------------------------------------------------
+
+  sq_pos_t depart_expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      depart_expect_q <= '0;
+    end else if (head_depart) begin
+      depart_expect_q <= pos_next(depart_expect_q);
+    end
+  end
+
+  a_depart_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_depart |-> head_q == depart_expect_q);
+
+  a_depart_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_depart |-> valid_q[head_q.idx] && (committed != '0));
+
+  a_handoff_store_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_sb_valid_o |-> store_op[head_q.idx]);
+
+  a_handoff_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_sb_valid_o && !sb_sq_ready_i |=> sq_sb_valid_o && $stable(
+      sq_sb_o
+  ));
+
+  // --------------------------------------------------------------------------
+  // Ordering operations
+  // --------------------------------------------------------------------------
+
+  a_amo_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_amo_valid_o && !amo_sq_ready_i |=> sq_amo_valid_o && $stable(
+      sq_amo_o
+  ));
+
+  a_amo_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      amo_sq_done_valid_i |-> (head_state_q == 2'd1) && (amo_sq_done_i.sq == head_q));
+
+  a_sfence_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_sq_sfence_done_i |-> head_state_q == 2'd2);
+
+  a_sfence_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_tlb_sfence_o.valid |=> !sq_tlb_sfence_o.valid);
+
+  a_ord_done_after_depart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_core_ord_done_valid_o |-> $past(
+      head_depart && !sq_sb_valid_o
+  ));
+
+  // --------------------------------------------------------------------------
+  // Store pipe replay
+  // --------------------------------------------------------------------------
+
+  a_replay_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_sp_replay_sa_o.valid |-> $past(
+      sq_sp_replay_soon_o
+  ));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lgh_sq lgh_sq_chk u_sq_chk (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .core_sq_disp_valid_i    (core_sq_disp_valid_i),
+    .core_sq_disp_i          (core_sq_disp_i),
+    .sq_disp_ready_o         (sq_disp_ready_o),
+    .core_sq_commit_i        (core_sq_commit_i),
+    .core_sq_flush_valid_i   (core_sq_flush_valid_i),
+    .core_sq_flush_i         (core_sq_flush_i),
+    .sq_sp_replay_soon_o     (sq_sp_replay_soon_o),
+    .sq_sp_replay_sa_o       (sq_sp_replay_sa_o),
+    .sq_sb_valid_o           (sq_sb_valid_o),
+    .sq_sb_o                 (sq_sb_o),
+    .sb_sq_ready_i           (sb_sq_ready_i),
+    .sq_amo_valid_o          (sq_amo_valid_o),
+    .sq_amo_o                (sq_amo_o),
+    .amo_sq_ready_i          (amo_sq_ready_i),
+    .amo_sq_done_valid_i     (amo_sq_done_valid_i),
+    .amo_sq_done_i           (amo_sq_done_i),
+    .sq_tlb_sfence_o         (sq_tlb_sfence_o),
+    .tlb_sq_sfence_done_i    (tlb_sq_sfence_done_i),
+    .sq_core_ord_done_valid_o(sq_core_ord_done_valid_o),
+    .head_q                  (head_q),
+    .tail_q                  (tail_q),
+    .commit_q                (commit_q),
+    .valid_q                 (valid_q),
+    .alloc_en                (alloc_en),
+    .faulted_q               (faulted_q),
+    .store_op                (store_op),
+    .head_depart             (head_depart),
+    .head_state_q            (head_state_q)
+);

@@ -1,0 +1,592 @@
+// ----------------------------------------------------------------------------
+// lgh_load_pipe.sv
+// Load pipe with stages LA, LT, LM and LW
+// ----------------------------------------------------------------------------
+
+module lgh_load_pipe
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    // The bound checker also reads the reset in its disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Flush and translation context
+    input logic   core_lp_flush_valid_i,
+    input flush_t core_lp_flush_i,
+    input ctx_t   core_lp_ctx_i,
+
+    // Issue and replay
+    input  logic       core_lp_issue_valid_i,
+    input  ld_issue_t  core_lp_issue_i,
+    output logic       lp_core_issue_ready_o,
+    input  logic       lq_lp_replay_soon_i,
+    input  lq_replay_t lq_lp_replay_la_i,
+    output lq_pos_t    lp_lq_info_idx_la_o,
+    input  lq_info_t   lq_lp_info_la_i,
+
+    // Cache arrays
+    output lp_dc_req_t  lp_dc_req_la_o,
+    input  logic        dc_lp_gnt_la_i,
+    input  dc_lp_rd_t   dc_lp_rd_lt_i,
+    output plru_touch_t lp_dc_touch_lm_o,
+
+    // DTLB
+    output tlb_lookup_t   lp_tlb_lookup_lt_o,
+    input  tlb_result_t   tlb_lp_result_lt_i,
+    output tlb_miss_t     lp_tlb_miss_lm_o,
+    input  tlb_miss_rsp_t tlb_lp_miss_lm_i,
+
+    // Forwarding search
+    output lp_fwd_lt_t lp_fwd_lt_o,
+    output lp_fwd_lm_t lp_fwd_lm_o,
+    input  fwd_rsp_t   sq_lp_fwd_lm_i,
+    input  fwd_rsp_t   sb_lp_fwd_lm_i,
+
+    // Store pipe and update pipe broadcasts
+    input sp_bypass_t  sp_lp_bypass_sm_i,
+    input sp_viol_t    sp_lp_viol_sm_i,
+    input line_event_t up_lp_inv_u4_i,
+
+    // MSHR file
+    output lp_mshr_req_t lp_mshr_req_lw_o,
+    input  mshr_lp_rsp_t mshr_lp_rsp_lw_i,
+    output lp_fill_rd_t  lp_mshr_fill_rd_lm_o,
+    input  xlen_t        mshr_lp_fill_data_lm_i,
+
+    // Writeback and result
+    output lp_lq_wb_t  lp_lq_wb_lw_o,
+    output logic       lp_core_result_valid_o,
+    output ld_result_t lp_core_result_o
+);
+
+  // Load state carried from stage to stage
+  typedef struct packed {
+    lq_pos_t    lq;
+    rob_id_t    rob_id;
+    sq_pos_t    sq_older;
+    vaddr_t     va;
+    size_e      size;
+    logic       sign;
+    byte_mask_t mask;
+    xlat_t      xlat;
+    logic       fill;
+    mshr_idx_t  mshr;
+    exc_t       exc;
+    logic       park;
+    wake_e      wake;
+    logic [5:0] wake_tag;
+  } ld_ctl_t;
+
+  logic flush_valid;
+  lq_pos_t flush_lq;
+
+  assign flush_valid = core_lp_flush_valid_i;
+  assign flush_lq    = core_lp_flush_i.lq;
+
+  // A load against a position at most one full LQ ahead of the head. A flush
+  // at the tail of a full LQ names the head's index with the other wrap bit,
+  // so the equal-index case is not at or after the limit.
+  function automatic logic at_or_after(lq_pos_t lq, lq_pos_t limit);
+    return (lq.wrap == limit.wrap) ? (lq.idx >= limit.idx) : (lq.idx < limit.idx);
+  endfunction
+
+  // A store against the load's sq_older, counted the same way on the SQ side
+  function automatic logic store_before(sq_pos_t store, sq_pos_t limit);
+    return (store.wrap == limit.wrap) ? (store.idx < limit.idx) : (store.idx >= limit.idx);
+  endfunction
+
+  function automatic logic inv_match(line_event_t inv, line_addr_t line);
+    return inv.valid && (inv.line == line);
+  endfunction
+
+  // The store is older when the load sits at or after its lq_younger
+  function automatic logic viol_match(logic valid, lq_pos_t lq_younger, word_addr_t store_pa,
+                                      byte_mask_t store_mask, lq_pos_t lq, word_addr_t pa,
+                                      byte_mask_t mask);
+    return valid && at_or_after(lq, lq_younger) && (store_pa == pa) && (|(store_mask & mask));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // LA: select, address generation, bank request
+  // --------------------------------------------------------------------------
+
+  logic                   issue_ready_q;
+  logic                   issue_fire;
+  logic                   la_valid;
+  logic                   la_replay;
+  lq_pos_t                la_lq;
+  xlen_t                  agu_base;
+  logic       [IMM_W-1:0] agu_imm;
+  size_e                  agu_size;
+  vaddr_t                 agu_va;
+  set_idx_t               agu_set;
+  bank_idx_t              agu_bank;
+  byte_mask_t             agu_mask;
+  exc_t                   agu_exc;
+  logic                   la_denied;
+  ld_ctl_t                la_ctl;
+
+  // The ready flop comes out of reset set so that an issue can be accepted in
+  // the first cycle after reset, and it is masked while reset is asserted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_ready_q <= 1'b1;
+    end else begin
+      issue_ready_q <= !lq_lp_replay_soon_i;
+    end
+  end
+
+  assign lp_core_issue_ready_o = issue_ready_q && rst_ni;
+
+  assign la_replay             = lq_lp_replay_la_i.valid;
+  assign issue_fire            = core_lp_issue_valid_i && lp_core_issue_ready_o && !la_replay;
+  assign la_valid              = la_replay || issue_fire;
+  assign la_lq                 = la_replay ? lq_lp_replay_la_i.lq : core_lp_issue_i.lq;
+
+  // The replay does not carry the ROB ID, so the info read serves both
+  assign lp_lq_info_idx_la_o   = la_lq;
+
+  // Address generation
+  assign agu_base              = la_replay ? lq_lp_replay_la_i.va : core_lp_issue_i.base;
+  assign agu_imm               = la_replay ? '0 : core_lp_issue_i.imm;
+  assign agu_size              = la_replay ? lq_lp_replay_la_i.size : core_lp_issue_i.size;
+
+  lgh_agu u_agu (
+      .base_i  (agu_base),
+      .imm_i   (agu_imm),
+      .size_i  (agu_size),
+      .store_i (1'b0),
+      .atomic_i(1'b0),
+      .ctx_i   (core_lp_ctx_i),
+      .va_o    (agu_va),
+      .set_o   (agu_set),
+      .bank_o  (agu_bank),
+      .mask_o  (agu_mask),
+      .exc_o   (agu_exc)
+  );
+
+  // Bank request, skipped by a replay that reads the fill buffer
+  assign lp_dc_req_la_o = '{
+          valid: la_valid && !(la_replay && lq_lp_replay_la_i.fill),
+          set: agu_set,
+          bank: agu_bank,
+          lq: la_lq
+      };
+  assign la_denied = lp_dc_req_la_o.valid && !dc_lp_gnt_la_i;
+
+  always_comb begin
+    la_ctl          = '0;
+    la_ctl.lq       = la_lq;
+    la_ctl.rob_id   = lq_lp_info_la_i.rob_id;
+    la_ctl.sq_older = la_replay ? lq_lp_replay_la_i.sq_older : lq_lp_info_la_i.sq_older;
+    la_ctl.va       = agu_va;
+    la_ctl.size     = agu_size;
+    la_ctl.sign     = la_replay ? lq_lp_replay_la_i.sign : core_lp_issue_i.sign;
+    la_ctl.mask     = agu_mask;
+    la_ctl.xlat     = la_replay ? lq_lp_replay_la_i.xlat : '0;
+    la_ctl.fill     = la_replay && lq_lp_replay_la_i.fill;
+    la_ctl.mshr     = lq_lp_replay_la_i.mshr;
+    la_ctl.exc      = agu_exc;
+    la_ctl.park     = la_denied;
+    la_ctl.wake     = WAKE_NEXT;
+  end
+
+  // LA to LT register
+  logic    lt_valid_q;
+  ld_ctl_t lt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lt_valid_q <= 1'b0;
+    end else begin
+      lt_valid_q <= la_valid && !(flush_valid && at_or_after(la_lq, flush_lq));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lt_q <= '0;
+    end else if (la_valid) begin
+      lt_q <= la_ctl;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // LT: translation, forwarding search, store bypass
+  // --------------------------------------------------------------------------
+
+  paddr_t  xlat_pa;
+  exc_t    xlat_exc;
+  paddr_t  lt_pa;
+  exc_t    lt_exc;
+  logic    lt_tlb_miss;
+  logic    lt_bypass_hit;
+  logic    bypass_older;
+  logic    bypass_overlap;
+  logic    lt_collide;
+  ld_ctl_t lt_ctl;
+
+  assign lp_tlb_lookup_lt_o = '{
+          valid: lt_valid_q && !lt_q.exc.valid && !lt_q.xlat.valid,
+          va: lt_q.va,
+          store: 1'b0
+      };
+
+  // Translation carried by a replay from the walker
+  assign xlat_pa = compose_pa(lt_q.xlat.ppn, lt_q.xlat.size, lt_q.va);
+
+  always_comb begin
+    xlat_exc = perm_check(lt_q.xlat.perm, 1'b0, core_lp_ctx_i, lt_q.va);
+    if (lt_q.xlat.result == PTW_PAGE_FAULT) begin
+      xlat_exc = '{valid: 1'b1, cause: CAUSE_LD_PAGE, tval: lt_q.va};
+    end else if (lt_q.xlat.result == PTW_ACCESS_FAULT) begin
+      xlat_exc = '{valid: 1'b1, cause: CAUSE_LD_ACCESS, tval: lt_q.va};
+    end
+  end
+
+  always_comb begin
+    if (lt_q.xlat.valid) begin
+      lt_pa       = xlat_pa;
+      lt_exc      = xlat_exc;
+      lt_tlb_miss = 1'b0;
+    end else begin
+      lt_pa       = tlb_lp_result_lt_i.pa;
+      lt_exc      = tlb_lp_result_lt_i.exc;
+      lt_tlb_miss = !tlb_lp_result_lt_i.hit && !tlb_lp_result_lt_i.exc.valid;
+    end
+    lt_exc.tval = lt_q.va;
+    if (lt_q.exc.valid) begin
+      lt_exc      = lt_q.exc;
+      lt_tlb_miss = 1'b0;
+    end
+  end
+
+  // Forwarding search on the VA
+  assign lp_fwd_lt_o = '{
+          valid: lt_valid_q,
+          lq: lt_q.lq,
+          sq_older: lt_q.sq_older,
+          va: lt_q.va[XLEN-1:WORD_OFF_W],
+          mask: lt_q.mask
+      };
+
+  // An older store in SM has not reached the SQ yet and is not in the
+  // violation search of this load either, so the load retries.
+  assign bypass_older = store_before(sp_lp_bypass_sm_i.sq, lt_q.sq_older);
+  assign bypass_overlap = (sp_lp_bypass_sm_i.va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
+      (|(sp_lp_bypass_sm_i.mask & lt_q.mask));
+  assign lt_bypass_hit = sp_lp_bypass_sm_i.valid && bypass_older && bypass_overlap;
+
+  assign lt_collide = dc_lp_rd_lt_i.collide && !lt_q.fill;
+
+  always_comb begin
+    lt_ctl     = lt_q;
+    lt_ctl.exc = lt_exc;
+    if (lt_collide || lt_bypass_hit) lt_ctl.park = 1'b1;
+  end
+
+  // LT to LM register
+  logic                              lm_valid_q;
+  ld_ctl_t                           lm_q;
+  paddr_t                            lm_pa_q;
+  logic                              lm_tlb_miss_q;
+  logic        [WAYS-1:0][TAG_W-1:0] lm_tag_q;
+  logic        [WAYS-1:0][      1:0] lm_state_q;
+  logic        [WAYS-1:0][ XLEN-1:0] lm_data_q;
+  line_event_t                       lm_inv_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lm_valid_q <= 1'b0;
+    end else begin
+      lm_valid_q <= lt_valid_q && !(flush_valid && at_or_after(lt_q.lq, flush_lq));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lm_q          <= '0;
+      lm_pa_q       <= '0;
+      lm_tlb_miss_q <= 1'b0;
+      lm_tag_q      <= '0;
+      lm_state_q    <= '0;
+      lm_data_q     <= '0;
+      lm_inv_q      <= '0;
+    end else if (lt_valid_q) begin
+      lm_q          <= lt_ctl;
+      lm_pa_q       <= lt_pa;
+      lm_tlb_miss_q <= lt_tlb_miss;
+      lm_tag_q      <= dc_lp_rd_lt_i.tag;
+      lm_state_q    <= dc_lp_rd_lt_i.state;
+      lm_data_q     <= dc_lp_rd_lt_i.data;
+      lm_inv_q      <= up_lp_inv_u4_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // LM: tag compare, forwarding confirm, DTLB miss, fill read
+  // --------------------------------------------------------------------------
+
+  logic                lm_live;
+  logic                lm_pa_valid;
+  logic     [WAYS-1:0] lm_way_hit;
+  way_idx_t            lm_way;
+  logic                lm_hit;
+  xlen_t               lm_cache_data;
+  logic                lm_inv_hit;
+  logic                lm_viol_hit;
+  ld_ctl_t             lm_ctl;
+
+  assign lm_live     = lm_valid_q && !(flush_valid && at_or_after(lm_q.lq, flush_lq));
+  assign lm_pa_valid = !lm_q.exc.valid && !lm_tlb_miss_q;
+
+  // Tag compare and way select
+  always_comb begin
+    lm_way        = '0;
+    lm_cache_data = '0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      lm_way_hit[way] = (lm_state_q[way] != COH_I) && (lm_tag_q[way] == lm_pa_q[PA_W-1:PAGE_OFF_W]);
+      if (lm_way_hit[way]) begin
+        lm_way        = way_idx_t'(way);
+        lm_cache_data = lm_cache_data | lm_data_q[way];
+      end
+    end
+  end
+
+  assign lm_hit = lm_pa_valid && !lm_q.park && !lm_q.fill && (|lm_way_hit);
+
+  assign lp_dc_touch_lm_o = '{
+          valid: lm_valid_q && lm_hit,
+          set: lm_q.va[LINE_OFF_W+:SET_W],
+          way: lm_way
+      };
+
+  // Forwarding confirm on the PA
+  assign lp_fwd_lm_o = '{valid: lm_valid_q, pa: lm_pa_q[PA_W-1:WORD_OFF_W]};
+
+  // Fill buffer read
+  assign lp_mshr_fill_rd_lm_o = '{
+          valid: lm_valid_q && lm_q.fill,
+          mshr: lm_q.mshr,
+          bank: lm_q.va[WORD_OFF_W+:BANK_W]
+      };
+
+  // DTLB miss
+  assign lp_tlb_miss_lm_o = '{
+          valid: lm_live && lm_tlb_miss_q && !lm_q.exc.valid,
+          vpn: lm_q.va[VA_W-1:PAGE_OFF_W]
+      };
+
+  // Squash tracking, with the broadcast seen in LT checked here
+  assign lm_inv_hit = inv_match(
+      lm_inv_q, lm_pa_q[PA_W-1:LINE_OFF_W]
+  ) || inv_match(
+      up_lp_inv_u4_i, lm_pa_q[PA_W-1:LINE_OFF_W]
+  );
+  assign lm_viol_hit = viol_match(
+      sp_lp_viol_sm_i.valid,
+      sp_lp_viol_sm_i.lq_younger,
+      sp_lp_viol_sm_i.pa,
+      sp_lp_viol_sm_i.mask,
+      lm_q.lq,
+      lm_pa_q[PA_W-1:WORD_OFF_W],
+      lm_q.mask
+  );
+
+  always_comb begin
+    lm_ctl = lm_q;
+    if (lp_tlb_miss_lm_o.valid) begin
+      lm_ctl.park     = 1'b1;
+      lm_ctl.wake     = WAKE_WALK;
+      lm_ctl.wake_tag = tlb_lp_miss_lm_i.granted ? 6'(tlb_lp_miss_lm_i.slot) : WAKE_TAG_ANY;
+    end
+  end
+
+  // LM to LW register, where the SQ age and the MSHR index are no longer read
+  logic     lw_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ld_ctl_t  lw_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  paddr_t   lw_pa_q;
+  logic     lw_pa_valid_q;
+  logic     lw_hit_q;
+  xlen_t    lw_data_q;
+  fwd_rsp_t lw_sq_q;
+  fwd_rsp_t lw_sb_q;
+  logic     lw_inv_hit_q;
+  logic     lw_viol_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lw_valid_q <= 1'b0;
+    end else begin
+      lw_valid_q <= lm_live;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lw_q          <= '0;
+      lw_pa_q       <= '0;
+      lw_pa_valid_q <= 1'b0;
+      lw_hit_q      <= 1'b0;
+      lw_data_q     <= '0;
+      lw_sq_q       <= '0;
+      lw_sb_q       <= '0;
+      lw_inv_hit_q  <= 1'b0;
+      lw_viol_hit_q <= 1'b0;
+    end else if (lm_valid_q) begin
+      lw_q          <= lm_ctl;
+      lw_pa_q       <= lm_pa_q;
+      lw_pa_valid_q <= lm_pa_valid;
+      lw_hit_q      <= lm_hit;
+      lw_data_q     <= lm_q.fill ? mshr_lp_fill_data_lm_i : lm_cache_data;
+      lw_sq_q       <= sq_lp_fwd_lm_i;
+      lw_sb_q       <= sb_lp_fwd_lm_i;
+      lw_inv_hit_q  <= lm_inv_hit;
+      lw_viol_hit_q <= lm_viol_hit;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // LW: merge, align, outcome
+  // --------------------------------------------------------------------------
+
+  logic       lw_live;
+  xlen_t      lw_merged;
+  xlen_t      lw_shifted;
+  xlen_t      lw_value;
+  byte_mask_t lw_uncovered;
+  logic       lw_fwd_replay;
+  logic       lw_miss;
+  lp_lq_wb_t  lw_wb;
+
+  assign lw_live = lw_valid_q && !(flush_valid && at_or_after(lw_q.lq, flush_lq));
+
+  // Byte merge
+  always_comb begin
+    for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
+      if (lw_sq_q.mask[lane]) begin
+        lw_merged[8*lane+:8] = lw_sq_q.data[8*lane+:8];
+      end else if (lw_sb_q.mask[lane]) begin
+        lw_merged[8*lane+:8] = lw_sb_q.data[8*lane+:8];
+      end else begin
+        lw_merged[8*lane+:8] = lw_data_q[8*lane+:8];
+      end
+    end
+  end
+
+  // Alignment and extension
+  assign lw_shifted = lw_merged >> {lw_q.va[WORD_OFF_W-1:0], 3'b000};
+
+  always_comb begin
+    case (lw_q.size)
+      SIZE_B:  lw_value = {{(XLEN - 8) {lw_q.sign & lw_shifted[7]}}, lw_shifted[7:0]};
+      SIZE_H:  lw_value = {{(XLEN - 16) {lw_q.sign & lw_shifted[15]}}, lw_shifted[15:0]};
+      SIZE_W:  lw_value = {{(XLEN - 32) {lw_q.sign & lw_shifted[31]}}, lw_shifted[31:0]};
+      default: lw_value = lw_shifted;
+    endcase
+  end
+
+  // Bytes that forwarding did not supply must come from the array or a fill
+  assign lw_uncovered = lw_q.mask & ~(lw_sq_q.mask | lw_sb_q.mask);
+  assign lw_fwd_replay = lw_sq_q.replay || lw_sb_q.replay;
+  assign lw_miss = !lw_q.fill && !lw_hit_q && (|lw_uncovered);
+
+  assign lp_mshr_req_lw_o = '{
+          valid: lw_live && !lw_q.exc.valid && !lw_q.park && !lw_fwd_replay && lw_miss,
+          line: lw_pa_q[PA_W-1:LINE_OFF_W],
+          lq: lw_q.lq
+      };
+
+  always_comb begin
+    lw_wb = '0;
+    lw_wb.valid = lw_live;
+    lw_wb.lq = lw_q.lq;
+    lw_wb.va = lw_q.va;
+    lw_wb.size = lw_q.size;
+    lw_wb.sign = lw_q.sign;
+    lw_wb.pa_valid = lw_pa_valid_q;
+    lw_wb.pa = lw_pa_q;
+    lw_wb.xlat = lw_q.xlat;
+    lw_wb.inv_hit = lw_inv_hit_q || inv_match(up_lp_inv_u4_i, lw_pa_q[PA_W-1:LINE_OFF_W]);
+    lw_wb.viol_hit = lw_viol_hit_q || viol_match(
+      sp_lp_viol_sm_i.valid,
+      sp_lp_viol_sm_i.lq_younger,
+      sp_lp_viol_sm_i.pa,
+      sp_lp_viol_sm_i.mask,
+      lw_q.lq,
+      lw_pa_q[PA_W-1:WORD_OFF_W],
+      lw_q.mask
+    );
+    lw_wb.outcome = LDO_DONE;
+    lw_wb.wake = WAKE_NEXT;
+    lw_wb.wake_tag = '0;
+    if (lw_q.exc.valid) begin
+      lw_wb.outcome = LDO_FAULT;
+    end else if (lw_q.park) begin
+      lw_wb.outcome  = LDO_PARK;
+      lw_wb.wake     = lw_q.wake;
+      lw_wb.wake_tag = lw_q.wake_tag;
+    end else if (lw_sq_q.replay) begin
+      lw_wb.outcome  = LDO_PARK;
+      lw_wb.wake     = lw_sq_q.wake;
+      lw_wb.wake_tag = lw_sq_q.wake_tag;
+    end else if (lw_sb_q.replay) begin
+      lw_wb.outcome  = LDO_PARK;
+      lw_wb.wake     = lw_sb_q.wake;
+      lw_wb.wake_tag = lw_sb_q.wake_tag;
+    end else if (lw_miss) begin
+      lw_wb.outcome = LDO_PARK;
+      if (mshr_lp_rsp_lw_i.accepted) begin
+        lw_wb.wake     = WAKE_FILL;
+        lw_wb.wake_tag = 6'(mshr_lp_rsp_lw_i.mshr);
+      end else begin
+        lw_wb.wake = WAKE_MSHR_FREE;
+      end
+    end
+  end
+
+  assign lp_lq_wb_lw_o = lw_wb;
+
+  // Result register
+  logic       result_valid_q;
+  ld_result_t result_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= lw_wb.valid && (lw_wb.outcome != LDO_PARK);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_q <= '0;
+    end else if (lw_wb.valid && (lw_wb.outcome != LDO_PARK)) begin
+      result_q.rob_id <= lw_q.rob_id;
+      result_q.lq     <= lw_q.lq;
+      result_q.data   <= lw_q.exc.valid ? '0 : lw_value;
+      result_q.exc    <= lw_q.exc;
+    end
+  end
+
+  assign lp_core_result_valid_o = result_valid_q;
+  assign lp_core_result_o       = result_q;
+
+  // A DTLB miss is taken as neither hit nor fault, and a full MSHR file parks
+  // the same way as any other refusal.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{
+          tlb_lp_result_lt_i.miss,
+          mshr_lp_rsp_lw_i.full,
+          core_lp_flush_i.sq,
+          sp_lp_viol_sm_i.sq
+      };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
