@@ -205,8 +205,10 @@ lsu_core_squash_o           out  squash_t         ROB ID and LQ position of
 ==========================  ===  ===============  =============================
 
 There is no ready on these ports. Every issued load reports exactly one result
-on the result port of the pipe it was issued to, unless it is flushed first.
-The result may come after any number of replays inside the block. A result
+on one of the two result ports, unless it is flushed first. A load that is
+replayed inside the block may return on the other pipe's port, because the
+load queue sends replays of even LQ positions to pipe 0 and of odd positions
+to pipe 1. The result may come after any number of replays. A result
 with ``exc.valid`` set is a fault, and ``data`` is then undefined.
 
 Every store address issue reports exactly once on the store completion port,
