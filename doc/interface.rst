@@ -221,11 +221,13 @@ SC. ``refetch`` is set for SFENCE.VMA, and the core must then flush every
 younger instruction and fetch again, because a younger load or store may have
 translated with the old mapping.
 
-``lsu_core_squash_valid_o`` is high while a load that has returned its result
-but not committed must be squashed. ``lsu_core_squash_o`` names the oldest such
-load. The core must flush from that load, including it, and fetch again. The
-request stays high, possibly naming the same load, until the flush removes
-it.
+``lsu_core_squash_valid_o`` is high while an executed load that has not
+committed must be squashed. A load has executed once it has returned its
+result, or once the line of the miss it waited for has been installed (rule
+3), so a squash can name a load whose result has not come yet.
+``lsu_core_squash_o`` names the oldest such load. The core must flush from
+that load, including it, and fetch again. The request stays high, possibly
+naming the same load, until the flush removes it.
 
 2.7 Page-table walker
 ---------------------
@@ -371,8 +373,8 @@ same cycle, is not installed, and its waiters translate again.
 The memory order is the order in which loads read their value and stores are
 performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
 
-1. A load that has returned its result but has not committed is squashed when
-   its line is invalidated (Inv, FwdGetM, a recall by the home) or evicted.
+1. A load that has executed but has not committed is squashed when its line
+   is invalidated (Inv, FwdGetM, a recall by the home) or evicted.
    The check compares line addresses only and never compares data, so a line
    written back with its old value (ABA) still squashes.
 2. The oldest uncommitted load is exempt from rule 1 when no FENCE, AMO, LR or
