@@ -66,8 +66,8 @@ The checks are listed below.
 Check                      Form
 =========================  ==================================================
 Single writer              A line in E or M at one L1 is I at every other
-Data value                 Every S, E or M copy, every writeback entry whose
-                           Put is still in flight, every fill and memory
+Data value                 Every S, E or M copy, every MI_A or EI_A entry
+                           whose Put is still in flight, every fill and memory
                            without an owner hold the last value written
 One transaction per line   Never an MSHR and a writeback entry for one line
 Holds                      AMO and LR holds only on lines in M
@@ -98,6 +98,17 @@ The model leaves out the following, to keep the run within five minutes.
   sinks a response into its MSHR or writeback entry.
 - Store order. It follows here from atomic stores and the data-value check,
   and it is checked directly in the pipeline model.
+- Values that no rule reads again. Memory while an L1 holds the line in M,
+  the data of an SI_A entry, the data of a writeback entry after the home has
+  processed its Put, the data of a PutM after a snoop has taken the line, and
+  the kind of a transaction after its grant are undefined, so states that
+  differ only in them are merged. A read of any of them stops the check with
+  an error.
+- A store of the value that a line in M already holds, because it changes no
+  state.
+- An install that needs a victim. At two lines and two ways an install always
+  finds a free way, so the install with eviction is reached only in the
+  one-way configuration of section 4.5.
 
 2. Pipeline Model
 =================
@@ -168,24 +179,36 @@ The model leaves out the following.
   hart does not store.
 - Load-pipe stages after LT. The broadcast is applied to loads in the same
   cycle they read, which is the case the architecture calls out.
+- Commit delay. The oldest load commits before the next cycle once it has its
+  value. A later commit would only keep the next load squashable for longer.
+- Prefetches after the last store. The prefetch of B is issued only while a
+  store is still in the SB.
+- Values that no later step reads. The hit flag and data of a snoop are kept
+  only for a FwdGetM, and the load values are undefined once both loads
+  commit.
 
 3. Results
 ==========
 
 The runs of ``make model`` are given in the following table. Both ran on
-one thread of a shared machine under heavy load, and the time includes the
-liveness pass that follows the search.
+one thread of a machine shared with other builds (load average 7 to 10 on
+eight cores), and the time includes the liveness pass that follows the
+search.
 
-=========  =========  ===========  =====  ===============
-Model      States     Rules fired  Time   Result
-=========  =========  ===========  =====  ===============
-lgh_msg    2,240,058  17,782,767   602 s  No error found
-lgh_pipe   642,963    2,912,853    238 s  No error found
-=========  =========  ===========  =====  ===============
+=========  ===========================  =======  ===========  =====  ==============
+Model      Size                         States   Rules fired  Time   Result
+=========  ===========================  =======  ===========  =====  ==============
+lgh_msg    2 harts, 2 lines, 2 ways     703,347  3,691,114    152 s  No error found
+lgh_pipe   4 lines in 2 sets of 1 way,  493,721  2,182,193    293 s  No error found
+           2 SB entries, 2 loads
+=========  ===========================  =======  ===========  =====  ==============
 
-The message model runs past the five-minute limit at this size and must be
-cut down further before it is relied on as part of ``make model``. Its
-search alone took 466 s.
+Both models finish within the five-minute limit with the items of sections
+1.3 and 2.3 left out, and the pipeline model is close to it on a loaded
+machine. In the run above the search of the message model took 112 s and
+that of the pipeline model 82 s. The rest is the liveness pass, which
+dominates the pipeline model because few of its states reach the end of a
+run during the search.
 
 4. Findings and Decisions
 =========================

@@ -198,6 +198,9 @@ begin
   cache[h].line[l].state := ARR_M;
   cache[h].line[l].data := v;
   last_write[l] := v;
+
+  -- Home memory is stale until the dirty data returns
+  undefine home[l].memory;
 end;
 
 -- Victim goes to the writeback buffer with its Put
@@ -208,13 +211,14 @@ begin
   assert wbs_used(h) < WB_COUNT "writeback buffer overflow";
   assert request[h][l].kind = REQ_NONE "two requests for one line";
   cache[h].put_credits := cache[h].put_credits - 1;
-  cache[h].line[l].wb_data := cache[h].line[l].data;
   if cache[h].line[l].state = ARR_M then
     cache[h].line[l].wb := MI_A;
+    cache[h].line[l].wb_data := cache[h].line[l].data;
     request[h][l].kind := PUTM;
     request[h][l].data := cache[h].line[l].data;
   elsif cache[h].line[l].state = ARR_E then
     cache[h].line[l].wb := EI_A;
+    cache[h].line[l].wb_data := cache[h].line[l].data;
     request[h][l].kind := PUTE;
   else
     cache[h].line[l].wb := SI_A;
@@ -229,8 +233,8 @@ procedure send_response(h : Hart; l : Line; k : RespOutKind; dirty : boolean;
 begin
   assert resp_out[h][l].kind = ROUT_NONE "second snoop response for a line";
   resp_out[h][l].kind := k;
-  resp_out[h][l].dirty := dirty;
   if has_data then
+    resp_out[h][l].dirty := dirty;
     resp_out[h][l].data := v;
   endif;
 end;
@@ -258,6 +262,12 @@ begin
     for h : Hart do home[l].sharers[h] := false; endfor;
   endif;
   home[l].phase := PH_COMPACK;
+  undefine home[l].kind;
+
+  -- Memory is stale from an M grant until the owner's data returns
+  if k = DATA_M | k = UPGRADE_ACK then
+    undefine home[l].memory;
+  endif;
 end;
 
 procedure send_snoop(h : Hart; l : Line; k : SnoopKind);
@@ -416,9 +426,12 @@ endruleset;
 
 ruleset h : Hart; l : Line; v : Value do
 
+  -- A store of the value a line in M already holds is left out because it
+  -- changes no state.
   rule "store"
     cache[h].live & line_free(h, l)
-    & (cache[h].line[l].state = ARR_E | cache[h].line[l].state = ARR_M)
+    & (cache[h].line[l].state = ARR_E
+       | (cache[h].line[l].state = ARR_M & cache[h].line[l].data != v))
   ==>
   begin
     write_line(h, l, v);
@@ -602,6 +615,9 @@ ruleset h : Hart; l : Line do
         send_response(h, l, SNOOP_DATA, wb = MI_A, cache[h].line[l].wb_data, true);
         cache[h].line[l].wb := II_A;
         undefine cache[h].line[l].wb_data;
+
+        -- The home now treats the Put as stale and never reads its data
+        undefine request[h][l].data;
       else
         send_response(h, l, SNOOP_ACK, false, last_write[l], false);
       endif;
@@ -661,6 +677,9 @@ ruleset h : Hart; l : Line do
     resp_in[h][l].kind := PUT_ACK;
     request[h][l].kind := REQ_NONE;
     undefine request[h][l].data;
+
+    -- Nothing reads the writeback data after the Put is processed
+    undefine cache[h].line[l].wb_data;
     cache[h].put_credits := cache[h].put_credits + 1;
   end;
 
@@ -840,8 +859,8 @@ invariant "data value"
   forall l : Line do
     forall h : Hart do
       (cache[h].line[l].state != ARR_I -> cache[h].line[l].data = last_write[l])
-      & ((cache[h].line[l].wb = MI_A | cache[h].line[l].wb = EI_A
-          | cache[h].line[l].wb = SI_A) & request[h][l].kind != REQ_NONE
+      & ((cache[h].line[l].wb = MI_A | cache[h].line[l].wb = EI_A)
+         & request[h][l].kind != REQ_NONE
          -> cache[h].line[l].wb_data = last_write[l])
       & ((cache[h].line[l].grant = GRANT_S | cache[h].line[l].grant = GRANT_E
           | cache[h].line[l].grant = GRANT_M) -> cache[h].line[l].fill = last_write[l])

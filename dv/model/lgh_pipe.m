@@ -141,10 +141,11 @@ begin
   return false;
 end;
 
--- Same-set interlock on admission to U1
+-- Same-set interlock on admission to U1. It is evaluated after the advance,
+-- so stages 2 to 5 hold what was in U1 to U4 in the admission cycle.
 function interlocked(l : Line) : boolean;
 begin
-  for s := 1 to 4 do
+  for s := 2 to 5 do
     if pipe[s].valid & set_of(pipe[s].line) = set_of(l) then
       return true;
     endif;
@@ -200,8 +201,7 @@ begin
   if pipe[2].valid then
     l := pipe[2].line;
     if pipe[2].kind = OP_DRAIN then
-      pipe[2].hit := owned(l);
-      if !pipe[2].hit then
+      if !owned(l) then
         for s := 0 to 1 do
           if pipe[s].valid & pipe[s].kind = OP_DRAIN then
             clear_op(s);
@@ -217,8 +217,6 @@ begin
       -- Victim choice skips a line with a request outstanding, and with one
       -- way there is nothing else, so the install retries from U0.
       clear_op(2);
-    else
-      pipe[2].hit := present(l);
     endif;
   endif;
 end;
@@ -302,7 +300,7 @@ begin
           dir[l] := DIR_S;
         endif;
       else
-        if pipe[5].hit & pipe[5].snoop = FWD_GETM then
+        if pipe[5].snoop = FWD_GETM & pipe[5].hit then
           memory[l] := pipe[5].data;
         endif;
         dir[l] := DIR_I;
@@ -373,17 +371,35 @@ procedure load_read(i : LoadId; tag_write_set : 0..2);
 var l : Line;
 begin
   l := load_line(i);
+
+  -- Row under write reads as poison
   if tag_write_set = set_of(l) then
-    lq[i].state := LD_WAIT;
+    lq[i].state := LD_DONE;
+    lq[i].value := POISON;
   elsif present(l) then
     lq[i].state := LD_DONE;
     lq[i].value := way[set_of(l)].data;
+  endif;
+
+  -- Replay on a tag write to the same set
+  if tag_write_set = set_of(l) then
+    lq[i].state := LD_WAIT;
+    undefine lq[i].value;
   endif;
 end;
 
 -- ----------------------------------------------------------------------------
 -- Clock
 -- ----------------------------------------------------------------------------
+
+-- The oldest load commits before the next edge once it has its value. A later
+-- commit would only keep the next load squashable for longer.
+function commit_ready() : boolean;
+var oldest : 0..LOAD_COUNT;
+begin
+  oldest := oldest_waiting_load();
+  return oldest < LOAD_COUNT & lq[oldest].state = LD_DONE;
+end;
 
 -- One rule per cycle; the parameters choose which loads issue, which snoop
 -- is oldest and which grant installs.
@@ -395,6 +411,7 @@ ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4 do
     & (install_line < 4 -> install_eligible(install_line))
     & ((load_mask & 1) != 0 -> lq[0].state = LD_WAIT)
     & ((load_mask & 2) != 0 -> lq[1].state = LD_WAIT)
+    & !commit_ready()
   ==>
   var tag_write_set : 0..2;
   begin
@@ -403,8 +420,8 @@ ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4 do
       tag_write_set := set_of(pipe[4].line);
     endif;
 
-    -- Snoop data read before U4 invalidates the line
-    if pipe[4].valid & pipe[4].kind = OP_SNOOP then
+    -- FwdGetM data read before U4 invalidates the line
+    if pipe[4].valid & pipe[4].kind = OP_SNOOP & pipe[4].snoop = FWD_GETM then
       pipe[4].hit := present(pipe[4].line);
       if pipe[4].hit then
         pipe[4].data := way[set_of(pipe[4].line)].data;
@@ -453,6 +470,8 @@ ruleset i : LoadId do
     lq[i].state := LD_COMMITTED;
     if i = 1 then
       assert !(lq[0].value = 1 & lq[1].value = 0) "MP: D new then C old";
+      undefine lq[0].value;
+      undefine lq[1].value;
     endif;
   end;
 
@@ -465,9 +484,10 @@ ruleset i : LoadId do
   end;
 endruleset;
 
--- A prefetch of B lets B be owned while A is not
+-- A prefetch of B lets B be owned while A is not. It is issued only while
+-- the store buffer is not empty, because later it adds no new order.
 rule "prefetch"
-  !present(LINE_B) & mshr[LINE_B].request = REQ_NONE
+  sb_head < SB_DEPTH & !present(LINE_B) & mshr[LINE_B].request = REQ_NONE
   & !victim_in_flight(LINE_B)
 ==>
 begin
@@ -550,6 +570,7 @@ begin
       reader_b := memory[l];
     else
       assert !(reader_b = 1 & memory[l] = 0) "MP: B new then A old";
+      undefine reader_b;
     endif;
     reader_pc := reader_pc + 1;
   else
