@@ -696,16 +696,18 @@ Every error is logged in ECC_STATUS, ECC_ADDR and ECC_COUNT.
 =================
 
 Four parameters of ``lgh_lsu`` select options. The default build sets all of
-them, and the minimal build clears all of them.
+them, and the minimal build clears all of them. In this release none of the
+four optional units is built, so both builds behave as the minimal build, the
+FEATURE register reads 0 in bits 3:0, and only CONTROL bit 3 is writable.
 
-=================  ============================================================
-Parameter          Effect when clear
-=================  ============================================================
-STORE_SET_EN       No memory-dependence predictor
-PREFETCH_EN        No stride prefetcher
-ECC_EN             No check bits and no ECC registers
-MISALIGN_EN        Misaligned accesses fault
-=================  ============================================================
+=================  ==========================================  =============
+Parameter          Effect when clear                           Unit built
+=================  ==========================================  =============
+STORE_SET_EN       No memory-dependence predictor              No
+PREFETCH_EN        No stride prefetcher                        No
+ECC_EN             No check bits and no ECC registers          No
+MISALIGN_EN        Misaligned accesses fault                   No
+=================  ==========================================  =============
 
 12. Performance
 ===============

@@ -93,7 +93,6 @@ module lgh_sb
 
   sb_vec_t               sealed_q;
   sb_vec_t               sent_q;
-  sb_vec_t               prefetched_q;
   line_addr_t [SB_N-1:0] line_q;
   vline_t     [SB_N-1:0] vline_q;
   line_mask_t [SB_N-1:0] mask_q;
@@ -206,33 +205,17 @@ module lgh_sb
   // Ownership requests
   // --------------------------------------------------------------------------
 
-  logic    own_request;
-  sb_vec_t prefetch_candidates;
-  sb_vec_t prefetch_pick;
-  logic    prefetch_request;
-  sb_idx_t prefetch_idx;
+  logic own_request;
 
+  // Only the head asks for ownership. A request for a younger entry could
+  // name a line already held in M or E, because the store buffer does not see
+  // the array state.
   assign own_request = own_state_q == OWN_REQ && send_q == head_q;
 
-  always_comb begin
-    for (int entry = 0; entry < SB_N; entry++) begin
-      prefetch_candidates[entry] = pending[entry] && sb_idx_t'(entry) != head_idx &&
-          head_offset[entry] <= sb_idx_t'(SB_PREFETCH_N) &&
-          !prefetched_q[entry] && line_q[entry] != line_q[head_idx];
-    end
-    prefetch_pick = '0;
-    prefetch_idx  = '0;
-    for (int step = SB_PREFETCH_N; step >= 1; step--) begin
-      if (prefetch_candidates[head_idx+sb_idx_t'(step)]) prefetch_idx = head_idx + sb_idx_t'(step);
-    end
-    prefetch_request = own_state_q == OWN_WAIT && |prefetch_candidates;
-    if (prefetch_request) prefetch_pick[prefetch_idx] = 1'b1;
-  end
-
-  assign sb_mshr_req_valid_o   = own_request || prefetch_request;
-  assign sb_mshr_req_o.line    = own_request ? line_q[head_idx] : line_q[prefetch_idx];
-  assign sb_mshr_req_o.upgrade = own_request && upgrade_q;
-  assign sb_mshr_req_o.head    = own_request;
+  assign sb_mshr_req_valid_o   = own_request;
+  assign sb_mshr_req_o.line    = line_q[head_idx];
+  assign sb_mshr_req_o.upgrade = upgrade_q;
+  assign sb_mshr_req_o.head    = 1'b1;
 
   // Any retirement may free the slot that refused the request
   /* verilator lint_off UNUSEDSIGNAL */
@@ -300,15 +283,13 @@ module lgh_sb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sealed_q     <= '0;
-      sent_q       <= '0;
-      prefetched_q <= '0;
+      sealed_q <= '0;
+      sent_q   <= '0;
     end else begin
       for (int entry = 0; entry < SB_N; entry++) begin
         if (alloc && tail_idx == sb_idx_t'(entry)) begin
-          sealed_q[entry]     <= 1'b0;
-          sent_q[entry]       <= 1'b0;
-          prefetched_q[entry] <= 1'b0;
+          sealed_q[entry] <= 1'b0;
+          sent_q[entry]   <= 1'b0;
         end else begin
           if (drain_take && send_idx == sb_idx_t'(entry)) sealed_q[entry] <= 1'b1;
 
@@ -320,7 +301,6 @@ module lgh_sb
             sent_q[entry] <= 1'b1;
           end
 
-          if (prefetch_pick[entry]) prefetched_q[entry] <= 1'b1;
         end
       end
     end

@@ -121,10 +121,9 @@ module lgh_sb_chk
                    sb_up_head_valid_o && sb_mshr_req_o.line == sb_up_head_o.line &&
                    send_q == head_q);
 
-  a_prefetch_other_line :
+  a_request_is_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (sb_mshr_req_valid_o && !sb_mshr_req_o.head) |->
-                   sb_mshr_req_o.line != sb_up_head_o.line && !sb_mshr_req_o.upgrade);
+                   sb_mshr_req_valid_o |-> sb_mshr_req_o.head);
 
   a_drain_not_while_owning :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

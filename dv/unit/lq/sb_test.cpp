@@ -142,12 +142,11 @@ class Bench {
   // Ownership
   bool     own_pending_ = false;
   uint64_t own_done_cycle_ = 0;
-  std::map<uint64_t, uint64_t> prefetch_;
 
   Search lt_[kPipes];
 
   uint64_t drains_ = 0, fails_ = 0, installs_ = 0, forwards_ = 0, replays_ = 0;
-  uint64_t prefetches_ = 0, refusals_ = 0, fails_behind_ = 0;
+  uint64_t refusals_ = 0, fails_behind_ = 0;
 };
 
 void Bench::Reset() {
@@ -442,16 +441,7 @@ void Bench::Step() {
       own_pending_ = true;
       own_done_cycle_ = cycle_ + 3 + Pick(8);
     } else {
-      prefetch_[line] = cycle_ + 3 + Pick(8);
-      prefetches_++;
-    }
-  }
-  for (auto it = prefetch_.begin(); it != prefetch_.end();) {
-    if (it->second <= cycle_) {
-      present_[it->first] = true;
-      it = prefetch_.erase(it);
-    } else {
-      ++it;
+      Fail("ownership request not for the head");
     }
   }
 
@@ -478,18 +468,17 @@ int Bench::Run() {
 
   std::printf(
       "sb_test: %llu cycles, %zu stores, %llu drains, %llu fails, %llu installs, "
-      "%llu fails behind older drains, %llu prefetches, %llu refusals, %llu forwarded bytes, "
+      "%llu fails behind older drains, %llu refusals, %llu forwarded bytes, "
       "%llu replays\n",
       static_cast<unsigned long long>(cycle_), stores_.size(),
       static_cast<unsigned long long>(drains_), static_cast<unsigned long long>(fails_),
       static_cast<unsigned long long>(installs_), static_cast<unsigned long long>(fails_behind_),
-      static_cast<unsigned long long>(prefetches_),
       static_cast<unsigned long long>(refusals_), static_cast<unsigned long long>(forwards_),
       static_cast<unsigned long long>(replays_));
 
   // A run that never reaches these cases has checked little
   if (stores_.size() < 5000 || drains_ < 1000 || fails_ < 100 || installs_ < 50 ||
-      fails_behind_ < 50 || prefetches_ < 50 || refusals_ < 50 || forwards_ < 1000 ||
+      fails_behind_ < 50 || refusals_ < 50 || forwards_ < 1000 ||
       replays_ < 100) {
     Fail("too little activity");
   }
