@@ -234,8 +234,9 @@ The SB drains its head and the entries behind it on ``sb_up_drain_*``.
 with ``shared`` set when the line is in S. The SB then rewinds to that entry
 and ignores the drains behind it. ``up_sb_done_u4`` names a drain or install
 that wrote an entry. The head's ownership request goes to the MSHR file on
-``sb_mshr_*`` with ``head`` set, and up to eight younger entries may send
-non-binding GetM requests with ``head`` clear. ``sb_up_head_*`` always shows
+``sb_mshr_*`` with ``head`` set. Younger entries send no ownership request,
+because the SB does not see the array state and could ask for a line it
+already owns. ``sb_up_head_*`` always shows
 the head entry, so that an install flagged ``sb_head`` can perform its store.
 
 ``lgh_amo`` attempts an atomic directly in the update pipe on

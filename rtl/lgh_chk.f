@@ -8,3 +8,4 @@ rtl/chk/lgh_dcache_chk.sv
 rtl/chk/lgh_update_pipe_chk.sv
 rtl/chk/lgh_amo_chk.sv
 rtl/chk/lgh_coh_chk.sv
+rtl/chk/lgh_mshr_chk.sv

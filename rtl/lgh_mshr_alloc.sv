@@ -1,0 +1,308 @@
+// ----------------------------------------------------------------------------
+// lgh_mshr_alloc.sv
+// MSHR search, merge and allocation decisions
+// ----------------------------------------------------------------------------
+
+module lgh_mshr_alloc
+  import lgh_pkg::*;
+(
+    // Entry summary
+    input logic       [MSHR_N-1:0] entry_busy_i,
+    input line_addr_t [MSHR_N-1:0] entry_line_i,
+    input logic       [MSHR_N-1:0] entry_merge_open_i,
+    input logic       [MSHR_N-1:0] entry_merge_room_i,
+    input logic       [MSHR_N-1:0] entry_merge_pair_i,
+    input logic       [MSHR_N-1:0] entry_takeover_open_i,
+    input logic       [MSHR_N-1:0] entry_barred_i,
+    input logic                    install_u1_valid_i,
+    input set_idx_t                install_u1_set_i,
+
+    // Requesters
+    input  lp_mshr_req_t [LP_N-1:0] lp_mshr_req_lw_i,
+    output mshr_lp_rsp_t [LP_N-1:0] mshr_lp_rsp_lw_o,
+    input  logic                    sb_mshr_req_valid_i,
+    input  sb_mshr_req_t            sb_mshr_req_i,
+    output logic                    mshr_sb_req_ready_o,
+    input  logic                    amo_mshr_req_valid_i,
+    input  sb_mshr_req_t            amo_mshr_req_i,
+    output logic                    mshr_amo_req_ready_o,
+    input  logic                    sb_mshr_head_valid_i,
+    input  line_addr_t              sb_mshr_head_line_i,
+    input  amo_hold_t               amo_mshr_hold_i,
+    input  wb_lines_t               coh_mshr_wb_lines_i,
+
+    // Entry updates
+    output logic      [LP_N-1:0] lp_alloc_o,
+    output logic      [LP_N-1:0] lp_merge_o,
+    output mshr_idx_t [LP_N-1:0] lp_index_o,
+    output logic                 amo_alloc_o,
+    output logic                 amo_takeover_o,
+    output mshr_idx_t            amo_index_o,
+    output logic                 sb_alloc_o,
+    output logic                 sb_takeover_o,
+    output mshr_idx_t            sb_index_o
+);
+
+  localparam int unsigned COUNT_W = MSHR_IDX_W + 2;
+
+  // Barred lines in one set, beyond which an Upgrade or GetM is refused
+  localparam int unsigned BARRED_LIMIT = WAYS - 2;
+
+  typedef logic [MSHR_N-1:0] entry_vec_t;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
+  function automatic entry_vec_t first_one(entry_vec_t vec);
+    entry_vec_t pick;
+    pick = '0;
+    for (int entry = MSHR_N - 1; entry >= 0; entry--) begin
+      if (vec[entry]) pick = entry_vec_t'(1) << entry;
+    end
+    return pick;
+  endfunction
+
+  function automatic entry_vec_t last_one(entry_vec_t vec);
+    entry_vec_t pick;
+    pick = '0;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      if (vec[entry]) pick = entry_vec_t'(1) << entry;
+    end
+    return pick;
+  endfunction
+
+  // OR of the indices, exact for a one-hot or empty vector
+  function automatic mshr_idx_t encode(entry_vec_t onehot);
+    mshr_idx_t index;
+    index = '0;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      if (onehot[entry]) index = index | mshr_idx_t'(entry);
+    end
+    return index;
+  endfunction
+
+  function automatic entry_vec_t line_hits(line_addr_t line, entry_vec_t busy,
+                                           line_addr_t [MSHR_N-1:0] lines);
+    entry_vec_t hits;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      hits[entry] = busy[entry] && (lines[entry] == line);
+    end
+    return hits;
+  endfunction
+
+  function automatic logic wb_hit(line_addr_t line, wb_lines_t wb);
+    logic hit;
+    hit = 1'b0;
+    for (int entry = 0; entry < WB_N; entry++) begin
+      if (wb.valid[entry] && (wb.line[entry] == line)) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // Barred entries, SB head and held line in the set of a request
+  function automatic logic [COUNT_W-1:0] set_load(
+      set_idx_t set, entry_vec_t barred, line_addr_t [MSHR_N-1:0] lines, logic head_valid,
+      set_idx_t head_set, logic hold_valid, set_idx_t hold_set);
+    logic [MSHR_N+1:0] in_set;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      in_set[entry] = barred[entry] && (lines[entry][SET_W-1:0] == set);
+    end
+    in_set[MSHR_N]   = head_valid && (head_set == set);
+    in_set[MSHR_N+1] = hold_valid && (hold_set == set);
+    return COUNT_W'($countones(in_set));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Free entries
+  // --------------------------------------------------------------------------
+
+  entry_vec_t free;
+  entry_vec_t free_first;
+  entry_vec_t free_last;
+  entry_vec_t free_middle;
+  entry_vec_t store_pick;
+  logic       free_two;
+  logic       free_three;
+  logic       free_four;
+
+  // The lowest and the highest free entry differ whenever two are free, so
+  // both load pipes get an entry without a chained search. The store side
+  // takes a third entry that the loads never use, chosen from flops alone.
+  assign free        = ~entry_busy_i;
+  assign free_first  = first_one(free);
+  assign free_last   = last_one(free);
+  assign free_middle = first_one(free & ~free_first & ~free_last);
+  assign free_two    = |(free & ~free_first);
+  assign free_three  = |free_middle;
+  assign free_four   = |(free & ~free_first & ~free_last & ~free_middle);
+  assign store_pick  = free_three ? free_middle : free_last;
+
+  // --------------------------------------------------------------------------
+  // Load pipes
+  // --------------------------------------------------------------------------
+
+  entry_vec_t [LP_N-1:0] lp_hits;
+  logic       [LP_N-1:0] lp_found;
+  logic       [LP_N-1:0] lp_wb;
+  logic                  lp_same_line;
+  logic                  lp1_joins_lp0;
+  logic       [LP_N-1:0] lp_open;
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      lp_hits[pipe]  = line_hits(lp_mshr_req_lw_i[pipe].line, entry_busy_i, entry_line_i);
+      lp_found[pipe] = |lp_hits[pipe];
+      lp_wb[pipe]    = wb_hit(lp_mshr_req_lw_i[pipe].line, coh_mshr_wb_lines_i);
+    end
+    lp_same_line = lp_mshr_req_lw_i[0].valid &&
+        (lp_mshr_req_lw_i[0].line == lp_mshr_req_lw_i[1].line);
+  end
+
+  // Pipe 0
+  always_comb begin
+    lp_open[0] = |(lp_hits[0] & entry_merge_open_i);
+    lp_merge_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && lp_found[0] &&
+        (|(lp_hits[0] & entry_merge_open_i & entry_merge_room_i));
+    lp_alloc_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && !lp_found[0] && free_two;
+    lp_index_o[0] = lp_found[0] ? encode(lp_hits[0]) : encode(free_first);
+  end
+
+  // Pipe 1 merges into what pipe 0 allocated for the same line
+  always_comb begin
+    lp_open[1] = |(lp_hits[1] & entry_merge_open_i);
+    lp1_joins_lp0 = lp_same_line && lp_alloc_o[0];
+    lp_merge_o[1] = 1'b0;
+    lp_alloc_o[1] = 1'b0;
+    lp_index_o[1] = encode(free_first);
+    if (lp_mshr_req_lw_i[1].valid && !lp_wb[1]) begin
+      if (lp_found[1]) begin
+        lp_index_o[1] = encode(lp_hits[1]);
+        if (lp_same_line && lp_merge_o[0]) begin
+          lp_merge_o[1] = |(lp_hits[1] & entry_merge_open_i & entry_merge_pair_i);
+        end else begin
+          lp_merge_o[1] = |(lp_hits[1] & entry_merge_open_i & entry_merge_room_i);
+        end
+      end else if (lp1_joins_lp0) begin
+        lp_merge_o[1] = 1'b1;
+      end else if (!lp_same_line) begin
+        lp_alloc_o[1] = lp_alloc_o[0] ? free_three : free_two;
+        lp_index_o[1] = lp_alloc_o[0] ? encode(free_last) : encode(free_first);
+      end
+    end
+  end
+
+  // A capacity refusal sets full. A refusal for a busy line does not.
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      mshr_lp_rsp_lw_o[pipe].accepted = lp_alloc_o[pipe] || lp_merge_o[pipe];
+      mshr_lp_rsp_lw_o[pipe].mshr = lp_index_o[pipe];
+      mshr_lp_rsp_lw_o[pipe].full     = lp_mshr_req_lw_i[pipe].valid && !lp_wb[pipe] &&
+          !mshr_lp_rsp_lw_o[pipe].accepted && (!lp_found[pipe] || lp_open[pipe]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Atomics and store buffer
+  // --------------------------------------------------------------------------
+
+  // One of them opens or takes over an entry per cycle, the atomic first. A
+  // head request always finds an entry, because loads leave the last one,
+  // and a prefetch waits until four are free.
+  entry_vec_t               amo_hits;
+  logic                     amo_found;
+  logic                     amo_wb;
+  logic                     amo_lp_line;
+  logic                     amo_u1_set;
+  logic       [COUNT_W-1:0] amo_load;
+  logic                     amo_room;
+
+  entry_vec_t               sb_hits;
+  logic                     sb_found;
+  logic                     sb_wb;
+  logic                     sb_lp_line;
+  logic                     sb_u1_set;
+  logic       [COUNT_W-1:0] sb_load;
+  logic                     sb_room;
+
+  // A line that a load pipe allocates in this cycle is busy for the others
+  always_comb begin
+    amo_lp_line = 1'b0;
+    sb_lp_line  = 1'b0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      if (lp_alloc_o[pipe] && (lp_mshr_req_lw_i[pipe].line == amo_mshr_req_i.line)) begin
+        amo_lp_line = 1'b1;
+      end
+      if (lp_alloc_o[pipe] && (lp_mshr_req_lw_i[pipe].line == sb_mshr_req_i.line)) begin
+        sb_lp_line = 1'b1;
+      end
+    end
+  end
+
+  // An install in U1 chooses its victim from this cycle's barred list, which
+  // does not yet hold a new entry, so no entry is opened in that set.
+  assign amo_u1_set = install_u1_valid_i && (amo_mshr_req_i.line[SET_W-1:0] == install_u1_set_i);
+  assign sb_u1_set  = install_u1_valid_i && (sb_mshr_req_i.line[SET_W-1:0] == install_u1_set_i);
+
+  // Atomics
+  always_comb begin
+    amo_hits = line_hits(amo_mshr_req_i.line, entry_busy_i, entry_line_i);
+    amo_found = |amo_hits;
+    amo_wb = wb_hit(amo_mshr_req_i.line, coh_mshr_wb_lines_i);
+    amo_load = set_load(
+      amo_mshr_req_i.line[SET_W-1:0],
+      entry_barred_i,
+      entry_line_i,
+      sb_mshr_head_valid_i,
+      sb_mshr_head_line_i[SET_W-1:0],
+      amo_mshr_hold_i.valid,
+      amo_mshr_hold_i.line[SET_W-1:0]
+    );
+    amo_room = amo_mshr_req_i.head ? (|free) : free_four;
+
+    amo_takeover_o = amo_mshr_req_valid_i && !amo_wb && amo_found && amo_mshr_req_i.head &&
+        (|(amo_hits & entry_takeover_open_i));
+    amo_alloc_o = amo_mshr_req_valid_i && !amo_wb && !amo_found && !amo_lp_line && !amo_u1_set &&
+        amo_room && (amo_load < COUNT_W'(BARRED_LIMIT));
+    amo_index_o = amo_found ? encode(amo_hits) : encode(store_pick);
+    mshr_amo_req_ready_o = amo_alloc_o || amo_takeover_o;
+  end
+
+  // Store buffer
+  always_comb begin
+    sb_hits = line_hits(sb_mshr_req_i.line, entry_busy_i, entry_line_i);
+    sb_found = |sb_hits;
+    sb_wb = wb_hit(sb_mshr_req_i.line, coh_mshr_wb_lines_i);
+    sb_load = set_load(
+      sb_mshr_req_i.line[SET_W-1:0],
+      entry_barred_i,
+      entry_line_i,
+      sb_mshr_head_valid_i,
+      sb_mshr_head_line_i[SET_W-1:0],
+      amo_mshr_hold_i.valid,
+      amo_mshr_hold_i.line[SET_W-1:0]
+    );
+    sb_room = sb_mshr_req_i.head ? (|free) : free_four;
+
+    sb_takeover_o = sb_mshr_req_valid_i && !amo_mshr_req_valid_i && !sb_wb && sb_found &&
+        sb_mshr_req_i.head && (|(sb_hits & entry_takeover_open_i));
+    sb_alloc_o = sb_mshr_req_valid_i && !amo_mshr_req_valid_i && !sb_wb && !sb_found &&
+        !sb_lp_line && !sb_u1_set && sb_room && (sb_load < COUNT_W'(BARRED_LIMIT));
+    sb_index_o = sb_found ? encode(sb_hits) : encode(store_pick);
+    mshr_sb_req_ready_o = sb_alloc_o || sb_takeover_o;
+  end
+
+  // Only the set of the head and held lines counts, and the entry records
+  // the Upgrade flag itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{
+          sb_mshr_req_i.upgrade,
+          amo_mshr_req_i.upgrade,
+          sb_mshr_head_line_i[LINE_W-1:SET_W],
+          amo_mshr_hold_i.line[LINE_W-1:SET_W],
+          amo_mshr_hold_i.lr
+      };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
