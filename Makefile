@@ -56,10 +56,11 @@ UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
 test: test-ref $(UNIT_TESTS) test-top
 
 # ----------------------------------------------------------------------------
-# Protocol models, outside CI
+# Protocol models, synthesis and layout, outside CI
 # ----------------------------------------------------------------------------
 
 include dv/model/model.mk
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

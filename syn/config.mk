@@ -1,0 +1,70 @@
+# ----------------------------------------------------------------------------
+# config.mk
+# OpenROAD flow configuration for ASAP7
+# ----------------------------------------------------------------------------
+
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM        = asap7
+export DESIGN          ?= lgh_lsu
+export DESIGN_NAME     = $(DESIGN)
+export DESIGN_NICKNAME = $(DESIGN)
+
+SYN_FILELIST           := $(SYN_ROOT)/rtl/lgh_lsu.f
+SYN_SOURCES            := $(addprefix $(SYN_ROOT)/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(SYN_FILELIST)))
+
+# A unit run reads only the listed files that exist, because the list names
+# every unit of the block and some may not be written yet. A missing file that
+# the unit needs still fails in the frontend.
+ifeq ($(DESIGN),lgh_lsu)
+export VERILOG_FILES   = $(SYN_SOURCES)
+else
+export VERILOG_FILES   = $(wildcard $(SYN_SOURCES))
+endif
+
+export VERILOG_DEFINES = -D SYNTHESIS
+export SDC_FILE        = $(SYN_ROOT)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# An empty adder map skips full-adder extraction, and the platform default is
+# not applied.
+export ADDER_MAP_FILE     :=
+
+# ----------------------------------------------------------------------------
+# Macros and corners
+# ----------------------------------------------------------------------------
+
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY    = fake.*
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.60
+export MACRO_PLACE_HALO   = 2 2
+
+# ----------------------------------------------------------------------------
+# Machine
+# ----------------------------------------------------------------------------
+
+export NUM_CORES          = 2

@@ -1,0 +1,100 @@
+# ----------------------------------------------------------------------------
+# pnr_check.tcl
+# Routing, DRC and two-corner timing checks after routing
+# ----------------------------------------------------------------------------
+
+set design $::env(SYN_DESIGN)
+set report $::env(SYN_REPORT)
+
+# ----------------------------------------------------------------------------
+# Libraries and routed design
+# ----------------------------------------------------------------------------
+
+define_corners WC BC
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(BC_LIB_FILES) {
+  read_liberty -corner BC $lib
+}
+
+read_db $::env(SYN_ODB)
+read_sdc $::env(SYN_SDC)
+source $::env(SET_RC_TCL)
+set_propagated_clock [all_clocks]
+
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+
+# ----------------------------------------------------------------------------
+# Unrouted nets
+# ----------------------------------------------------------------------------
+
+set unrouted {}
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    lappend unrouted [$net getName]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Router DRC
+# ----------------------------------------------------------------------------
+
+set drc_count 0
+set drc_file [open $::env(SYN_DRC) r]
+foreach line [split [read $drc_file] "\n"] {
+  if {[string match "violation type:*" [string trim $line]]} {
+    incr drc_count
+  }
+}
+close $drc_file
+
+# ----------------------------------------------------------------------------
+# Timing
+# ----------------------------------------------------------------------------
+
+set results {}
+foreach corner {WC BC} {
+  foreach check {max min} {
+    lappend results $corner $check [worst_slack -corner $corner -$check]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+set failures 0
+set out [open $report w]
+puts $out "Layout checks of $design"
+puts $out ""
+puts $out [format "%-26s %s" "Instances" [llength [[ord::get_db_block] getInsts]]]
+puts $out [format "%-26s %s" "Unrouted nets" [llength $unrouted]]
+puts $out [format "%-26s %s" "Router DRC violations" $drc_count]
+if {[llength $unrouted] > 0 || $drc_count > 0} {
+  incr failures
+}
+foreach {corner check slack} $results {
+  set name [expr {$check eq "max" ? "setup" : "hold"}]
+  puts $out [format "%-26s %.1f ps" "Worst $name slack ($corner)" $slack]
+  if {$slack < 0} {
+    incr failures
+  }
+}
+foreach net [lrange $unrouted 0 19] {
+  puts $out "unrouted: $net"
+}
+close $out
+
+report_checks -path_delay max -corner WC -digits 1 >> $report
+report_checks -path_delay min -corner BC -digits 1 >> $report
+
+if {$failures > 0} {
+  puts "layout checks of $design failed"
+  exit 1
+}

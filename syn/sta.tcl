@@ -1,0 +1,153 @@
+# ----------------------------------------------------------------------------
+# sta.tcl
+# Timing of the synthesized netlist at WC and BC
+# ----------------------------------------------------------------------------
+
+set design  $::env(SYN_DESIGN)
+set netlist $::env(SYN_NETLIST)
+set sdc     $::env(SYN_SDC)
+set report  $::env(SYN_REPORT)
+set detail  $::env(SYN_DETAIL)
+
+# ----------------------------------------------------------------------------
+# Libraries and netlist
+# ----------------------------------------------------------------------------
+
+define_corners WC BC
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(BC_LIB_FILES) {
+  read_liberty -corner BC $lib
+}
+
+read_verilog $netlist
+link_design $design
+read_sdc $sdc
+
+# The reset net is still unbuffered before placement, so recovery and removal
+# checks are left off and only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+# ----------------------------------------------------------------------------
+# Size
+# ----------------------------------------------------------------------------
+
+set cell_count  0
+set macro_count 0
+set area        0.0
+foreach cell [get_cells *] {
+  set lib_cell [get_property $cell liberty_cell]
+  set area [expr {$area + [get_property $lib_cell area]}]
+  if {[string match fake* [get_name $lib_cell]]} {
+    incr macro_count
+  } else {
+    incr cell_count
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Slack
+# ----------------------------------------------------------------------------
+
+# Path objects are freed by the next path search, so each search is turned
+# into plain values at once.
+set setup_rows {}
+foreach path [find_timing_paths -path_delay max -corner WC \
+                -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
+  lappend setup_rows [list [get_property $path slack] \
+                        [get_full_name [get_property $path startpoint]] \
+                        [get_full_name [get_property $path endpoint]]]
+}
+
+set internal_slack {}
+foreach path [find_timing_paths -path_delay max -corner WC \
+                -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+                -group_path_count 1 -endpoint_path_count 1] {
+  set internal_slack [get_property $path slack]
+}
+
+# Worst setup slack through each port bus, which is the budget a unit run
+# leaves to its neighbor beyond the port delay.
+set port_rows {}
+foreach direction {input output} {
+  set buses [dict create]
+  foreach port [get_ports *] {
+    if {[get_property $port direction] eq $direction && [get_full_name $port] ne "clk_i"} {
+      dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
+    }
+  }
+  set option [expr {$direction eq "input" ? "-from" : "-to"}]
+  foreach bus [lsort [dict keys $buses]] {
+    foreach path [find_timing_paths -path_delay max -corner WC \
+                    $option [dict get $buses $bus] \
+                    -group_path_count 1 -endpoint_path_count 1] {
+      lappend port_rows [list $direction $bus [get_property $path slack]]
+    }
+  }
+}
+
+set hold_slack {}
+foreach path [find_timing_paths -path_delay min -corner BC \
+                -group_path_count 1 -endpoint_path_count 1] {
+  set hold_slack [get_property $path slack]
+}
+
+proc slack_text {slack} {
+  if {$slack eq {}} {
+    return "no constrained path"
+  }
+  return [format "%.1f ps" $slack]
+}
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+set out [open $report w]
+puts $out "Synthesis timing of $design"
+puts $out ""
+puts $out "The design is timed at the WC and BC corners with ideal clocks and no"
+puts $out "wire load, after synthesis and before placement. Reset recovery and"
+puts $out "removal are not checked until the reset net is buffered."
+puts $out ""
+puts $out [format "%-26s %s" "Standard cells" $cell_count]
+puts $out [format "%-26s %s" "Macros" $macro_count]
+puts $out [format "%-26s %.1f um2" "Area" $area]
+if {[llength [all_clocks]] == 0} {
+  puts $out [format "%-26s %s" "Clock period" "no clock"]
+} else {
+  puts $out [format "%-26s %s" "Clock period" [format "%.0f ps" [get_property [get_clocks clk] period]]]
+}
+puts $out [format "%-26s %s" "Worst setup slack (WC)" [slack_text [lindex $setup_rows 0 0]]]
+puts $out [format "%-26s %s" "Flop to flop setup (WC)" [slack_text $internal_slack]]
+puts $out [format "%-26s %s" "Worst hold slack (BC)"  [slack_text $hold_slack]]
+puts $out ""
+puts $out "Ten worst setup paths (WC), one per endpoint"
+puts $out ""
+puts $out [format "%10s  %-60s  %s" "Slack (ps)" "Startpoint" "Endpoint"]
+foreach row $setup_rows {
+  lassign $row slack startpoint endpoint
+  puts $out [format "%10.1f  %-60s  %s" $slack $startpoint $endpoint]
+}
+puts $out ""
+puts $out "Worst setup slack through each port bus (WC)"
+puts $out ""
+puts $out [format "%10s  %-9s  %s" "Slack (ps)" "Direction" "Port"]
+foreach row $port_rows {
+  lassign $row direction bus slack
+  puts $out [format "%10.1f  %-9s  %s" $slack $direction $bus]
+}
+close $out
+
+# ----------------------------------------------------------------------------
+# Worst paths in full
+# ----------------------------------------------------------------------------
+
+report_checks -path_delay max -corner WC -fields {fanout cap slew} \
+  -digits 1 > $detail
+report_checks -path_delay max -corner WC -fields {fanout cap slew} \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -digits 1 >> $detail
+report_checks -path_delay min -corner BC -fields {fanout cap slew} \
+  -digits 1 >> $detail

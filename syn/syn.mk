@@ -1,0 +1,69 @@
+# ----------------------------------------------------------------------------
+# syn.mk
+# Synthesis, timing and layout with OpenROAD-flow-scripts
+# ----------------------------------------------------------------------------
+
+DESIGN       ?= lgh_lsu
+SYN_BUILD    := $(abspath $(or $(BUILD),build)/syn)
+SYN_CONFIG   := $(abspath syn/config.mk)
+SYN_RESULTS  := $(SYN_BUILD)/results/asap7/$(DESIGN)/base
+SYN_REPORTS  := $(SYN_BUILD)/reports/asap7/$(DESIGN)/base
+SYN_FLOW     := $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+                DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD) \
+                DESIGN=$(DESIGN) NUM_CORES=2
+syn_flow_var  = $$($(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p')
+
+.PHONY: synth pnr syn-setup
+
+# ----------------------------------------------------------------------------
+# Setup
+# ----------------------------------------------------------------------------
+
+syn-setup:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME must point to the flow directory of OpenROAD-flow-scripts"; exit 1; }
+	@if [ "$(DESIGN)" = lgh_lsu ]; then \
+	  missing=0; \
+	  for file in $$(sed -e 's://.*::' -e '/^[[:space:]]*$$/d' rtl/lgh_lsu.f); do \
+	    [ -f "$$file" ] || { echo "missing source $$file"; missing=1; }; \
+	  done; \
+	  exit $$missing; \
+	fi
+	@mkdir -p $(SYN_BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing
+# ----------------------------------------------------------------------------
+
+synth: syn-setup
+	$(SYN_FLOW) synth
+	SYN_DESIGN=$(DESIGN) \
+	SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
+	SYN_SDC=$(abspath syn/constraints.sdc) \
+	SYN_REPORT=$(SYN_BUILD)/$(DESIGN)_synth.rpt \
+	SYN_DETAIL=$(SYN_BUILD)/$(DESIGN)_synth_paths.rpt \
+	WC_LIB_FILES="$(call syn_flow_var,WC_LIB_FILES)" \
+	BC_LIB_FILES="$(call syn_flow_var,BC_LIB_FILES)" \
+	  sta -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/$(DESIGN)_sta.log 2>&1 || \
+	  { tail -n 20 $(SYN_BUILD)/$(DESIGN)_sta.log; exit 1; }
+	@cat $(SYN_BUILD)/$(DESIGN)_synth.rpt
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+pnr: syn-setup
+	$(SYN_FLOW) route
+	SYN_DESIGN=$(DESIGN) \
+	SYN_ODB=$(SYN_RESULTS)/5_route.odb \
+	SYN_SDC=$(SYN_RESULTS)/5_route.sdc \
+	SYN_DRC=$(SYN_REPORTS)/5_route_drc.rpt \
+	SYN_REPORT=$(SYN_BUILD)/$(DESIGN)_pnr.rpt \
+	WC_LIB_FILES="$(call syn_flow_var,WC_LIB_FILES)" \
+	BC_LIB_FILES="$(call syn_flow_var,BC_LIB_FILES)" \
+	SET_RC_TCL="$(call syn_flow_var,PLATFORM_DIR)/setRC.tcl" \
+	RCX_RULES="$(call syn_flow_var,RCX_RULES)" \
+	  openroad -no_init -no_splash -threads 2 -exit syn/pnr_check.tcl \
+	  > $(SYN_BUILD)/$(DESIGN)_pnr.log 2>&1 || \
+	  { tail -n 20 $(SYN_BUILD)/$(DESIGN)_pnr.log; exit 1; }
+	@cat $(SYN_BUILD)/$(DESIGN)_pnr.rpt
