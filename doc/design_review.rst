@@ -33,46 +33,46 @@ test or run.
      - High
      - SM searches the load pipes as well as the LQ, and a load in LT sees a
        store in SM through a bypass.
-     - No test yet
+     - ``test-top`` forward
    * - R2
      - A committed store leaves the SQ in the cycle a younger load to its
        address is in LT. The load finds it in neither the SQ nor the SB.
      - High
      - A departed SQ entry stays readable for one more cycle.
-     - No test yet
+     - ``test-top`` commit_race; ``unit-sq`` (departed entry still readable)
    * - R3
      - Drains k (line A) and k+1 (line B) follow each other. A fill evicts A,
        k fails and k+1 writes B. Another hart sees B new and A old.
      - High
      - A drain that fails at U2 cancels every younger drain, and the SB
        rewinds.
-     - ``make model`` (pipeline model); no RTL test yet
+     - ``make model`` (pipeline model); ``unit-up`` and ``unit-lq`` (drain fail, cancel and rewind); ``test-top`` tso_random_2 and tso_random_4
    * - R4
      - LM held the PPN select, the tag compare and a 48-entry per-byte
        search, about 2.95 ns against 2.353 ns.
      - High
      - The per-byte search moved to LT on virtual addresses, and LM only
        confirms on PA.
-     - No run yet (``make synth`` not built)
+     - ``make synth DESIGN=lgh_load_pipe`` and ``DESIGN=lgh_sq`` (unit timing, positive slack); full-block timing not run
    * - R5
      - An AMO's hold had no bound, and a snoop could take the line between
        the AMO's install and its operation.
      - High
      - AMO, LR and SC rank just below snoops, and an install performs the
        atomic it serves.
-     - No test yet
+     - ``unit-up`` (atomics performed by installs, hold bound); ``test-top`` tso_atomics and litmus_amo, snoop bound checked on every snoop
    * - R6
      - Snoop-response credits came back on their own, so a slow home could
        leave an answer waiting 60 cycles.
      - Medium
      - A snoop-buffer entry is released only when its answer's credit has
        come back.
-     - ``make model`` (message model); no RTL test yet
+     - ``make model`` (message model); ``unit-coh`` slow_credit; ``test-top`` slow_home
    * - R7
      - A fill buffer in RAM could not take a 256-bit beat per cycle.
      - High
      - The fill buffer is built from flops.
-     - No test yet
+     - ``unit-coh`` (a beat a cycle into the fill buffer at full response rate)
    * - R8
      - The SSIT needs two macros per copy.
      - Medium
@@ -88,31 +88,31 @@ test or run.
      - High
      - The walker answer is written into every waiting entry, and the store
        pipe has a replay source.
-     - No test yet
+     - ``unit-dtlb`` (faults never installed, one answer to every waiter); ``test-top`` faults
    * - R11
      - With a full SQ a load records tail 0 with head 0 and sees no older
        store.
      - High
      - Every recorded position carries a wrap bit.
-     - No test yet
+     - ``unit-lq`` and ``unit-sq`` (full-queue positions); ``test-top`` sq_full and lq_full
    * - R12
      - A snoop overtakes an arrived fill, then the fill installs E, and two
        harts hold write permission.
      - High
      - CompAck leaves from U5 of the install, and the home holds the line
        until CompAck.
-     - ``make model`` (message model); no RTL test yet
+     - ``make model`` (message model); ``unit-coh`` fwdgetm_grant
    * - R13
      - A fill with a dirty victim stalls the pipe while the writeback buffer
        is full, and a snoop waits behind it.
      - High
      - U0 reserves every resource, and the credit classes are separate.
-     - No test yet
+     - ``unit-coh`` slow_putack; ``test-top`` slow_home; stall-free assertion in ``lgh_update_pipe_chk``
    * - R14
      - Two transactions for one line from one hart.
      - High
      - Every requester searches the MSHRs and the writeback buffer first.
-     - No test yet
+     - ``unit-coh`` get_after_put, upgrade_inv and victim_request; one-transaction assertions in ``lgh_mshr_chk`` and ``lgh_coh_chk``
    * - R15
      - A load split across two lines is tracked at one line address.
      - High
@@ -122,7 +122,7 @@ test or run.
      - A hold armed during an AMO's Upgrade deadlocks against an Inv.
      - High
      - A hold is armed only in M and when non-speculative.
-     - ``make model`` (message model); no RTL test yet
+     - ``make model`` (message model); ``unit-coh`` upgrade_inv
    * - R17
      - A correctable tag error makes a snoop replay forever.
      - High
@@ -133,30 +133,30 @@ test or run.
        ASID change.
      - High
      - Context inputs, bare mode, and walker slots keyed by VPN and ASID.
-     - No test yet
+     - ``unit-dtlb`` (slots keyed by VPN and ASID); ``test-top`` permissions
    * - R19
      - A flush leaves stale LQ indices in waiter lists.
      - Medium
      - Waiters are held by the LQ entries, and MSHR reader masks are cleared
        when an entry is freed.
-     - No test yet
+     - ``unit-lq`` (flushes free MSHR reader bits); ``unit-coh`` random
    * - R20
      - SFENCE.VMA before a PTE store has drained lets the walker read the old
        PTE.
      - Medium
      - SFENCE.VMA waits for older stores.
-     - No test yet
+     - ``test-top`` sfence
    * - R21
      - Reset races with credits, walker answers and registered readies.
      - Medium
      - Credits start at zero, the walker is reset with the block, and ready
        flops reset to 1.
-     - No test yet
+     - ``unit-coh`` reset_mid; ``test-top`` reset_mid
    * - R22
      - The SB head gets M and loses it before its drain is admitted.
      - Medium
      - The install that serves the head performs its store.
-     - ``make model`` (pipeline model); no RTL test yet
+     - ``make model`` (pipeline model); ``unit-lq`` (head installs); ``test-top`` fence_full_sb and fence_full_sb_4
    * - R23
      - A prefetch takes the MSHR that the SB head needs.
      - Low
@@ -166,7 +166,7 @@ test or run.
      - Two DTLB entries of different sizes overlap and a lookup hits both.
      - Low
      - An install invalidates every overlapping entry.
-     - No test yet
+     - ``unit-dtlb`` (overlapping installs of every size pair); at-most-one-hit assertion in ``lgh_dtlb_chk``
    * - S1
      - A load merged on an MSHR reads the fill buffer after the install,
        missing its own hart's store written by the install, and a younger
@@ -174,20 +174,20 @@ test or run.
      - High
      - Only loads merged before the install read the fill buffer, and every
        store written into the line updates the fill buffer.
-     - No test yet
+     - ``unit-coh`` (fill-buffer reads checked against the line plus later stores); ``unit-lq`` (fill replays)
    * - S2
      - Two harts deadlock when each writeback buffer is full of lines
        granted to the other and each Put waits for the other's CompAck.
      - High
      - The home answers a Put once the same block has answered its
        outstanding snoop, without waiting for another hart's CompAck.
-     - ``make model`` (message model); no RTL test yet
+     - Home rule in the specification and the home models; ``unit-coh`` slow_putack. The message model cannot form this case at its size
    * - S3
      - Loads younger than an SFENCE.VMA commit with the old translation.
      - High
      - SFENCE.VMA completes with ``refetch``, and the core fetches every
        younger instruction again.
-     - No test yet
+     - ``test-top`` sfence
    * - S4
      - A correctable tag error makes a snoop miss a dirty line.
      - High
@@ -200,10 +200,10 @@ test or run.
      - High
      - A load whose LT read addresses a row that U4 writes is replayed, the
        oldest load included.
-     - No test yet
+     - ``make model`` (pipeline model); ``unit-up`` (collide flag); ``test-top`` inv_race
    * - S6
      - Upgrades bar every way of a set and two harts deadlock.
      - High
      - An Upgrade or hold that would bar the last evictable way of a set is
        delayed.
-     - ``make model`` (message model); no RTL test yet
+     - ``make model`` (message model at two ways); ``unit-coh`` all_ways_sm_a

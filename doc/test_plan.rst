@@ -1,0 +1,159 @@
+==============================
+Lagginhorn-LSU Test Plan
+==============================
+
+1. Structure
+============
+
+The block is verified at two levels. The hardest units have a self-checking
+testbench of their own, each driven from a C++ model of the unit's neighbours.
+The whole block runs in the top-level testbench, where two to four instances
+of ``lgh_lsu`` share a C++ home node and memory, each driven by a behavioral
+ROB and dispatch model, and where every run is checked against the
+transaction-level TSO reference model and the axiomatic rf, co and fr
+checker. Every test runs with assertions on, from random initial state, on a
+fixed seed, under a cycle watchdog.
+
+The make targets are listed below.
+
+==============  ===============================================================
+Target          Contents
+==============  ===============================================================
+test-ref        Self-test of the reference model, the checker and the litmus
+                outcome sets
+unit-dtlb       DTLB with walker slots, against a C++ translation model
+unit-up         Cache arrays, update pipe and atomics unit, against a C++ line
+                model and a reference AMO ALU
+unit-sq         Store queue, against a byte model of the youngest older store
+unit-lq         Load queue and store buffer, against queue and memory models
+unit-coh        Coherence controller with the MSHR file, against a home-node
+                model, an update-pipe model and requester models
+test-top        Top-level tests of section 3 on the default and minimal builds
+test-soak       Longer random runs of the top-level tests (outside CI)
+model           Murphi models of the message protocol and the update pipe
+                (outside CI)
+==============  ===============================================================
+
+2. Unit Tests
+=============
+
+The unit tests cover the cases below. Each one fails when a run reaches too
+few of its listed cases.
+
+=========  ===================================================================
+Target     Cases
+=========  ===================================================================
+unit-dtlb  Lookups on three ports, walker responses of every size, page and
+           access faults, joins, refused misses, overlapping installs of all
+           nine size pairs, every SFENCE.VMA form including a response in the
+           same cycle
+unit-up    Snoops of every kind, installs with and without victims, drains
+           with fail, cancel and rewind, head installs, Upgrades, writeback
+           hits, LR hold expiry, SC success and failure, the collide flag
+unit-sq    Forwarding from one and two stores, data and address in any
+           order, PA synonyms, every replay cause, hand-off order, FENCE,
+           AMO, SFENCE.VMA, walker park and replay, flushes, a full queue
+unit-lq    Dispatch, commit, flush at the tail of a full queue, every wake
+           cause, replay pick, squash marks and the oldest-load exemption,
+           commit winning over squash, SB merge, drain, rewind and install
+unit-coh   Random traffic, slow credit return, slow PutAck with dirty
+           evictions, LR hold, MSHR exhaustion, FwdGetM one cycle after a
+           grant, Get after its own Put, Inv during SM_A, requests for a
+           victim in flight, the evictable-way refusal, CompAck credit
+           starvation, reset in mid-traffic
+=========  ===================================================================
+
+3. Top-Level Tests
+==================
+
+The top-level tests are listed in ``dv/tb/tests.list`` with their seeds and
+expected results. They cover the features and review findings below.
+
+======================  =======================================================
+Test                    Purpose
+======================  =======================================================
+basic                   Stores and loads of every size, sign extension
+forward                 A load behind a store to its address at issue offsets
+                        0 to 4 (R1)
+commit_race             A load issued in every cycle around the commit of an
+                        older store to its address (R2)
+faults                  Page and access faults on loads and stores (R10)
+permissions             Permission matrix and bare mode (R18)
+sfence                  PTE change, SFENCE.VMA, access, refetch (R20, S3)
+sq_full, lq_full        Full queues and the wrap bit (R11)
+fence_full_sb           FENCE behind a store buffer full of misses, one hart
+fence_full_sb_4         The same, contended on four harts (R22)
+inv_race                Invalidations in the cycle a load reads the array (S5)
+aba                     Another hart writes the same value back
+litmus_*                MP, SB, IRIW, 2+2W, CoRR, WRC, SB with fences, AMO and
+                        LR/SC litmus tests, judged against the enumerated TSO
+                        outcome sets; MP never shows r2=0 and SB must show
+                        (0,0)
+tso_random_2, _4        Random multi-hart runs with heavy sharing and eviction
+                        pressure, checked by the rf, co and fr checker (R3)
+tso_atomics             Random runs with AMOs and LR/SC
+slow_home               Slow home credit return and slow PutAck, snoop bound
+                        checked (R6, R13)
+reset_mid               Reset in mid-traffic and an access on every input in
+                        the first cycle after reset (R21)
+registers               Register map and reset values
+atomics                 Every AMO opcode on 32 and 64 bits, LR and SC
+misaligned              Misaligned accesses (faults in this release)
+measure_load_to_use     Load-to-use on a hit
+measure_throughput      Sustained loads per cycle
+======================  =======================================================
+
+Every top-level run also checks that every snoop is answered within 48
+cycles, that every issued load returns exactly one result and every store
+address one completion, and that no control output is unknown after reset.
+
+4. Cover Points
+===============
+
+The bound checkers carry the cover points below.
+
+==========================  ===================================================
+Cover point                 Event
+==========================  ===================================================
+c_shared_read               Two loads share one bank read
+c_update_blocks_load        An update-pipe read takes a bank from a load
+c_eviction                  An install evicts a valid line
+c_drain_fail                A drain finds its line absent or not writable
+c_drain_cancel              A failing drain cancels a younger drain
+c_drain_stalled             A drain waits at U0
+c_install_stalled           An install waits at U0
+c_hold_expires              An LR hold reaches its 32-cycle bound
+c_snoop_from_writeback      A snoop is answered from the writeback buffer
+c_wb_data_split_by_snoop    A snoop answer splits the beats of a WbData
+c_takeover                  A head or AMO request takes over a GetM entry
+c_upgrade_lost              An Inv moves an Upgrade from SM_A to IM_D
+c_merge_full                An MSHR entry holds the most merged loads
+c_two_loads_one_line        Both load pipes miss on one line in one cycle
+c_full                      The load queue is full
+c_fill_replay               A replay reads a fill buffer
+c_squash_and_commit         A squash mark and a commit meet on one load
+==========================  ===================================================
+
+5. Planned Cases
+================
+
+The optional units are not built yet. The cases below are planned for them,
+and the rules they check are in the interface specification.
+
+===========================  ==================================================
+Unit                         Case
+===========================  ==================================================
+ECC                          A correctable tag error in the update pipe's copy
+                             of a line in M, then a FwdGetM: the snoop must hit
+                             and send the data (S4)
+ECC                          Random byte, half and word stores with reads back,
+                             and an AMO on every opcode (R9)
+ECC                          Injected single and double errors in data and in
+                             each tag copy, under snoops (R17)
+Misaligned split             A line-crossing load with an Inv to each half and
+                             with a late older store to each half (R15)
+Misaligned split             A misaligned load crossing a page whose second
+                             half faults
+Prefetcher                   Random test with MSHR exhaustion (R23)
+Store-set predictor          SSIT macro count from ``make synth`` (R8)
+===========================  ==================================================
