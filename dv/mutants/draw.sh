@@ -49,22 +49,28 @@ fi
 # ----------------------------------------------------------------------------
 
 unit_of() {
-  local name=${1#rtl/lgh_}
-  name=${name%.sv}
-  case $name in
-    dtlb_walk) echo dtlb ;;
-    sq_fwd) echo sq ;;
-    amo_alu) echo amo ;;
-    update_pipe_lookup) echo update_pipe ;;
-    *) echo "$name" ;;
+  case $1 in
+    rtl/lgh_dtlb*.sv) echo dtlb ;;
+    rtl/lgh_dcache.sv | rtl/lgh_update_pipe*.sv | rtl/lgh_amo*.sv | rtl/lgh_ram_1r1w.sv) echo up ;;
+    rtl/lgh_sq*.sv) echo sq ;;
+    rtl/lgh_lq.sv | rtl/lgh_sb.sv) echo lq ;;
+    rtl/lgh_coh*.sv | rtl/lgh_mshr*.sv) echo coh ;;
+    *)
+      local name=${1#rtl/lgh_}
+      echo "${name%.sv}"
+      ;;
   esac
 }
 
+# Files without a unit test of their own are caught at the top level
 test_of() {
-  case $1 in
-    rtl/lgh_dtlb*.sv) echo unit-dtlb ;;
-    *) echo test-top ;;
-  esac
+  local unit
+  unit=$(unit_of "$1")
+  if [ -f "$root/dv/unit/$unit/unit.mk" ]; then
+    echo "unit-$unit"
+  else
+    echo test-top
+  fi
 }
 
 # ----------------------------------------------------------------------------

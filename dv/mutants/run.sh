@@ -11,15 +11,17 @@ table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
 out=${MUTANT_BUILD:-$root/build/mutants}
 all=0
+parallel=${MUTANT_JOBS:-1}
 
 usage() {
-  echo "usage: run.sh [-a] [-t table] [-e enabled] [id]..." >&2
+  echo "usage: run.sh [-a] [-j jobs] [-t table] [-e enabled] [id]..." >&2
   exit 2
 }
 
-while getopts at:e: option; do
+while getopts aj:t:e: option; do
   case $option in
     a) all=1 ;;
+    j) parallel=$OPTARG ;;
     t) table=$(realpath -m "$OPTARG") ;;
     e) enabled=$(realpath -m "$OPTARG") ;;
     *) usage ;;
@@ -38,10 +40,14 @@ fail() {
 [ -f "$table" ] || fail "no table $table"
 head -1 "$table" | grep -q '^# Deliberate test bugs' || fail "$table lacks its header line"
 
-# Rows are drawn blind, so only a committed table may run
+# Rows are drawn blind, so only committed rows may run. The status column is
+# written after the runs, so it alone may differ from the committed table.
 if [ "$table" = "$root/dv/mutants/mutants.tsv" ]; then
-  changes=$(git -C "$root" status --porcelain -- dv/mutants/mutants.tsv)
-  [ -z "$changes" ] || fail "commit the table before any run"
+  committed=$(git -C "$root" show HEAD:dv/mutants/mutants.tsv 2>/dev/null) || fail "commit the table before any run"
+  uncommitted=$(awk -F'\t' 'NR == FNR { if ($1 != "id") rows[$1 FS $2 FS $3 FS $4 FS $5 FS $6 FS $7 FS $8]; next }
+    !/^#/ && $1 != "id" && !(($1 FS $2 FS $3 FS $4 FS $5 FS $6 FS $7 FS $8) in rows) { print $1 }' \
+    <(grep -v '^#' <<<"$committed") "$table" | tr '\n' ' ')
+  [ -z "$uncommitted" ] || fail "commit the table before any run, rows differ: $uncommitted"
 fi
 
 # ----------------------------------------------------------------------------
@@ -58,7 +64,7 @@ waived=$(awk -F'\t' '$9 ~ /^waived/' <<<"$rows" | wc -l)
 [ "$waived" -le 2 ] || fail "$waived rows are waived, at most 2 may be"
 bad=$(awk -F'\t' '$9 ~ /^waived/ && $9 !~ /^waived [^ ]/ { print $1 }' <<<"$rows")
 [ -z "$bad" ] || fail "waivers without a reason: $bad"
-bad=$(awk -F'\t' '$9 !~ /^(open|waived .+|equivalent (eqy|mcy) [^ ]+)$/ { print $1 }' <<<"$rows")
+bad=$(awk -F'\t' '$9 !~ /^(open|killed|waived .+|equivalent (eqy|mcy) [^ ]+)$/ { print $1 }' <<<"$rows")
 [ -z "$bad" ] || fail "unknown status: $bad"
 while read -r id proof; do
   [ -f "$root/$proof" ] || fail "$id names $proof, which does not exist"
@@ -132,18 +138,45 @@ run_test() {
 # ----------------------------------------------------------------------------
 
 # Every test must pass on the unmutated tree, or each mutant would count as killed
-declare -A limit
-for target in $(cut -f8 <<<"$selected" | sort -u); do
-  copy=$out/base-$target
+base_run() {
+  local target=$1 copy=$out/base-$1 start seconds
   copy_tree "$copy"
-  build "$copy" "$target" || fail "$target does not build unmutated, see $copy/mutant.log"
+  if ! build "$copy" "$target"; then
+    echo "run.sh: $target does not build unmutated, see $copy/mutant.log" >&2
+    return 1
+  fi
   start=$(date +%s)
-  run_test "$copy" "$target" 3600 ||
-    fail "$target fails unmutated, see $copy/mutant.log"
+  if ! run_test "$copy" "$target" 3600; then
+    echo "run.sh: $target fails unmutated, see $copy/mutant.log" >&2
+    return 1
+  fi
   seconds=$(($(date +%s) - start))
-  limit[$target]=${MUTANT_TIMEOUT:-$((10 * seconds + 60))}
+  echo "${MUTANT_TIMEOUT:-$((10 * seconds + 60))}" >"$out/base-$target.limit"
   printf '%-6s %-12s %-8s %-10s %-10s %5ss\n' base - - "$target" passed "$seconds"
   rm -rf "$copy/build"
+}
+
+# Job limit
+pids=()
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n || true
+  done
+}
+
+mkdir -p "$out"
+for target in $(cut -f8 <<<"$selected" | sort -u); do
+  throttle
+  base_run "$target" &
+  pids+=($!)
+done
+for pid in "${pids[@]}"; do
+  wait "$pid" || fail "the unmutated tests must pass first"
+done
+
+declare -A limit
+for target in $(cut -f8 <<<"$selected" | sort -u); do
+  limit[$target]=$(cat "$out/base-$target.limit")
 done
 
 # ----------------------------------------------------------------------------
@@ -164,15 +197,12 @@ locate() {
     awk -v old="$old" '$0 == old { found = found " " NR; hits++ } END { if (hits == 1) print found + 0 }'
 }
 
-declare -A total
-failed=0
-mkdir -p "$out"
-: >"$out/results.tsv"
-
-while IFS=$'\t' read -r -u 3 id file line old new unit kind target status; do
-  copy=$out/$id
+# A failing test is a kill, including its own cycle watchdog. A build error or
+# the wall-clock limit of timeout is not.
+mutant_run() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 unit=$6 kind=$7 target=$8 status=$9
+  local copy=$out/$id note= start seconds at original result
   copy_tree "$copy"
-  note=
   start=$(date +%s)
 
   at=$(locate "$copy/$file" "$line" "$old")
@@ -184,7 +214,10 @@ while IFS=$'\t' read -r -u 3 id file line old new unit kind target status; do
     LINE_TEXT="${original%%[! ]*}$new" awk -v at="$at" \
       'NR == at { print ENVIRON["LINE_TEXT"]; next } { print }' \
       "$root/$file" >"$copy/$file"
-    cmp -s "$root/$file" "$copy/$file" && fail "$id changes nothing"
+    if cmp -s "$root/$file" "$copy/$file"; then
+      echo "run.sh: $id changes nothing" >&2
+      return 1
+    fi
 
     if ! build "$copy" "$target"; then
       result=no-build
@@ -204,19 +237,42 @@ while IFS=$'\t' read -r -u 3 id file line old new unit kind target status; do
     survived:equivalent*) result=equivalent note="${status#equivalent }" ;;
     killed:waived* | killed:equivalent*) note="killed although marked $status" ;;
   esac
+  [ "$result" = survived ] || rm -rf "$copy/build"
+
+  printf '%-6s %-12s %-8s %-10s %-10s %5ss  %s\n' "$id" "$unit" "$kind" "$target" "$result" "$seconds" "$note"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$seconds" "$note" >"$out/$id.result"
+}
+
+while IFS=$'\t' read -r -u 3 id file line old new unit kind target status; do
+  rm -f "$out/$id.result"
+  throttle
+  mutant_run "$id" "$file" "$line" "$old" "$new" "$unit" "$kind" "$target" "$status" &
+done 3<<<"$selected"
+wait
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
+declare -A total
+failed=0
+: >"$out/results.tsv"
+for id in $(cut -f1 <<<"$selected"); do
+  if [ -f "$out/$id.result" ]; then
+    cat "$out/$id.result" >>"$out/results.tsv"
+    result=$(cut -f2 "$out/$id.result")
+  else
+    result=error
+  fi
   case $result in
     killed | waived | equivalent) ;;
     *) failed=1 ;;
   esac
-  [ "$result" = survived ] || rm -rf "$copy/build"
-
   total[$result]=$((${total[$result]:-0} + 1))
-  printf '%-6s %-12s %-8s %-10s %-10s %5ss  %s\n' "$id" "$unit" "$kind" "$target" "$result" "$seconds" "$note"
-  printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$seconds" "$note" >>"$out/results.tsv"
-done 3<<<"$selected"
+done
 
 summary=
-for result in killed survived no-build "line gone" timeout waived equivalent; do
+for result in killed survived no-build "line gone" timeout waived equivalent error; do
   summary+="${summary:+, }${total[$result]:-0} $result"
 done
 echo "mutants: $summary"
