@@ -386,8 +386,8 @@ performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
 4. A squash and a commit of the same load in the same cycle resolve in favor of
    the commit. No squash is reported for a committed load. A snoop answer
    leaves only after the squash check for its line.
-5. A store address that overlaps a younger load that has already returned its
-   result squashes the oldest such load. This rule has no exemption.
+5. A store address that overlaps a younger load that has executed squashes
+   the oldest such load. This rule has no exemption.
 6. Committed stores are performed in program order, one store-buffer line at a
    time.
 7. FENCE, SFENCE.VMA, AMO, LR and SC perform only when committed and when every
@@ -478,10 +478,12 @@ Response out   block to home  Writeback   WbData (the data of a PutM)
 =============  =============  ==========  =====================================
 
 The block returns 4 snoop credits (its snoop buffer) and 8 response-in credits
-after reset. The home must return at least 4 snoop-response credits, so that a
-snoop answer never waits for a credit. A snoop-buffer entry, and the snoop
-credit it stands for, is released only when the snoop-response credit that its
-answer used has come back.
+after reset. The home must return exactly 4 snoop-response credits, all of
+them before it sends its first snoop, so that a snoop answer never waits for a
+credit. A snoop-buffer entry, and the snoop credit it stands for, is released
+only when the snoop-response credit that its answer used has come back. The
+block tells that credit from the reset grant by counting, which is why the
+grant must be complete before the first snoop.
 
 6.2 Encodings
 -------------
@@ -581,8 +583,8 @@ The block relies on the home node for the following.
    CompAck), and never for another hart's CompAck.
 3. An Upgrade from a hart that is not a sharer is answered with Data granting
    M.
-4. Snoops are sent only with a snoop credit, and at least 4 snoop-response
-   credits are returned after reset.
+4. Snoops are sent only with a snoop credit, and exactly 4 snoop-response
+   credits are returned after reset, before the first snoop.
 5. Credits are returned after reset, and the home is reset with the block.
 
 6.6 Snoop latency

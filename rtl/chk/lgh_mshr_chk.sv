@@ -204,11 +204,13 @@ module lgh_mshr_chk
                    lp_refused |->
                    (|busy) || (|coh_mshr_wb_lines_i.valid));
 
+  // An entry opened by a load or the atomic in the same cycle also retires
+  // later, so it counts as the one the refused store waits for
   a_store_refusal_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (sb_mshr_req_valid_i && !mshr_sb_req_ready_o) ||
                    (amo_mshr_req_valid_i && !mshr_amo_req_ready_o) |->
-                   (|busy) || (|coh_mshr_wb_lines_i.valid));
+                   (|busy) || (|coh_mshr_wb_lines_i.valid) || (|lp_alloc) || amo_alloc);
 
   // --------------------------------------------------------------------------
   // Get requests and responses

@@ -11,8 +11,10 @@ COH_DIRECTED  := compack_credit fwdgetm_grant get_after_put upgrade_inv victim_r
 COH_RTL       := $(filter rtl/lgh_mshr% rtl/lgh_coh%,$(shell cat rtl/lgh_lsu.f))
 COH_SOURCES   := rtl/lgh_pkg.sv \
                  $(COH_RTL) \
-                 $(wildcard rtl/chk/lgh_mshr_chk.sv) \
-                 $(wildcard rtl/chk/lgh_coh_chk.sv) \
+                 rtl/chk/lgh_mshr_chk.sv \
+                 rtl/chk/lgh_coh_chk.sv \
+                 rtl/chk/lgh_coh_snoop_credit_sva.sv \
+                 rtl/chk/lgh_coh_rspo_credit_sva.sv \
                  $(COH_UNIT_DIR)/lgh_coh_tb.sv
 COH_CPP       := $(COH_UNIT_DIR)/coh_test.cpp \
                  $(COH_UNIT_DIR)/coh_env.cpp \

@@ -12,7 +12,8 @@ LQ_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/chk/lgh_lq_chk.sv
 SB_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/lgh_sb.sv \
-                rtl/chk/lgh_sb_chk.sv
+                rtl/chk/lgh_sb_chk.sv \
+                rtl/chk/lgh_sb_order_sva.sv
 
 .PHONY: unit-lq
 

@@ -1,0 +1,109 @@
+// ----------------------------------------------------------------------------
+// lgh_sb_order_fv.sv
+// Store buffer order properties for the proof
+// ----------------------------------------------------------------------------
+
+module lgh_sb_order_fv
+  import lgh_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input sb_idx_t     tail_idx,
+    input sb_idx_t     young_idx,
+    input sb_idx_t     send_idx,
+    input logic        alloc,
+    input logic        merge,
+    input logic        drain_valid,
+    input logic        up_sb_drain_ready_i,
+    input logic        sb_mshr_req_valid_o,
+    input sb_idx_t     head_idx,
+    input up_sb_done_t up_sb_done_u4_i
+);
+
+  localparam int unsigned SEQ_W = SB_IDX_W + 2;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  logic    [SB_N-1:0] stored_q;
+  logic    [SB_N-1:0] taken_q;
+  seq_t    [SB_N-1:0] seq_q;
+  seq_t               alloc_count_q;
+  seq_t               done_count_q;
+  logic               drain_take;
+  logic               done;
+  sb_idx_t            done_idx;
+
+  assign drain_take = drain_valid && up_sb_drain_ready_i;
+  assign done       = up_sb_done_u4_i.valid;
+  assign done_idx   = up_sb_done_u4_i.idx;
+
+  // --------------------------------------------------------------------------
+  // Shadow entries
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q      <= '0;
+      taken_q       <= '0;
+      seq_q         <= '0;
+      alloc_count_q <= '0;
+      done_count_q  <= '0;
+    end else begin
+      if (done) begin
+        stored_q[done_idx] <= 1'b0;
+        done_count_q       <= done_count_q + seq_t'(1);
+      end
+
+      if (drain_take) taken_q[send_idx] <= 1'b1;
+
+      if (sb_mshr_req_valid_o) taken_q[head_idx] <= 1'b1;
+
+      if (alloc) begin
+        stored_q[tail_idx] <= 1'b1;
+        taken_q[tail_idx]  <= 1'b0;
+        seq_q[tail_idx]    <= alloc_count_q;
+        alloc_count_q      <= alloc_count_q + seq_t'(1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      // Nothing overwritten and nothing performed twice or out of order
+      p_alloc_free : assert (!alloc || !stored_q[tail_idx]);
+      p_done_stored : assert (!done || stored_q[done_idx]);
+      p_done_order : assert (!done || seq_q[done_idx] == done_count_q);
+
+      // A store joins only the youngest entry, before it is taken
+      p_merge_young :
+      assert (!merge || (stored_q[young_idx] && seq_q[young_idx] == alloc_count_q - seq_t'(1)));
+      p_merge_untaken : assert (!merge || !taken_q[young_idx]);
+      p_merge_not_now : assert (!merge || !(drain_take && send_idx == young_idx));
+
+      // Drains and ownership requests name stored entries
+      p_drain_stored : assert (!drain_take || stored_q[send_idx]);
+      p_request_head :
+      assert (!sb_mshr_req_valid_o || (stored_q[head_idx] && seq_q[head_idx] == done_count_q));
+    end
+  end
+
+endmodule
+
+bind lgh_sb lgh_sb_order_fv u_lgh_sb_order_fv (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .tail_idx           (tail_idx),
+    .young_idx          (young_idx),
+    .send_idx           (send_idx),
+    .alloc              (alloc),
+    .merge              (merge),
+    .drain_valid        (drain_valid),
+    .up_sb_drain_ready_i(up_sb_drain_ready_i),
+    .sb_mshr_req_valid_o(sb_mshr_req_valid_o),
+    .head_idx           (head_idx),
+    .up_sb_done_u4_i    (up_sb_done_u4_i)
+);
