@@ -9,7 +9,7 @@ MUTANT_COUNT  ?=
 MUTANT_SEED   ?= lagginhorn
 MUTANT_JOBS   ?= 1
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-prove
 
 mutants:
 	@MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS)
@@ -17,3 +17,10 @@ mutants:
 # Never in CI, because the table must be committed before any run
 mutants-draw:
 	@bash $(MUTANT_DIR)/draw.sh -s $(MUTANT_SEED) $(if $(MUTANT_COUNT),-n $(MUTANT_COUNT))
+
+# Equivalence proofs of the rows marked equivalent, outside CI because each
+# eqy run takes several minutes
+mutants-prove:
+	@for id in $$(awk -F'\t' '$$9 ~ /^equivalent eqy / { print $$1 }' $(MUTANT_DIR)/mutants.tsv); do \
+	  MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/prove.sh $$id || exit 1; \
+	done

@@ -28,6 +28,7 @@ using lgh::Unpacker;
 
 constexpr int kPipes      = 2;
 constexpr int kCycles     = 30000;
+constexpr int kWakeWindow = 40;
 constexpr int kLineBytes  = 64;
 constexpr int kSqSbW      = 53 + 61 + 8 + 64;
 constexpr int kFwdLtW     = 1 + 7 + 7 + 61 + 8;
@@ -147,6 +148,10 @@ class Bench {
 
   uint64_t drains_ = 0, fails_ = 0, installs_ = 0, forwards_ = 0, replays_ = 0;
   uint64_t refusals_ = 0, fails_behind_ = 0;
+
+  // A refusal met by a retirement in its own cycle, with later retirements held off
+  uint64_t wake_from_ = 0, wake_due_ = 0;
+  uint64_t retire_refusals_ = 0;
 };
 
 void Bench::Reset() {
@@ -340,7 +345,7 @@ void Bench::Step() {
   dut_->up_sb_drain_ready_i = drain_ready;
   const bool mshr_ready  = Chance(0.5);
   dut_->mshr_sb_req_ready_i = mshr_ready;
-  const bool retire      = Chance(0.1);
+  const bool retire      = Chance(0.1) && cycle_ >= wake_due_;
   // mshr_event_t: valid, MSHR index, line address
   dut_->mshr_sb_retire_i = (static_cast<uint64_t>(retire) << 54) |
                            (static_cast<uint64_t>(Pick(16)) << 50) | (rng_() & ((1ull << 50) - 1));
@@ -351,6 +356,15 @@ void Bench::Step() {
   // --------------------------------------------------------------------------
   // Checks before the edge
   // --------------------------------------------------------------------------
+
+  // The retirement of the refusal cycle must be enough to wake the head
+  if (wake_due_ != 0 && cycle_ >= wake_from_) {
+    if (dut_->sb_up_drain_valid_o || dut_->sb_mshr_req_valid_o) {
+      wake_due_ = 0;
+    } else if (cycle_ >= wake_due_) {
+      Fail("refused head not woken by the retirement in its refusal cycle");
+    }
+  }
 
   if (done_valid) {
     Perform(done_drain);
@@ -436,6 +450,11 @@ void Bench::Step() {
     const bool head = request & 1;
     if (!mshr_ready) {
       refusals_++;
+      if (retire && wake_due_ == 0) {
+        wake_from_ = cycle_ + 1;
+        wake_due_  = cycle_ + kWakeWindow;
+        retire_refusals_++;
+      }
     } else if (head) {
       if (own_pending_) Fail("second head request");
       own_pending_ = true;
@@ -469,17 +488,17 @@ int Bench::Run() {
   std::printf(
       "sb_test: %llu cycles, %zu stores, %llu drains, %llu fails, %llu installs, "
       "%llu fails behind older drains, %llu refusals, %llu forwarded bytes, "
-      "%llu replays\n",
+      "%llu replays, %llu refusals with a retirement\n",
       static_cast<unsigned long long>(cycle_), stores_.size(),
       static_cast<unsigned long long>(drains_), static_cast<unsigned long long>(fails_),
       static_cast<unsigned long long>(installs_), static_cast<unsigned long long>(fails_behind_),
       static_cast<unsigned long long>(refusals_), static_cast<unsigned long long>(forwards_),
-      static_cast<unsigned long long>(replays_));
+      static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(retire_refusals_));
 
   // A run that never reaches these cases has checked little
   if (stores_.size() < 5000 || drains_ < 1000 || fails_ < 100 || installs_ < 50 ||
       fails_behind_ < 50 || refusals_ < 50 || forwards_ < 1000 ||
-      replays_ < 100) {
+      replays_ < 100 || retire_refusals_ < 3) {
     Fail("too little activity");
   }
   return 0;

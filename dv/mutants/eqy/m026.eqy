@@ -1,0 +1,24 @@
+# ----------------------------------------------------------------------------
+# m026.eqy
+# Equivalence of mutant m026 in the update pipe
+# ----------------------------------------------------------------------------
+
+# U2 valid flop of the update pipe. The mutated default assignment is
+# overridden whenever U1 holds an operation, and both versions give 0
+# otherwise.
+
+[gold]
+read_slang --top lgh_update_pipe gold/lgh_pkg.sv gold/lgh_amo_alu.sv gold/lgh_update_pipe_lookup.sv gold/lgh_update_pipe.sv
+prep -top lgh_update_pipe
+memory_map
+opt_clean
+
+[gate]
+read_slang --top lgh_update_pipe gate/lgh_pkg.sv gate/lgh_amo_alu.sv gate/lgh_update_pipe_lookup.sv gate/lgh_update_pipe.sv
+prep -top lgh_update_pipe
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 2

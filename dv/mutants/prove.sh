@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# ----------------------------------------------------------------------------
+# prove.sh
+# Equivalence proof of one mutant with eqy
+# ----------------------------------------------------------------------------
+set -euo pipefail
+export LC_ALL=C
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+out=${MUTANT_BUILD:-$root/build/mutants}
+
+[ "$#" -eq 1 ] || {
+  echo "usage: prove.sh id" >&2
+  exit 2
+}
+id=$1
+config=$root/dv/mutants/eqy/$id.eqy
+[ -f "$config" ] || {
+  echo "prove.sh: no $config" >&2
+  exit 1
+}
+
+IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "${file:-}" ] || {
+  echo "prove.sh: no row $id" >&2
+  exit 1
+}
+
+# Gold is rtl/ as it stands, gate is the same tree with the one line replaced
+work=$out/eqy-$id
+rm -rf "$work"
+mkdir -p "$work/gate"
+cp -a "$root/rtl" "$work/gold"
+cp -a "$root/rtl/." "$work/gate/"
+original=$(sed -n "${line}p" "$root/$file")
+squeeze() { tr -s ' ' <<<"$1" | sed -e 's/^ //' -e 's/ $//'; }
+[ "$(squeeze "$original")" = "$(squeeze "$old")" ] || {
+  echo "prove.sh: line $line of $file no longer reads as the table says" >&2
+  exit 1
+}
+LINE_TEXT="${original%%[! ]*}$new" awk -v at="$line" \
+  'NR == at { print ENVIRON["LINE_TEXT"]; next } { print }' "$root/$file" >"$work/gate/${file#rtl/}"
+
+cd "$work"
+eqy -j 2 -f "$config" >eqy.log 2>&1 || {
+  tail -5 eqy.log >&2
+  echo "prove.sh: $id not proved, see $work/eqy.log" >&2
+  exit 1
+}
+grep -q "Successfully proved designs equivalent" eqy.log || {
+  echo "prove.sh: $id not proved, see $work/eqy.log" >&2
+  exit 1
+}
+echo "prove.sh: $id proved equivalent"
