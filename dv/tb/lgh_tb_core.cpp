@@ -1,0 +1,681 @@
+// ----------------------------------------------------------------------------
+// lgh_tb_core.cpp
+// Behavioral ROB, dispatch and issue model of one hart
+// ----------------------------------------------------------------------------
+
+#include "lgh_tb_core.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace lgh {
+
+namespace {
+
+uint8_t MemOpCode(Kind kind) {
+  switch (kind) {
+    case Kind::Load:   return kMopLoad;
+    case Kind::Store:  return kMopStore;
+    case Kind::Amo:    return kMopAmo;
+    case Kind::Lr:     return kMopLr;
+    case Kind::Sc:     return kMopSc;
+    case Kind::Fence:  return kMopFence;
+    case Kind::Sfence: return kMopSfence;
+  }
+  return kMopFence;
+}
+
+uint8_t SizeCode(unsigned size) {
+  switch (size) {
+    case 1:  return kSizeB;
+    case 2:  return kSizeH;
+    case 4:  return kSizeW;
+    default: return kSizeD;
+  }
+}
+
+const char* KindName(Kind kind) {
+  switch (kind) {
+    case Kind::Load:   return "load";
+    case Kind::Store:  return "store";
+    case Kind::Amo:    return "AMO";
+    case Kind::Lr:     return "LR";
+    case Kind::Sc:     return "SC";
+    case Kind::Fence:  return "FENCE";
+    case Kind::Sfence: return "SFENCE.VMA";
+  }
+  return "?";
+}
+
+uint64_t SizeMask(unsigned size) { return size >= 8 ? ~0ull : (1ull << (8 * size)) - 1; }
+
+}  // namespace
+
+Core::Core(unsigned hart, const CoreConfig& config, uint64_t seed, Report* report)
+    : hart_(hart), config_(config), random_(seed), report_(report) {}
+
+void Core::SetProgram(std::vector<Phase> phases) {
+  phases_  = std::move(phases);
+  phase_   = 0;
+  fetch_   = 0;
+  started_ = false;
+}
+
+// The program restarts from its first phase after a reset
+void Core::Reset() {
+  rob_.clear();
+  committed_.clear();
+  flushed_now_.clear();
+  lq_tail_         = Pos{};
+  sq_tail_         = Pos{};
+  held_load_       = {-1, -1};
+  held_store_      = -1;
+  refetch_pending_ = false;
+  phase_           = 0;
+  fetch_           = 0;
+  started_         = false;
+  ctx_             = Ctx{};
+}
+
+bool Core::IsOrdering(const Entry& entry) const {
+  const Kind kind = Op(entry).kind;
+  return kind != Kind::Load && kind != Kind::Store;
+}
+
+bool Core::NeedsData(const Entry& entry) const {
+  const Kind kind = Op(entry).kind;
+  return kind == Kind::Store || kind == Kind::Amo || kind == Kind::Sc || kind == Kind::Sfence;
+}
+
+bool Core::NeedsAddress(const Entry& entry) const {
+  const Kind kind = Op(entry).kind;
+  return kind != Kind::Load && kind != Kind::Fence;
+}
+
+bool Core::Done() const { return phase_ >= phases_.size(); }
+
+std::string Core::HeadState() const {
+  if (rob_.empty())
+    return "ROB empty, phase " + std::to_string(phase_) + " fetch " + std::to_string(fetch_);
+  const Entry& head = rob_.front();
+  return "ROB " + std::to_string(rob_.size()) + " entries, head " + Describe(head) +
+         (head.addr_issued ? " issued" : " not issued") +
+         (head.resulted ? " resulted" : "") + (head.done ? " done" : "") +
+         (head.data_sent ? " data sent" : "") + (head.committed ? " committed" : "");
+}
+
+// Called ahead of the phase release, so that a finished phase never starts
+// the next one unsynchronized
+void Core::AdvancePhase() {
+  if (started_ && fetch_ >= phases_[phase_].ops.size() && rob_.empty() && !refetch_pending_) {
+    phase_++;
+    fetch_   = 0;
+    started_ = false;
+  }
+}
+
+bool Core::WaitingForPhase() const { return !started_ && phase_ < phases_.size(); }
+
+void Core::Fail(const std::string& text) {
+  report_->Fail(cycle_, "hart " + std::to_string(hart_) + ": " + text);
+}
+
+std::string Core::Describe(const Entry& entry) const {
+  const ProgOp& op = Op(entry);
+  return std::string(KindName(op.kind)) + " #" + std::to_string(entry.index) + " of phase " +
+         std::to_string(phase_) + " (rob " + std::to_string(entry.rob_id) + ", va " +
+         Hex(op.va) + ", size " + std::to_string(op.size) + ")";
+}
+
+int Core::FindLoad(const Pos& lq) const {
+  for (size_t i = 0; i < rob_.size(); i++)
+    if (IsLoad(rob_[i]) && rob_[i].lq == lq) return static_cast<int>(i);
+  return -1;
+}
+
+int Core::FindSq(const Pos& sq) const {
+  for (size_t i = 0; i < rob_.size(); i++)
+    if (!IsLoad(rob_[i]) && rob_[i].sq == sq) return static_cast<int>(i);
+  return -1;
+}
+
+// ----------------------------------------------------------------------------
+// Drive
+// ----------------------------------------------------------------------------
+
+void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, CoreDrive* drive) {
+  cycle_ = cycle;
+  flushed_now_.clear();
+  *drive     = CoreDrive{};
+  drive->ctx = ctx_;
+
+  // A new context is presented in a cycle without dispatch
+  bool starting = false;
+  if (!started_ && phase_ < phases_.size() && rob_.empty() && phase_released) {
+    if (phases_[phase_].before) phases_[phase_].before();
+    const Ctx& next = phases_[phase_].ctx;
+    starting        = next.priv != ctx_.priv || next.sum != ctx_.sum || next.mxr != ctx_.mxr ||
+               next.sv48 != ctx_.sv48 || next.asid != ctx_.asid;
+    ctx_       = next;
+    drive->ctx = ctx_;
+    started_   = true;
+  }
+
+  // Flush choice, oldest reason first
+  int    flush_at     = -1;
+  size_t fetch        = 0;
+  size_t commit_limit = rob_.size();
+  if (refetch_pending_) {
+    refetch_pending_ = false;
+    flush_at         = 0;
+    fetch            = refetch_index_;
+  } else {
+    // A squash may be answered late, but nothing from the named load on commits
+    if (view.squash_valid) {
+      const int index = FindLoad(view.squash.lq);
+      if (config_.trace)
+        std::printf("%llu hart %u squash rob %u lq %u\n", static_cast<unsigned long long>(cycle),
+                    hart_, view.squash.rob_id, static_cast<unsigned>(view.squash.lq.Raw()));
+      if (index < 0 || rob_[index].rob_id != view.squash.rob_id) {
+        Fail("squash names ROB ID " + std::to_string(view.squash.rob_id) +
+             ", which is no uncommitted load");
+      } else {
+        // A load executed by the install of its miss may be named before its
+        // result comes, so any uncommitted load is a legal target
+        if (random_.Chance(0.7)) {
+          flush_at = index;
+          fetch    = rob_[index].index;
+          stats_.squashes++;
+        } else {
+          commit_limit = static_cast<size_t>(index);
+        }
+      }
+    }
+    if (!rob_.empty() && !rob_[0].committed) {
+      const Entry& head    = rob_[0];
+      const bool   faulted = IsLoad(head) ? head.resulted && head.exc.valid
+                                          : head.done && head.exc.valid;
+      if (faulted) {
+        flush_at = 0;
+        fetch    = head.index + 1;
+        stats_.exceptions++;
+      }
+    }
+    if (flush_at < 0 && config_.flush_rate > 0 && random_.Chance(config_.flush_rate)) {
+      size_t first = 0;
+      while (first < rob_.size() && rob_[first].committed) first++;
+      if (first < rob_.size()) {
+        const size_t index = random_.Range(first, rob_.size() - 1);
+        flush_at           = static_cast<int>(index);
+        fetch              = rob_[index].index;
+      }
+    }
+  }
+
+  // Commit, older than any flush
+  size_t   limit  = flush_at < 0 ? commit_limit : std::min(commit_limit, static_cast<size_t>(flush_at));
+  unsigned budget = config_.greedy ? 4 : random_.Chance(config_.commit_chance) ? random_.Range(1, 4) : 0;
+  size_t   popped = 0;
+  for (size_t i = 0; i < limit && budget > 0; i++) {
+    Entry&        entry = rob_[i];
+    const ProgOp& op    = Op(entry);
+    if (entry.committed) break;
+    if (op.commit_delay >= 0 && cycle < entry.dispatched + op.commit_delay) break;
+    if (IsOrdering(entry)) {
+      if (i != 0) break;
+      if (NeedsAddress(entry) && (!entry.done || entry.exc.valid)) break;
+      if (NeedsData(entry) && !entry.data_sent) break;
+      entry.committed = true;
+      drive->commit_st++;
+      break;
+    }
+    if (IsLoad(entry)) {
+      if (!entry.resulted || entry.exc.valid) break;
+      drive->commit_ld++;
+    } else {
+      if (!entry.done || entry.exc.valid || !entry.data_sent) break;
+      drive->commit_st++;
+    }
+    CommitOne(entry);
+    popped++;
+    budget--;
+  }
+  rob_.erase(rob_.begin(), rob_.begin() + popped);
+
+  if (flush_at >= 0) FlushFrom(static_cast<size_t>(flush_at) - popped, fetch, drive);
+
+  // Dispatch
+  expected_slots_.fill(-1);
+  static const std::vector<ProgOp> kNone;
+  const std::vector<ProgOp>&       ops = phase_ < phases_.size() ? phases_[phase_].ops : kNone;
+  if (!drive->flush_valid && started_ && !starting && view.disp_ready && fetch_ < ops.size() &&
+      rob_.size() < config_.rob_limit && random_.Chance(config_.dispatch_chance)) {
+    unsigned count = config_.greedy ? kDispSlots : static_cast<unsigned>(random_.Range(1, kDispSlots));
+    count          = std::min<unsigned>(count, static_cast<unsigned>(ops.size() - fetch_));
+    count          = std::min<unsigned>(count, config_.rob_limit - static_cast<unsigned>(rob_.size()));
+    std::vector<unsigned> slots = {0, 1, 2, 3};
+    while (slots.size() > count) slots.erase(slots.begin() + random_.Range(0, slots.size() - 1));
+
+    for (unsigned slot : slots) {
+      const ProgOp& op = ops[fetch_];
+      Entry         entry;
+      entry.index      = fetch_++;
+      entry.rob_id     = next_rob_id_++;
+      entry.dispatched = cycle;
+      if (op.kind == Kind::Load) {
+        entry.lq    = lq_tail_;
+        entry.lq_at = lq_tail_;
+        entry.sq_at = sq_tail_;
+        lq_tail_    = lq_tail_.Next(kLqEntries);
+      } else {
+        entry.sq    = sq_tail_;
+        entry.sq_at = sq_tail_;
+        entry.lq_at = lq_tail_;
+        sq_tail_    = sq_tail_.Next(kSqEntries);
+      }
+      entry.issue_delay = op.issue_delay >= 0 ? op.issue_delay
+                                              : static_cast<int>(random_.Range(1, config_.issue_delay_max));
+      entry.data_delay  = op.data_delay >= 0 ? op.data_delay
+                                             : static_cast<int>(random_.Range(1, config_.data_delay_max));
+      drive->disp_valid[slot]       = true;
+      drive->disp[slot].op          = MemOpCode(op.kind);
+      drive->disp[slot].amo         = op.amo;
+      drive->disp[slot].sfence_va   = op.sfence_va;
+      drive->disp[slot].sfence_asid = op.sfence_asid;
+      drive->disp[slot].rob_id      = entry.rob_id;
+      expected_slots_[slot]         = static_cast<int>(rob_.size());
+      rob_.push_back(entry);
+    }
+  }
+
+  // Load issue, out of order
+  for (unsigned pipe = 0; pipe < kLoadPipes; pipe++) {
+    int index = -1;
+    if (held_load_[pipe] >= 0) {
+      for (size_t i = 0; i < rob_.size(); i++)
+        if (rob_[i].rob_id == held_load_[pipe] && IsLoad(rob_[i]) && !rob_[i].addr_issued)
+          index = static_cast<int>(i);
+      if (index < 0) held_load_[pipe] = -1;
+    }
+    if (index < 0 && random_.Chance(config_.issue_chance)) {
+      std::vector<int> ready;
+      for (size_t i = 0; i < rob_.size(); i++) {
+        const Entry& entry = rob_[i];
+        if (!IsLoad(entry) || entry.addr_issued || entry.dispatched >= cycle) continue;
+        if (cycle < entry.dispatched + entry.issue_delay) continue;
+        if (held_load_[1 - pipe] == entry.rob_id) continue;
+        ready.push_back(static_cast<int>(i));
+      }
+      if (!ready.empty()) {
+        index            = random_.Pick(ready);
+        held_load_[pipe] = rob_[index].rob_id;
+      }
+    }
+    if (index < 0) continue;
+
+    Entry&         entry = rob_[index];
+    const ProgOp&  op    = Op(entry);
+    const int64_t  imm   = static_cast<int64_t>(random_.Range(0, 4095)) - 2048;
+    drive->ld_valid[pipe]  = true;
+    drive->ld[pipe].lq     = entry.lq;
+    drive->ld[pipe].base   = op.va - static_cast<uint64_t>(imm);
+    drive->ld[pipe].imm    = static_cast<uint16_t>(imm & 0xfff);
+    drive->ld[pipe].size   = SizeCode(op.size);
+    drive->ld[pipe].sign   = op.sign;
+    if (view.ld_ready[pipe]) {
+      if (config_.trace)
+        std::printf("%llu hart %u issue %s pipe %u\n", static_cast<unsigned long long>(cycle),
+                    hart_, Describe(entry).c_str(), pipe);
+      entry.addr_issued = true;
+      entry.addr_cycle  = cycle;
+      entry.pipe        = static_cast<int>(pipe);
+      held_load_[pipe]  = -1;
+      stats_.loads_issued++;
+      timings_[{phase_, entry.index}] = {entry.dispatched, cycle, 0};
+    }
+  }
+
+  // Store address issue
+  {
+    int index = -1;
+    if (held_store_ >= 0) {
+      for (size_t i = 0; i < rob_.size(); i++)
+        if (rob_[i].rob_id == held_store_ && !IsLoad(rob_[i]) && !rob_[i].addr_issued)
+          index = static_cast<int>(i);
+      if (index < 0) held_store_ = -1;
+    }
+    if (index < 0 && random_.Chance(config_.issue_chance)) {
+      std::vector<int> ready;
+      for (size_t i = 0; i < rob_.size(); i++) {
+        const Entry& entry = rob_[i];
+        if (IsLoad(entry) || !NeedsAddress(entry) || entry.addr_issued ||
+            entry.dispatched >= cycle)
+          continue;
+        if (cycle < entry.dispatched + entry.issue_delay) continue;
+        ready.push_back(static_cast<int>(i));
+      }
+      if (!ready.empty()) {
+        index       = random_.Pick(ready);
+        held_store_ = rob_[index].rob_id;
+      }
+    }
+    if (index >= 0) {
+      Entry&        entry  = rob_[index];
+      const ProgOp& op     = Op(entry);
+      const bool    plain  = op.kind == Kind::Store;
+      const int64_t imm    = plain ? static_cast<int64_t>(random_.Range(0, 4095)) - 2048 : 0;
+      drive->st_valid      = true;
+      drive->st.sq         = entry.sq;
+      drive->st.base       = op.va - static_cast<uint64_t>(imm);
+      drive->st.imm        = static_cast<uint16_t>(imm & 0xfff);
+      drive->st.size       = op.kind == Kind::Sfence ? kSizeD : SizeCode(op.size);
+      if (view.st_ready) {
+        if (config_.trace)
+          std::printf("%llu hart %u store address %s\n", static_cast<unsigned long long>(cycle),
+                      hart_, Describe(entry).c_str());
+        entry.addr_issued = true;
+        entry.addr_cycle  = cycle;
+        held_store_       = -1;
+        timings_[{phase_, entry.index}] = {entry.dispatched, cycle, 0};
+      }
+    }
+  }
+
+  // Store data, always taken
+  {
+    std::vector<int> ready;
+    for (size_t i = 0; i < rob_.size(); i++) {
+      const Entry& entry = rob_[i];
+      if (IsLoad(entry) || !NeedsData(entry) || entry.data_sent || entry.dispatched >= cycle)
+        continue;
+      if (cycle < entry.dispatched + entry.data_delay) continue;
+      ready.push_back(static_cast<int>(i));
+    }
+    if (!ready.empty() && random_.Chance(config_.issue_chance)) {
+      Entry& entry       = rob_[random_.Pick(ready)];
+      drive->std_valid   = true;
+      drive->std.sq      = entry.sq;
+      drive->std.data    = Op(entry).data;
+      entry.data_sent    = true;
+    }
+  }
+}
+
+void Core::FlushFrom(size_t index, size_t fetch, CoreDrive* drive) {
+  if (config_.trace)
+    std::printf("%llu hart %u flush from %s\n", static_cast<unsigned long long>(cycle_), hart_,
+                index < rob_.size() ? Describe(rob_[index]).c_str() : "the tail");
+  drive->flush_valid = true;
+  drive->flush_lq    = index < rob_.size() ? rob_[index].lq_at : lq_tail_;
+  drive->flush_sq    = index < rob_.size() ? rob_[index].sq_at : sq_tail_;
+  for (size_t i = index; i < rob_.size(); i++) {
+    if (rob_[i].committed) Fail("flush would remove committed " + Describe(rob_[i]));
+    flushed_now_.push_back(rob_[i]);
+  }
+  rob_.erase(rob_.begin() + index, rob_.end());
+  lq_tail_ = drive->flush_lq;
+  sq_tail_ = drive->flush_sq;
+  fetch_   = fetch;
+  stats_.flushes++;
+}
+
+// ----------------------------------------------------------------------------
+// Sample
+// ----------------------------------------------------------------------------
+
+void Core::Sample(uint64_t cycle, const CoreView& view) {
+  cycle_ = cycle;
+
+  // Positions handed out at dispatch
+  for (unsigned slot = 0; slot < kDispSlots; slot++) {
+    if (expected_slots_[slot] < 0) continue;
+    const Entry& entry = rob_[expected_slots_[slot]];
+    if (IsLoad(entry) && view.disp_lq[slot] != entry.lq)
+      Fail("dispatch slot " + std::to_string(slot) + " LQ position " +
+           std::to_string(view.disp_lq[slot].Raw()) + ", expected " +
+           std::to_string(entry.lq.Raw()));
+    if (!IsLoad(entry) && view.disp_sq[slot] != entry.sq)
+      Fail("dispatch slot " + std::to_string(slot) + " SQ position " +
+           std::to_string(view.disp_sq[slot].Raw()) + ", expected " +
+           std::to_string(entry.sq.Raw()));
+  }
+  expected_slots_.fill(-1);
+
+  // Load results
+  for (unsigned pipe = 0; pipe < kLoadPipes; pipe++) {
+    if (!view.result_valid[pipe]) continue;
+    const LdResult& result = view.result[pipe];
+    const int       index  = FindLoad(result.lq);
+    if (index < 0 || rob_[index].rob_id != result.rob_id) {
+      bool flushed = false;
+      for (const auto& entry : flushed_now_)
+        flushed |= IsLoad(entry) && entry.lq == result.lq && entry.rob_id == result.rob_id;
+      if (!flushed)
+        Fail("result on pipe " + std::to_string(pipe) + " for LQ " +
+             std::to_string(result.lq.Raw()) + " ROB " + std::to_string(result.rob_id) +
+             ", which is no issued load");
+      continue;
+    }
+    Entry& entry = rob_[index];
+    if (!entry.addr_issued || entry.addr_cycle >= cycle) {
+      Fail("result for " + Describe(entry) + " before it was issued");
+      continue;
+    }
+    // A replay returns on the pipe of its LQ position's parity
+    if (entry.pipe != static_cast<int>(pipe) && (entry.lq.idx & 1) != pipe)
+      Fail("result for " + Describe(entry) + " at LQ " + std::to_string(entry.lq.idx) +
+           " on pipe " + std::to_string(pipe) + ", issued to pipe " + std::to_string(entry.pipe));
+    if (entry.resulted) {
+      Fail("second result for " + Describe(entry));
+      continue;
+    }
+    if (config_.trace)
+      std::printf("%llu hart %u result %s pipe %u data %s exc %d\n",
+                  static_cast<unsigned long long>(cycle), hart_, Describe(entry).c_str(), pipe,
+                  Hex(result.data).c_str(), result.exc.valid);
+    entry.resulted     = true;
+    entry.value        = result.data;
+    entry.exc          = result.exc;
+    entry.result_cycle = cycle;
+    stats_.results++;
+    stats_.last_progress = cycle;
+    timings_[{phase_, entry.index}].result = cycle;
+    if (!result.exc.valid)
+      stats_.load_to_use_min =
+          std::min(stats_.load_to_use_min, static_cast<unsigned>(cycle - entry.addr_cycle));
+    CheckResult(entry);
+  }
+
+  // Store address completions
+  if (view.st_done_valid) {
+    const StDone& done  = view.st_done;
+    const int     index = FindSq(done.sq);
+    if (index < 0 || rob_[index].rob_id != done.rob_id) {
+      bool flushed = false;
+      for (const auto& entry : flushed_now_)
+        flushed |= !IsLoad(entry) && entry.sq == done.sq && entry.rob_id == done.rob_id;
+      if (!flushed)
+        Fail("store completion for SQ " + std::to_string(done.sq.Raw()) + " ROB " +
+             std::to_string(done.rob_id) + ", which is no issued SQ operation");
+    } else {
+      Entry& entry = rob_[index];
+      if (!entry.addr_issued || entry.addr_cycle >= cycle)
+        Fail("store completion for " + Describe(entry) + " before its address was issued");
+      else if (entry.done)
+        Fail("second store completion for " + Describe(entry));
+      entry.done = true;
+      entry.exc  = done.exc;
+      stats_.last_progress = cycle;
+      CheckResult(entry);
+    }
+  }
+
+  // Ordering completions
+  if (view.ord_done_valid) {
+    const OrdDone& done = view.ord_done;
+    if (rob_.empty() || !rob_[0].committed || rob_[0].sq != done.sq ||
+        rob_[0].rob_id != done.rob_id) {
+      Fail("ordering completion for SQ " + std::to_string(done.sq.Raw()) + " ROB " +
+           std::to_string(done.rob_id) + ", which is no committed ordering operation");
+    } else {
+      FinishOrdering(rob_[0], done);
+      rob_.pop_front();
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Ordering checks
+// ----------------------------------------------------------------------------
+
+// Exemption only grows while the snoop waits, so judging it at the answer
+// can pass a load the block squashed but never fails a correct one.
+void Core::LineLost(uint64_t line, uint64_t arrival) {
+  bool older_ordering = false;
+  bool older_load     = false;
+  for (auto& entry : rob_) {
+    if (IsOrdering(entry)) {
+      older_ordering = true;
+      continue;
+    }
+    if (!IsLoad(entry) || entry.committed) continue;
+    const ProgOp&  op     = Op(entry);
+    const bool     exempt = !older_load && !older_ordering;
+    const uint64_t first  = op.pa >> 6;
+    const uint64_t last   = (op.pa + op.size - 1) >> 6;
+    older_load            = true;
+    if (!entry.resulted || entry.exc.valid || entry.result_cycle >= arrival || exempt) continue;
+    if (first == line || last == line) entry.must_squash = true;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Reference
+// ----------------------------------------------------------------------------
+
+void Core::CheckResult(const Entry& entry) {
+  const ProgOp& op   = Op(entry);
+  const Exc&    seen = entry.exc;
+  if (seen.valid != op.expect.valid) {
+    Fail(Describe(entry) + (seen.valid ? " faulted with cause " + std::to_string(seen.cause)
+                                       : " did not fault") +
+         ", expected " +
+         (op.expect.valid ? "cause " + std::to_string(op.expect.cause) : "no fault"));
+    return;
+  }
+  if (seen.valid && (seen.cause != op.expect.cause || seen.tval != op.expect.tval))
+    Fail(Describe(entry) + " fault cause " + std::to_string(seen.cause) + " tval " +
+         Hex(seen.tval) + ", expected cause " + std::to_string(op.expect.cause) + " tval " +
+         Hex(op.expect.tval));
+}
+
+Instr Core::ReferenceInstr(const ProgOp& op) const {
+  switch (op.kind) {
+    case Kind::Load:  return MakeLoad(op.pa, op.dest, op.size, op.sign);
+    case Kind::Store: return MakeStore(op.pa, op.data, op.size);
+    case Kind::Amo:   return MakeAmo(static_cast<AmoOp>(op.amo), op.pa, op.data, op.dest, op.size);
+    case Kind::Lr:    return MakeLr(op.pa, op.dest, op.size);
+    case Kind::Sc:    return MakeSc(op.pa, op.data, op.dest, op.size);
+    default:          return MakeFence();
+  }
+}
+
+void Core::CommitOne(Entry& entry) {
+  const ProgOp& op = Op(entry);
+  stats_.commits++;
+  stats_.last_progress                   = cycle_;
+  commit_cycles_[{phase_, entry.index}]  = cycle_;
+
+  if (entry.must_squash)
+    Fail(Describe(entry) + " committed although its line was invalidated or evicted after it "
+         "returned its value");
+
+  MemoryOp record;
+  record.kind     = op.kind == Kind::Load ? OpKind::Load : OpKind::Store;
+  record.address  = op.pa;
+  record.size     = op.size;
+  record.sequence = (static_cast<uint64_t>(phase_) << 32) | entry.index;
+
+  if (op.kind == Kind::Load) {
+    record.read_value = entry.value & SizeMask(op.size);
+    if (op.dest >= 0) registers_[{phase_, op.dest}] = entry.value;
+    if (reference_ && config_.check_values) {
+      uint64_t expected = 0;
+      if (op.pa % op.size == 0) {
+        expected = reference_->Execute(hart_, ReferenceInstr(op));
+      } else {
+        for (unsigned i = 0; i < op.size; i++)
+          expected |= reference_->Execute(hart_, MakeLoad(op.pa + i, -1, 1)) << (8 * i);
+        expected = Extend(expected, op.size, op.sign);
+      }
+      if (expected != entry.value)
+        Fail(Describe(entry) + " at pa " + Hex(op.pa) + " returned " + Hex(entry.value) +
+             ", expected " + Hex(expected));
+    }
+  } else {
+    record.write_value = op.data & SizeMask(op.size);
+    if (reference_) {
+      if (op.pa % op.size == 0) {
+        reference_->Execute(hart_, ReferenceInstr(op));
+      } else {
+        for (unsigned i = 0; i < op.size; i++)
+          reference_->Execute(hart_, MakeStore(op.pa + i, (op.data >> (8 * i)) & 0xff, 1));
+      }
+    }
+  }
+  committed_.push_back(record);
+}
+
+void Core::FinishOrdering(Entry& entry, const OrdDone& done) {
+  const ProgOp& op = Op(entry);
+  stats_.commits++;
+  stats_.last_progress                  = cycle_;
+  commit_cycles_[{phase_, entry.index}] = cycle_;
+
+  if (done.refetch != (op.kind == Kind::Sfence))
+    Fail(Describe(entry) + " completed with refetch " + std::to_string(done.refetch));
+  if (done.exc.valid)
+    Fail(Describe(entry) + " completed with cause " + std::to_string(done.exc.cause));
+  if (op.kind == Kind::Sfence) {
+    refetch_pending_ = true;
+    refetch_index_   = entry.index + 1;
+  }
+
+  MemoryOp record;
+  record.sequence = (static_cast<uint64_t>(phase_) << 32) | entry.index;
+  record.address  = op.pa;
+  record.size     = op.size;
+  switch (op.kind) {
+    case Kind::Amo:
+      record.kind        = OpKind::Amo;
+      record.read_value  = done.data & SizeMask(op.size);
+      record.write_value = AmoResult(static_cast<AmoOp>(op.amo), done.data, op.data, op.size) &
+                           SizeMask(op.size);
+      break;
+    case Kind::Lr:
+      record.kind       = OpKind::Lr;
+      record.read_value = done.data & SizeMask(op.size);
+      break;
+    case Kind::Sc:
+      record.kind        = OpKind::Sc;
+      record.sc_success  = done.data == 0;
+      record.write_value = op.data & SizeMask(op.size);
+      if (done.data > 1) Fail(Describe(entry) + " SC result " + Hex(done.data));
+      break;
+    default:
+      record.kind = OpKind::Fence;
+      break;
+  }
+  if (op.dest >= 0) registers_[{phase_, op.dest}] = done.data;
+
+  if (reference_ && config_.check_values && op.kind != Kind::Sfence) {
+    const bool     sc_failed = op.kind == Kind::Sc && done.data == 1;
+    reference_->DrainAll(hart_);
+    const uint64_t expected = reference_->Perform(hart_, ReferenceInstr(op), sc_failed);
+    if (op.kind != Kind::Fence && expected != done.data)
+      Fail(Describe(entry) + " returned " + Hex(done.data) + ", expected " + Hex(expected));
+  }
+  if (op.kind != Kind::Sfence) committed_.push_back(record);
+}
+
+}  // namespace lgh

@@ -1,0 +1,213 @@
+// ----------------------------------------------------------------------------
+// lgh_tb_core.h
+// Behavioral ROB, dispatch and issue model of one hart
+// ----------------------------------------------------------------------------
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <vector>
+
+#include "lgh_tb_bits.h"
+#include "lgh_tb_report.h"
+#include "lgh_tso_checker.h"
+#include "lgh_tso_model.h"
+
+namespace lgh {
+
+enum class Kind : uint8_t { Load, Store, Amo, Lr, Sc, Fence, Sfence };
+
+struct ProgOp {
+  Kind     kind        = Kind::Fence;
+  uint8_t  amo         = 0;
+  uint64_t va          = 0;
+  unsigned size        = 8;
+  bool     sign        = false;
+  uint64_t data        = 0;  // store data, AMO operand, SC value, SFENCE ASID
+  bool     sfence_va   = false;
+  bool     sfence_asid = false;
+  int      dest        = -1;  // litmus register
+
+  // Expected translation, filled by the test
+  Exc      expect;
+  uint64_t pa = 0;
+
+  // Directed timing in cycles after dispatch, or -1 for random
+  int issue_delay  = -1;
+  int data_delay   = -1;
+  int commit_delay = -1;
+};
+
+struct Phase {
+  Ctx                   ctx;
+  std::vector<ProgOp>   ops;
+  std::function<void()> before;  // runs once the hart is idle, before dispatch
+  bool                  sync = false;  // every hart starts the phase together
+};
+
+// Flop outputs seen at the start of a cycle, and the comb outputs after
+struct CoreView {
+  bool                         disp_ready = false;
+  std::array<Pos, kDispSlots>  disp_lq{};
+  std::array<Pos, kDispSlots>  disp_sq{};
+  std::array<bool, kLoadPipes> ld_ready{};
+  bool                         st_ready = false;
+  std::array<bool, kLoadPipes> result_valid{};
+  std::array<LdResult, kLoadPipes> result{};
+  bool                         st_done_valid = false;
+  StDone                       st_done;
+  bool                         ord_done_valid = false;
+  OrdDone                      ord_done;
+  bool                         squash_valid = false;
+  Squash                       squash;
+};
+
+struct CoreDrive {
+  std::array<bool, kDispSlots>     disp_valid{};
+  std::array<DispSlot, kDispSlots> disp{};
+  std::array<bool, kLoadPipes>     ld_valid{};
+  std::array<LdIssue, kLoadPipes>  ld{};
+  bool                             st_valid = false;
+  StIssue                          st;
+  bool                             std_valid = false;
+  StData                           std;
+  unsigned                         commit_ld = 0;
+  unsigned                         commit_st = 0;
+  bool                             flush_valid = false;
+  Pos                              flush_lq;
+  Pos                              flush_sq;
+  Ctx                              ctx;
+};
+
+struct CoreConfig {
+  unsigned issue_delay_max  = 12;
+  unsigned data_delay_max   = 12;
+  double   dispatch_chance  = 0.8;
+  double   issue_chance     = 0.8;
+  double   commit_chance    = 0.8;
+  double   flush_rate       = 0.0;  // flushes from a random younger instruction
+  unsigned rob_limit        = 96;
+  bool     check_values     = true;  // single-hart reference
+  bool     greedy           = false;  // full dispatch and commit width every cycle
+  bool     trace            = false;
+};
+
+struct CoreStats {
+  uint64_t loads_issued    = 0;
+  uint64_t results         = 0;
+  uint64_t commits         = 0;
+  uint64_t squashes        = 0;
+  uint64_t flushes         = 0;
+  uint64_t exceptions      = 0;
+  uint64_t last_progress   = 0;
+  unsigned load_to_use_min = ~0u;
+};
+
+class Core {
+ public:
+  Core(unsigned hart, const CoreConfig& config, uint64_t seed, Report* report);
+
+  void SetProgram(std::vector<Phase> phases);
+  void SetReference(TsoMemory* memory) { reference_ = memory; }
+  void Reset();
+
+  void Drive(uint64_t cycle, const CoreView& view, bool phase_released, CoreDrive* drive);
+  void Sample(uint64_t cycle, const CoreView& view);
+
+  // Rule 1 and rule 2: loads holding a value of a lost line must not commit
+  void LineLost(uint64_t line, uint64_t arrival);
+
+  bool Done() const;
+  std::string HeadState() const;
+  bool PhaseIdle() const { return rob_.empty(); }
+  size_t PhaseIndex() const { return phase_; }
+  void AdvancePhase();
+  bool WaitingForPhase() const;
+  bool PhaseSync() const { return phase_ < phases_.size() && phases_[phase_].sync; }
+  const std::vector<Phase>& Phases() const { return phases_; }
+  const CoreStats& Stats() const { return stats_; }
+  const std::vector<MemoryOp>& Committed() const { return committed_; }
+  // Final register values of litmus phases, by phase and register
+  const std::map<std::pair<size_t, int>, uint64_t>& Registers() const { return registers_; }
+  // Dispatch, address issue and result cycles by phase and position
+  struct LoadTiming {
+    uint64_t dispatch = 0;
+    uint64_t issue    = 0;
+    uint64_t result   = 0;
+  };
+  const std::map<std::pair<size_t, size_t>, LoadTiming>& LoadTimings() const { return timings_; }
+  std::map<std::pair<size_t, size_t>, uint64_t> CommitCycles() const { return commit_cycles_; }
+
+ private:
+  struct Entry {
+    size_t   index;  // position in the phase
+    uint8_t  rob_id;
+    Pos      lq;
+    Pos      sq;
+    Pos      lq_at;  // tails at dispatch, for a flush from here
+    Pos      sq_at;
+    uint64_t dispatched;
+    bool     addr_issued = false;
+    uint64_t addr_cycle  = 0;
+    int      pipe        = -1;
+    bool     data_sent   = false;
+    bool     resulted    = false;
+    uint64_t value       = 0;
+    Exc      exc;
+    uint64_t result_cycle = 0;
+    bool     done        = false;  // store completion reported
+    bool     committed   = false;
+    bool     must_squash = false;
+    int      issue_delay = 0;
+    int      data_delay  = 0;
+  };
+
+  const ProgOp& Op(const Entry& entry) const { return phases_[phase_].ops[entry.index]; }
+  bool IsLoad(const Entry& entry) const { return Op(entry).kind == Kind::Load; }
+  bool IsOrdering(const Entry& entry) const;
+  bool NeedsData(const Entry& entry) const;
+  bool NeedsAddress(const Entry& entry) const;
+  void Fail(const std::string& text);
+
+  void FlushFrom(size_t rob_index, size_t fetch, CoreDrive* drive);
+  void CommitOne(Entry& entry);
+  void CheckResult(const Entry& entry);
+  void FinishOrdering(Entry& entry, const OrdDone& done);
+  int FindLoad(const Pos& lq) const;
+  int FindSq(const Pos& sq) const;
+  Instr ReferenceInstr(const ProgOp& op) const;
+  std::string Describe(const Entry& entry) const;
+
+  unsigned                hart_;
+  CoreConfig              config_;
+  Random                  random_;
+  Report*                 report_;
+  TsoMemory*              reference_ = nullptr;
+  std::vector<Phase>      phases_;
+  size_t                  phase_   = 0;
+  size_t                  fetch_   = 0;
+  bool                    started_ = false;
+  std::deque<Entry>       rob_;
+  std::vector<Entry>      flushed_now_;
+  Pos                     lq_tail_;
+  Pos                     sq_tail_;
+  uint8_t                 next_rob_id_ = 0;
+  std::array<int, kLoadPipes> held_load_{-1, -1};  // ROB id presented but not taken
+  int                     held_store_     = -1;
+  bool                    refetch_pending_ = false;
+  size_t                  refetch_index_   = 0;
+  std::array<int, kDispSlots> expected_slots_{-1, -1, -1, -1};
+  uint64_t                cycle_ = 0;
+  Ctx                     ctx_;
+  std::vector<MemoryOp>   committed_;
+  std::map<std::pair<size_t, int>, uint64_t> registers_;
+  std::map<std::pair<size_t, size_t>, LoadTiming> timings_;
+  std::map<std::pair<size_t, size_t>, uint64_t>   commit_cycles_;
+  CoreStats               stats_;
+};
+
+}  // namespace lgh

@@ -1,0 +1,1209 @@
+// ----------------------------------------------------------------------------
+// lgh_tb_tests.cpp
+// Named top-level tests
+// ----------------------------------------------------------------------------
+
+#include "lgh_tb_tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+
+#include "lgh_litmus.h"
+#include "lgh_tb_harness.h"
+
+namespace lgh {
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Address map
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kData     = 0x8000'0000ull;  // bare data, VA equals PA
+constexpr uint64_t kMapped   = 0x0000'4000'0000ull;  // translated window
+constexpr uint64_t kMappedPa = 0x9000'0000ull;
+constexpr uint64_t kSetStride = 4096;  // lines one cache set apart
+
+#ifdef LGH_TB_MINIMAL
+constexpr uint64_t kSelected = 0x0;
+#else
+constexpr uint64_t kSelected = 0xf;
+#endif
+
+// FEATURE bits 3:0 are read once per run. An option that is selected but not
+// yet built behaves as if its parameter were clear.
+uint64_t kFeatureBits   = 0;
+bool     kMisalignSplit = false;
+
+const uint8_t kPermRw   = kPermR | kPermW | kPermA | kPermD;
+
+const uint8_t kPermAll  = kPermR | kPermW | kPermX | kPermA | kPermD;
+
+Ctx Bare() { return Ctx{}; }
+
+Ctx Supervisor(uint16_t asid = 1) {
+  Ctx ctx;
+  ctx.priv = kPrivS;
+  ctx.sv48 = true;
+  ctx.asid = asid;
+  return ctx;
+}
+
+// ----------------------------------------------------------------------------
+// Operations
+// ----------------------------------------------------------------------------
+
+ProgOp LoadOp(uint64_t va, unsigned size, bool sign = false, int dest = -1) {
+  ProgOp op;
+  op.kind = Kind::Load;
+  op.va   = va;
+  op.size = size;
+  op.sign = sign;
+  op.dest = dest;
+  return op;
+}
+
+ProgOp StoreOp(uint64_t va, unsigned size, uint64_t data) {
+  ProgOp op;
+  op.kind = Kind::Store;
+  op.va   = va;
+  op.size = size;
+  op.data = data;
+  return op;
+}
+
+ProgOp FenceOp() { return ProgOp{}; }
+
+ProgOp AtomicOp(Kind kind, uint64_t va, unsigned size, uint64_t data, uint8_t amo = 0,
+                int dest = -1) {
+  ProgOp op;
+  op.kind = kind;
+  op.va   = va;
+  op.size = size;
+  op.data = data;
+  op.amo  = amo;
+  op.dest = dest;
+  return op;
+}
+
+ProgOp SfenceOp(uint64_t va, bool by_va, uint16_t asid, bool by_asid) {
+  ProgOp op;
+  op.kind        = Kind::Sfence;
+  op.va          = va;
+  op.size        = 8;
+  op.data        = asid;
+  op.sfence_va   = by_va;
+  op.sfence_asid = by_asid;
+  return op;
+}
+
+bool StoreLike(Kind kind) { return kind == Kind::Store || kind == Kind::Amo || kind == Kind::Sc; }
+
+// Expected physical address and fault of every operation of a phase
+void Resolve(Phase* phase, const PageTables& tables) {
+  for (auto& op : phase->ops) {
+    if (op.kind == Kind::Fence || op.kind == Kind::Sfence) continue;
+    const bool split = kMisalignSplit && (op.kind == Kind::Load || op.kind == Kind::Store);
+    const auto xlat  = tables.Translate(phase->ctx, op.va, op.size, StoreLike(op.kind), split);
+    op.expect        = xlat.exc;
+    op.pa            = xlat.pa;
+  }
+}
+
+Phase MakePhase(const Ctx& ctx, std::vector<ProgOp> ops, const PageTables& tables,
+                bool sync = false) {
+  Phase phase;
+  phase.ctx  = ctx;
+  phase.ops  = std::move(ops);
+  phase.sync = sync;
+  Resolve(&phase, tables);
+  return phase;
+}
+
+unsigned RandomSize(Random* random) { return 1u << random->Range(0, 3); }
+
+uint64_t RandomValue(Random* random) {
+  switch (random->Range(0, 3)) {
+    case 0:  return random->Next() | 0x8080'8080'8080'8080ull;
+    case 1:  return random->Next() & 0x7f7f'7f7f'7f7f'7f7full;
+    default: return random->Next();
+  }
+}
+
+// Random single-hart traffic over a few lines, sizes aligned
+std::vector<ProgOp> RandomOps(Random* random, unsigned count, const std::vector<uint64_t>& lines,
+                              double store_share, double fence_share) {
+  std::vector<ProgOp> ops;
+  for (unsigned i = 0; i < count; i++) {
+    const unsigned size = RandomSize(random);
+    const uint64_t va   = random->Pick(lines) + random->Range(0, 63) / size * size;
+    const double   pick = static_cast<double>(random->Range(0, 999)) / 1000.0;
+    if (pick < fence_share) ops.push_back(FenceOp());
+    else if (pick < fence_share + store_share) ops.push_back(StoreOp(va, size, RandomValue(random)));
+    else ops.push_back(LoadOp(va, size, random->Chance(0.5)));
+  }
+  return ops;
+}
+
+void FillLines(Harness* harness, Random* random, uint64_t pa, unsigned lines) {
+  for (unsigned i = 0; i < lines * 8; i++) harness->InitMemory(pa + i * 8, 8, random->Next());
+}
+
+// ----------------------------------------------------------------------------
+// Running and reporting
+// ----------------------------------------------------------------------------
+
+bool Finish(TestRun*, Harness* harness, Report* report, bool ok) {
+  ok = ok && report->Ok();
+  std::printf("  cycles %llu, snoops %llu, max snoop latency %u, recalls %llu\n",
+              static_cast<unsigned long long>(harness->Cycle()),
+              static_cast<unsigned long long>(harness->HomeNode().Snoops()),
+              harness->HomeNode().MaxSnoopLatency(),
+              static_cast<unsigned long long>(harness->HomeNode().Recalls()));
+  for (const auto& line : report->Messages()) std::printf("  %s\n", line.c_str());
+  return ok;
+}
+
+TestConfig BaseConfig(TestRun* run, unsigned harts) {
+  TestConfig config;
+  config.harts      = harts;
+  config.seed       = run->seed;
+  config.core.trace = run->trace;
+  return config;
+}
+
+// ----------------------------------------------------------------------------
+// Single-hart basics
+// ----------------------------------------------------------------------------
+
+bool TestBasic(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  config.shadow     = true;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 8);
+
+  std::vector<ProgOp> ops;
+  for (unsigned size : {1u, 2u, 4u, 8u})
+    for (unsigned offset = 0; offset < 8; offset += size) {
+      const uint64_t va = kData + size * 64 + offset;
+      ops.push_back(StoreOp(va, size, RandomValue(&random)));
+      ops.push_back(LoadOp(va, size, false));
+      ops.push_back(LoadOp(va, size, true));
+      ops.push_back(LoadOp(va & ~7ull, 8, false));
+    }
+  const std::vector<uint64_t> lines = {kData, kData + 64, kData + 5 * 64};
+  auto random_ops = RandomOps(&random, static_cast<unsigned>(300 * run->scale), lines, 0.35, 0.02);
+  ops.insert(ops.end(), random_ops.begin(), random_ops.end());
+  ops.push_back(FenceOp());
+
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// A store and a younger load to its bytes, at every issue offset
+bool TestForward(TestRun* run) {
+  Report     report;
+  TestConfig config          = BaseConfig(run, 1);
+  config.core.dispatch_chance = 1.0;
+  config.core.issue_chance    = 1.0;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+
+  struct Pair {
+    size_t store;
+    size_t load;
+  };
+  std::vector<Pair>   pairs;
+  std::vector<ProgOp> ops;
+  uint64_t            address = kData;
+  for (unsigned repeat = 0; repeat < 6; repeat++)
+    for (int offset = 0; offset <= 4; offset++)
+      for (int data_delay : {1, 2, 6}) {
+        ProgOp store      = StoreOp(address + 8, 4, RandomValue(&random));
+        store.issue_delay = 2;
+        store.data_delay  = data_delay;
+        ProgOp load       = LoadOp(address + 8, repeat % 2 ? 4 : 8, repeat % 3 == 0);
+        load.issue_delay = 2 + offset;
+
+        // Partial overlap across two older stores
+        ProgOp older = StoreOp(address + 12, 2, RandomValue(&random));
+        older.issue_delay = 1;
+        older.data_delay  = 1;
+        ops.push_back(older);
+        pairs.push_back({ops.size(), ops.size() + 1});
+        ops.push_back(store);
+        ops.push_back(load);
+        address += 64;
+        if (address >= kData + 64 * 64) address = kData;
+      }
+  ops.push_back(FenceOp());
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  bool ok = harness.Run();
+
+  // Every offset must have been reached
+  std::set<long> offsets;
+  const auto&    timing = harness.CoreOf(0).LoadTimings();
+  for (const auto& pair : pairs) {
+    const auto store = timing.find({0, pair.store});
+    const auto load  = timing.find({0, pair.load});
+    if (store == timing.end() || load == timing.end()) continue;
+    offsets.insert(static_cast<long>(load->second.issue) - static_cast<long>(store->second.issue));
+  }
+  for (long offset = 0; offset <= 4; offset++)
+    if (!offsets.count(offset))
+      report.Fail(harness.Cycle(), "forwarding offset " + std::to_string(offset) +
+                                       " cycles was never reached");
+  return Finish(run, &harness, &report, ok);
+}
+
+// A load issued in every cycle around the commit of an older store to its address
+bool TestCommitRace(TestRun* run) {
+  Report     report;
+  TestConfig config        = BaseConfig(run, 1);
+  config.core.greedy       = true;
+  config.core.issue_chance = 1.0;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 16);
+
+  // One phase per pair, so that both dispatch together into an empty ROB
+  std::vector<Phase> phases;
+  const int          commit_at = 14;
+  for (unsigned repeat = 0; repeat < 3; repeat++)
+    for (int offset = -5; offset <= 5; offset++) {
+      const uint64_t va    = kData + random.Range(0, 15) * 64 + random.Range(0, 7) * 8;
+      ProgOp         store = StoreOp(va, 8, RandomValue(&random));
+      store.issue_delay    = 1;
+      store.data_delay     = 1;
+      store.commit_delay   = commit_at;
+      ProgOp load          = LoadOp(va, 8);
+      load.issue_delay     = commit_at + offset;
+      phases.push_back(MakePhase(Bare(), {store, load}, harness.Tables()));
+    }
+  phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
+  harness.CoreOf(0).SetProgram(phases);
+  bool ok = harness.Run();
+
+  std::set<long> offsets;
+  const auto     timing  = harness.CoreOf(0).LoadTimings();
+  const auto     commits = harness.CoreOf(0).CommitCycles();
+  for (size_t phase = 0; phase + 1 < phases.size(); phase++) {
+    const auto commit = commits.find({phase, 0});
+    const auto load   = timing.find({phase, 1});
+    if (commit == commits.end() || load == timing.end()) continue;
+    offsets.insert(static_cast<long>(load->second.issue) - static_cast<long>(commit->second));
+  }
+  std::string reached;
+  for (long offset : offsets) reached += " " + std::to_string(offset);
+  std::printf("  offsets from the store commit:%s\n", reached.c_str());
+  for (long offset = -2; offset <= 2; offset++)
+    if (!offsets.count(offset))
+      report.Fail(harness.Cycle(), "load issue " + std::to_string(offset) +
+                                       " cycles from the store commit was never reached");
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Translation
+// ----------------------------------------------------------------------------
+
+bool TestFaults(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  config.shadow = true;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  PageTables& tables = harness.Tables();
+  FillLines(&harness, &random, kMappedPa, 64);
+
+  // One page of each kind
+  const uint64_t good     = kMapped;
+  const uint64_t unmapped = kMapped + 0x1000;
+  const uint64_t access   = kMapped + 0x20'0000;
+  const uint64_t readonly = kMapped + 0x3000;
+  const uint64_t no_a     = kMapped + 0x4000;
+  const uint64_t no_d     = kMapped + 0x5000;
+  const uint64_t write_only = kMapped + 0x6000;
+  const uint64_t mega     = kMapped + 0x40'0000;
+  const uint64_t giga     = 0x0000'8000'0000ull;
+  const uint64_t bad_mega = kMapped + 0x60'0000;
+  tables.Map(1, good, kMappedPa, 0, kPermRw);
+  tables.Unmap(1, unmapped, 0);
+  tables.MapAccessFault(1, access, 1);
+  tables.Map(1, readonly, kMappedPa + 0x1000, 0, kPermR | kPermA | kPermD);
+  tables.Map(1, no_a, kMappedPa + 0x2000, 0, kPermR | kPermW | kPermD);
+  tables.Map(1, no_d, kMappedPa + 0x3000, 0, kPermR | kPermW | kPermA);
+  tables.SetRawPte(1, write_only, 0, ((kMappedPa + 0x4000) >> 12 << 10) | 0x5 | (kPermA << 1));
+  tables.Map(1, mega, kMappedPa + 0x20'0000, 1, kPermRw);
+  tables.Map(1, giga, 0x1'4000'0000ull, 2, kPermRw);
+  tables.Map(1, bad_mega, kMappedPa + 0x1000, 1, kPermRw);
+  for (uint64_t line = 0; line < 8; line++)
+    harness.InitMemory(0x1'4000'0000ull + 0x1234'0000 + line * 8, 8, random.Next());
+
+  const std::vector<uint64_t> pages = {good,  unmapped, access, readonly, no_a, no_d,
+                                       write_only, mega, giga + 0x1234'0000, bad_mega,
+                                       0x0000'8000'0000'0000ull, 0xffff'0000'0000'0000ull};
+  std::vector<ProgOp> ops;
+  for (unsigned i = 0; i < static_cast<unsigned>(240 * run->scale); i++) {
+    const uint64_t page   = random.Pick(pages);
+    const unsigned size   = RandomSize(&random);
+    const uint64_t va     = page + random.Range(0, 511) / size * size;
+    if (random.Chance(0.5)) ops.push_back(StoreOp(va, size, RandomValue(&random)));
+    else ops.push_back(LoadOp(va, size, random.Chance(0.5)));
+    if (random.Chance(0.05)) ops.push_back(FenceOp());
+  }
+  ops.push_back(FenceOp());
+
+  // Bare mode faults on physical bits 63:56
+  std::vector<ProgOp> bare;
+  for (unsigned i = 0; i < 40; i++) {
+    const uint64_t va = random.Chance(0.5) ? kData + random.Range(0, 63) * 8
+                                           : (1ull << (56 + random.Range(0, 7))) | kData;
+    if (random.Chance(0.5)) bare.push_back(StoreOp(va, 8, random.Next()));
+    else bare.push_back(LoadOp(va, 8));
+  }
+  bare.push_back(FenceOp());
+
+  harness.CoreOf(0).SetProgram({MakePhase(Supervisor(), ops, tables),
+                                MakePhase(Bare(), bare, tables)});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// Every combination of privilege, SUM, MXR and leaf permissions
+bool TestPermissions(TestRun* run) {
+  Report      report;
+  TestConfig  config = BaseConfig(run, 1);
+  Harness     harness(config, run->context, &report);
+  Random      random(run->seed);
+  PageTables& tables = harness.Tables();
+  FillLines(&harness, &random, kMappedPa, 20 * 64);
+
+  const std::vector<uint8_t> leaves = {kPermR, kPermR | kPermW, kPermX, kPermR | kPermX,
+                                       kPermR | kPermW | kPermX};
+  std::vector<uint64_t> pages;
+  for (unsigned user = 0; user < 2; user++)
+    for (size_t i = 0; i < leaves.size(); i++) {
+      const uint64_t page = kMapped + pages.size() * 0x1000;
+      const uint8_t  perm = leaves[i] | kPermA | kPermD | (user ? kPermU : 0);
+      tables.Map(1, page, kMappedPa + pages.size() * 0x1000, 0, perm);
+      pages.push_back(page);
+    }
+
+  std::vector<Phase> phases;
+  for (uint8_t priv : {kPrivU, kPrivS})
+    for (bool sum : {false, true})
+      for (bool mxr : {false, true}) {
+        Ctx ctx  = Supervisor();
+        ctx.priv = priv;
+        ctx.sum  = sum;
+        ctx.mxr  = mxr;
+        std::vector<ProgOp> ops;
+        for (uint64_t page : pages) {
+          ops.push_back(LoadOp(page + 8 * random.Range(0, 63), 8));
+          ops.push_back(StoreOp(page + 8 * random.Range(0, 63), 8, random.Next()));
+          ops.push_back(LoadOp(page + 8 * random.Range(0, 63), 4, true));
+        }
+        ops.push_back(FenceOp());
+        phases.push_back(MakePhase(ctx, ops, tables));
+      }
+
+  // Machine mode with Sv48 set, and S-mode in bare mode, are not translated
+  Ctx machine  = Supervisor();
+  machine.priv = kPrivM;
+  Ctx bare     = Supervisor();
+  bare.sv48    = false;
+  for (const Ctx& ctx : {machine, bare}) {
+    std::vector<ProgOp> ops;
+    for (unsigned i = 0; i < 20; i++) {
+      const uint64_t va = kData + 8 * random.Range(0, 127);
+      ops.push_back(random.Chance(0.5) ? LoadOp(va, 8) : StoreOp(va, 8, random.Next()));
+    }
+    ops.push_back(FenceOp());
+    phases.push_back(MakePhase(ctx, ops, tables));
+  }
+  FillLines(&harness, &random, kData, 16);
+  harness.CoreOf(0).SetProgram(phases);
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// PTE change, SFENCE.VMA and an access to the page
+bool TestSfence(TestRun* run) {
+  Report      report;
+  TestConfig  config = BaseConfig(run, 1);
+  config.shadow = true;
+  Harness     harness(config, run->context, &report);
+  Random      random(run->seed);
+  PageTables& tables = harness.Tables();
+  FillLines(&harness, &random, kMappedPa, 24 * 64);
+
+  std::vector<Phase> phases;
+  unsigned           variant = 0;
+  for (unsigned round = 0; round < 12; round++) {
+    const uint64_t page   = kMapped + round * 0x1000;
+    const uint64_t old_pa = kMappedPa + round * 0x2000;
+    const uint64_t new_pa = old_pa + 0x1000;
+
+    tables.Map(1, page, old_pa, 0, kPermRw);
+    std::vector<ProgOp> warm;
+    for (unsigned i = 0; i < 4; i++) warm.push_back(LoadOp(page + 8 * random.Range(0, 63), 8));
+    warm.push_back(StoreOp(page + 8 * random.Range(0, 63), 8, random.Next()));
+    warm.push_back(FenceOp());
+    Phase first  = MakePhase(Supervisor(), warm, tables);
+    first.before = [&tables, page, old_pa]() { tables.Map(1, page, old_pa, 0, kPermRw); };
+    phases.push_back(first);
+
+    // The new mapping is in place before the SFENCE.VMA is dispatched
+    tables.Map(1, page, new_pa, 0, kPermRw);
+    const bool by_va   = variant % 3 == 1;
+    const bool by_asid = variant % 3 == 2;
+    variant++;
+    std::vector<ProgOp> after = {SfenceOp(page + 0x10, by_va, 1, by_asid)};
+    for (unsigned i = 0; i < 6; i++) {
+      const uint64_t va = page + 8 * random.Range(0, 63);
+      after.push_back(random.Chance(0.3) ? StoreOp(va, 8, random.Next()) : LoadOp(va, 8));
+    }
+    after.push_back(FenceOp());
+    Phase second  = MakePhase(Supervisor(), after, tables);
+    second.before = [&tables, page, new_pa]() { tables.Map(1, page, new_pa, 0, kPermRw); };
+    phases.push_back(second);
+  }
+  harness.CoreOf(0).SetProgram(phases);
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// ----------------------------------------------------------------------------
+// Queues and fences
+// ----------------------------------------------------------------------------
+
+bool TestSqFull(TestRun* run) {
+  Report     report;
+  TestConfig config           = BaseConfig(run, 1);
+  config.core.dispatch_chance = 1.0;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+
+  std::vector<ProgOp> ops;
+  for (unsigned round = 0; round < 3; round++) {
+    ProgOp first       = StoreOp(kData + 8 * random.Range(0, 511), 8, random.Next());
+    first.commit_delay = 300;
+    ops.push_back(first);
+    uint64_t youngest = 0;
+    for (unsigned i = 1; i < kSqEntries + 2; i++) {
+      youngest = kData + 8 * random.Range(0, 511);
+      ops.push_back(StoreOp(youngest, 8, random.Next()));
+    }
+    ops.push_back(LoadOp(youngest, 8));
+    ops.push_back(LoadOp(youngest + 4, 4, true));
+    ops.push_back(FenceOp());
+  }
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+bool TestLqFull(TestRun* run) {
+  Report     report;
+  TestConfig config           = BaseConfig(run, 1);
+  config.core.dispatch_chance = 1.0;
+  config.core.rob_limit       = 120;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+
+  std::vector<ProgOp> ops;
+  for (unsigned round = 0; round < 3; round++) {
+    ProgOp first       = LoadOp(kData + 8 * random.Range(0, 511), 8);
+    first.commit_delay = 300;
+    ops.push_back(first);
+    for (unsigned i = 1; i < kLqEntries + 4; i++) {
+      const uint64_t va = kData + 8 * random.Range(0, 511);
+      ops.push_back(random.Chance(0.1) ? StoreOp(va, 8, random.Next()) : LoadOp(va, 8));
+    }
+    ops.push_back(FenceOp());
+  }
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// Stores to more lines than the store buffer holds, all misses, then FENCE
+std::vector<ProgOp> FenceBurst(Random* random, uint64_t base, unsigned rounds,
+                               std::map<uint64_t, uint64_t>* values) {
+  std::vector<ProgOp> ops;
+  for (unsigned round = 0; round < rounds; round++) {
+    std::vector<uint64_t> addresses;
+    for (unsigned i = 0; i < 20; i++) {
+      const uint64_t va = base + (round * 20 + i) * 64 * 3 + 8 * random->Range(0, 7);
+      uint64_t       value;
+      do value = random->Next() | 1; while (values && values->count(value));
+      if (values) (*values)[value] = va;
+      ops.push_back(StoreOp(va, 8, value));
+      addresses.push_back(va);
+    }
+    ops.push_back(FenceOp());
+    for (uint64_t va : addresses) ops.push_back(LoadOp(va, 8));
+  }
+  ops.push_back(FenceOp());
+  return ops;
+}
+
+bool TestFenceFullSb(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  config.home.latency_min = 10;
+  config.home.latency_max = 40;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), FenceBurst(&random, kData, 4, nullptr),
+                                          harness.Tables())});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+bool TestFenceFullSb4(TestRun* run) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 4);
+  config.single_reference = false;
+  config.tso_check        = true;
+  config.home.latency_min = 10;
+  config.home.latency_max = 40;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  std::map<uint64_t, uint64_t> values;
+  for (unsigned hart = 0; hart < 4; hart++) {
+    auto ops = FenceBurst(&random, kData + hart * 0x10'0000, 3, &values);
+    // A shared line read by every hart
+    for (unsigned other = 0; other < 4; other++) ops.push_back(LoadOp(kData + other * 0x10'0000, 8));
+    ops.push_back(FenceOp());
+    harness.CoreOf(hart).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  }
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// ----------------------------------------------------------------------------
+// Snoop races
+// ----------------------------------------------------------------------------
+
+// Recalls at random cycles against loads reading the same lines
+bool TestInvRace(TestRun* run) {
+  Report     report;
+  TestConfig config        = BaseConfig(run, 1);
+  config.home.recall_rate  = 0.15;
+  config.home.stray_rate   = 0.03;
+  config.home.latency_min  = 1;
+  config.home.latency_max  = 8;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 4);
+  const std::vector<uint64_t> lines = {kData, kData + 64, kData + 128, kData + 192};
+  harness.HomeNode().AddRecallLines({kData >> 6, (kData >> 6) + 1, (kData >> 6) + 2,
+                                     (kData >> 6) + 3});
+  auto ops = RandomOps(&random, static_cast<unsigned>(1500 * run->scale), lines, 0.15, 0.01);
+  ops.push_back(FenceOp());
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+
+  // Sweep a recall of a loaded line over the cycles after the load issues
+  Core&    core  = harness.CoreOf(0);
+  Home&    home  = harness.HomeNode();
+  uint64_t delay = 0;
+  harness.SetCycleHook([&](uint64_t cycle) {
+    delay = (delay + 1) % 7;
+    for (const auto& [key, timing] : core.LoadTimings()) {
+      if (timing.issue + delay != cycle) continue;
+      const ProgOp& op   = core.Phases()[key.first].ops[key.second];
+      const uint64_t line = op.pa >> 6;
+      const RecallKind kind = home.LineOwned(line)
+                                  ? (random.Chance(0.5) ? RecallKind::FwdGetM : RecallKind::FwdGetS)
+                                  : RecallKind::InvSharers;
+      home.Recall(line, kind, cycle);
+    }
+  });
+  bool ok = harness.Run();
+  if (harness.HomeNode().Recalls() < 20)
+    report.Fail(harness.Cycle(), "fewer than 20 recalls were injected");
+  return Finish(run, &harness, &report, ok);
+}
+
+// Another hart writes the old value back; squash must follow the address
+bool TestAba(TestRun* run) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 2);
+  config.single_reference = false;
+  config.home.recall_rate = 0.05;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  const uint64_t x = kData, y = kData + kSetStride;
+  harness.HomeNode().AddRecallLines({y >> 6});
+  harness.InitMemory(x, 8, 0x1111);
+
+  std::vector<ProgOp> reader, writer;
+  for (unsigned i = 0; i < static_cast<unsigned>(300 * run->scale); i++) {
+    ProgOp slow = LoadOp(y, 8);
+    reader.push_back(slow);
+    ProgOp fast = LoadOp(x, 8);
+    reader.push_back(fast);
+    writer.push_back(StoreOp(x, 8, 0x2222));
+    writer.push_back(StoreOp(x, 8, 0x1111));
+    if (i % 4 == 0) writer.push_back(FenceOp());
+  }
+  reader.push_back(FenceOp());
+  writer.push_back(FenceOp());
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), reader, harness.Tables())});
+  harness.CoreOf(1).SetProgram({MakePhase(Bare(), writer, harness.Tables())});
+  bool ok = harness.Run();
+
+  // Every value read of x must be one of the two written
+  for (const auto& op : harness.CoreOf(0).Committed())
+    if (op.kind == OpKind::Load && op.address == x && op.read_value != 0x1111 &&
+        op.read_value != 0x2222)
+      report.Fail(harness.Cycle(), "load of x returned " + Hex(op.read_value));
+  if (harness.CoreOf(0).Stats().squashes == 0)
+    report.Fail(harness.Cycle(), "no load of the reader was ever squashed");
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Litmus tests
+// ----------------------------------------------------------------------------
+
+bool RunLitmus(TestRun* run, const std::string& name, unsigned iterations) {
+  const LitmusTest& test  = FindLitmus(name);
+  const unsigned    harts = static_cast<unsigned>(test.harts.size());
+  Report            report;
+  TestConfig        config  = BaseConfig(run, harts);
+  config.single_reference   = false;
+  config.phase_skew_max     = 40;
+  config.core.issue_delay_max = 6;
+  config.home.latency_min   = 1;
+  config.home.latency_max   = 10;
+  Harness           harness(config, run->context, &report);
+  Random            random(run->seed);
+  iterations = static_cast<unsigned>(iterations * run->scale);
+
+  // Fresh zeroed lines every iteration; even iterations warm them first
+  std::vector<std::vector<uint64_t>> addresses;
+  std::vector<std::vector<Phase>>    phases(harts);
+  std::vector<size_t>                litmus_phase;
+  for (unsigned iteration = 0; iteration < iterations; iteration++) {
+    std::vector<uint64_t> locations;
+    for (size_t loc = 0; loc < test.locations.size(); loc++)
+      locations.push_back(kData + (iteration * 8 + loc * 2 + random.Range(0, 1)) * 64 +
+                          8 * random.Range(0, 7));
+    addresses.push_back(locations);
+    const Program program = ToProgram(test, locations);
+    const bool    warm    = iteration % 2 == 0;
+    for (unsigned hart = 0; hart < harts; hart++) {
+      if (warm) {
+        std::vector<ProgOp> ops;
+        for (uint64_t address : locations) ops.push_back(LoadOp(address, 8));
+        ops.push_back(FenceOp());
+        phases[hart].push_back(MakePhase(Bare(), ops, harness.Tables(), true));
+      }
+      std::vector<ProgOp> ops;
+      for (const Instr& instr : program.harts[hart]) {
+        ProgOp op;
+        switch (instr.kind) {
+          case OpKind::Load:  op = LoadOp(instr.address, instr.size, instr.sign_extend, instr.dest); break;
+          case OpKind::Store: op = StoreOp(instr.address, instr.size, instr.value); break;
+          case OpKind::Fence: op = FenceOp(); break;
+          case OpKind::Amo:
+            op = AtomicOp(Kind::Amo, instr.address, instr.size, instr.value,
+                          static_cast<uint8_t>(instr.amo), instr.dest);
+            break;
+          case OpKind::Lr: op = AtomicOp(Kind::Lr, instr.address, instr.size, 0, 0, instr.dest); break;
+          case OpKind::Sc:
+            op = AtomicOp(Kind::Sc, instr.address, instr.size, instr.value, 0, instr.dest);
+            break;
+        }
+        ops.push_back(op);
+      }
+      ops.push_back(FenceOp());
+      if (hart == 0) litmus_phase.push_back(phases[hart].size());
+      phases[hart].push_back(MakePhase(Bare(), ops, harness.Tables(), true));
+    }
+  }
+  for (unsigned hart = 0; hart < harts; hart++) harness.CoreOf(hart).SetProgram(phases[hart]);
+  bool ok = harness.Run();
+
+  unsigned                     hits = 0;
+  std::map<std::string, unsigned> seen;
+  if (ok) {
+    for (unsigned iteration = 0; iteration < iterations; iteration++) {
+      Outcome outcome = EmptyOutcome(test);
+      for (unsigned hart = 0; hart < harts; hart++) {
+        const auto& registers = harness.CoreOf(hart).Registers();
+        for (size_t reg = 0; reg < outcome.registers[hart].size(); reg++) {
+          const auto found = registers.find({litmus_phase[iteration], static_cast<int>(reg)});
+          if (found != registers.end()) outcome.registers[hart][reg] = found->second;
+        }
+      }
+      const Program program = ToProgram(test, addresses[iteration]);
+      for (size_t w = 0; w < program.watch.size(); w++)
+        outcome.memory[w] = harness.HomeNode().ReadMemory(program.watch[w].address,
+                                                          program.watch[w].size);
+      seen[ToString(outcome)]++;
+      if (test.condition.Matches(outcome)) hits++;
+      if (!TsoAllows(test, outcome, true))
+        report.Fail(harness.Cycle(), name + " iteration " + std::to_string(iteration) +
+                                         " shows an outcome TSO forbids: " + ToString(outcome));
+    }
+    if (test.must_observe && hits == 0)
+      report.Fail(harness.Cycle(), name + ": the outcome " + ToString(test, test.condition) +
+                                       " never appeared in " + std::to_string(iterations) +
+                                       " iterations");
+  }
+  std::printf("  %s: %u of %u iterations match %s\n", name.c_str(), hits, iterations,
+              ToString(test, test.condition).c_str());
+  for (const auto& [text, count] : seen) std::printf("    %5u  %s\n", count, text.c_str());
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Random multi-hart TSO runs
+// ----------------------------------------------------------------------------
+
+struct Footprint {
+  std::vector<Location> locations;
+  std::vector<uint64_t> lines;
+};
+
+// Lines one set apart, so that more lines than ways compete for one set
+Footprint SameSetFootprint(Random* random, unsigned lines) {
+  Footprint footprint;
+  for (unsigned line = 0; line < lines; line++) {
+    const uint64_t base = kData + line * kSetStride;
+    footprint.lines.push_back(base >> 6);
+    for (unsigned word = 0; word < 8; word += 2) {
+      const unsigned size = RandomSize(random);
+      footprint.locations.push_back({base + word * 8 + random->Range(0, 8 / size - 1) * size, size});
+    }
+  }
+  return footprint;
+}
+
+std::vector<ProgOp> TsoOps(Random* random, unsigned count, const Footprint& footprint,
+                           std::map<uint64_t, uint64_t>* counters, bool atomics) {
+  std::vector<ProgOp> ops;
+  for (unsigned i = 0; i < count; i++) {
+    const Location& location = random->Pick(footprint.locations);
+    const uint64_t  limit    = location.size >= 8 ? ~0ull : (1ull << (8 * location.size)) - 1;
+    uint64_t&       counter  = (*counters)[location.address];
+    const unsigned  pick     = static_cast<unsigned>(random->Range(0, 99));
+    const bool      fresh    = counter < limit;
+    const bool      wide     = location.size >= 4;
+    if (pick < 4) {
+      ops.push_back(FenceOp());
+    } else if (pick < 45 && fresh) {
+      ops.push_back(StoreOp(location.address, location.size, ++counter));
+    } else if (atomics && wide && pick < 52 && fresh) {
+      ops.push_back(AtomicOp(Kind::Amo, location.address, location.size, ++counter, 0));
+    } else if (atomics && wide && pick < 56 && fresh) {
+      ops.push_back(AtomicOp(Kind::Lr, location.address, location.size, 0));
+      ops.push_back(AtomicOp(Kind::Sc, location.address, location.size, ++counter));
+    } else {
+      ops.push_back(LoadOp(location.address, location.size, random->Chance(0.3)));
+    }
+  }
+  ops.push_back(FenceOp());
+  return ops;
+}
+
+bool RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count, bool translate,
+            bool atomics, const HomeConfig& home) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, harts);
+  config.single_reference = false;
+  config.tso_check        = true;
+  config.home             = home;
+  config.core.flush_rate  = 0.01;
+  config.max_cycles       = 400000;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  Footprint  footprint = SameSetFootprint(&random, lines);
+  harness.HomeNode().AddRecallLines(footprint.lines);
+
+  // Identity map through 2 MiB leaves when translated
+  Ctx ctx = Bare();
+  if (translate) {
+    ctx = Supervisor();
+    for (uint64_t mega = 0; mega < 4; mega++)
+      harness.Tables().Map(1, kData + mega * 0x20'0000, kData + mega * 0x20'0000, 1, kPermRw);
+  }
+  std::map<uint64_t, uint64_t> counters;
+  for (unsigned hart = 0; hart < harts; hart++)
+    harness.CoreOf(hart).SetProgram(
+        {MakePhase(ctx, TsoOps(&random, static_cast<unsigned>(count * run->scale), footprint,
+                               &counters, atomics),
+                   harness.Tables())});
+  bool ok = harness.Run();
+  run->measures.push_back("snoop_latency_max_" + std::to_string(harts) + "hart " +
+                          std::to_string(harness.HomeNode().MaxSnoopLatency()));
+  return Finish(run, &harness, &report, ok);
+}
+
+HomeConfig RecallingHome() {
+  HomeConfig home;
+  home.recall_rate = 0.02;
+  home.stray_rate  = 0.01;
+  return home;
+}
+
+// ----------------------------------------------------------------------------
+// Reset and registers
+// ----------------------------------------------------------------------------
+
+// CONTROL bits 2:0 follow the built options (prefetcher, predictor, ECC
+// scrub) and bit 3, which belongs to no option, resets to 1
+uint64_t ControlReset() {
+  return (kFeatureBits >> 1 & 1) | (kFeatureBits & 1) << 1 | (kFeatureBits & 4) | 8;
+}
+
+RegAccess Read(uint8_t address, uint64_t expect, uint64_t mask = ~0ull) {
+  return {{false, address, 0}, true, expect, false, mask};
+}
+
+RegAccess Write(uint8_t address, uint64_t data) { return {{true, address, data}, false, 0, false}; }
+
+RegAccess Bad(bool write, uint8_t address) { return {{write, address, 0}, true, 0, true}; }
+
+std::vector<RegAccess> RegisterChecks() {
+  const uint64_t feature = (0x4c474831ull << 32) | kFeatureBits;
+  return {Read(0x00, feature), Read(0x08, ControlReset())};
+}
+
+bool TestReset(TestRun* run) {
+  Report     report;
+  TestConfig config        = BaseConfig(run, 1);
+  config.shadow = true;
+  config.home.recall_rate  = 0.02;
+  config.core.check_values = true;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 16);
+
+  // Traffic that the reset cuts off
+  const std::vector<uint64_t> before_lines = {kData, kData + 64, kData + kSetStride};
+  harness.HomeNode().AddRecallLines({kData >> 6});
+  auto before = RandomOps(&random, 4000, before_lines, 0.4, 0.02);
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), before, harness.Tables())});
+  for (const auto& access : RegisterChecks()) harness.QueueRegister(access);
+
+  const uint64_t region = kData + 0x10'0000;
+  harness.ScheduleReset(700 + random.Range(0, 200), [&]() {
+    harness.RestartReference();
+    FillLines(&harness, &random, region, 4);
+    std::vector<ProgOp> after;
+    for (unsigned i = 0; i < 4; i++) after.push_back(LoadOp(region + i * 64, 8));
+    auto rest = RandomOps(&random, 300, {region, region + 64, region + 128}, 0.35, 0.02);
+    after.insert(after.end(), rest.begin(), rest.end());
+    after.push_back(FenceOp());
+    harness.CoreOf(0).SetProgram({MakePhase(Bare(), after, harness.Tables())});
+    for (const auto& access : RegisterChecks()) harness.QueueRegister(access);
+  });
+  bool ok = harness.Run();
+  if (harness.FirstCycleChecks() < 2)
+    report.Fail(harness.Cycle(), "the reset in mid-traffic was not applied");
+  return Finish(run, &harness, &report, ok);
+}
+
+bool TestRegisters(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  config.shadow     = true;
+  Harness    harness(config, run->context, &report);
+  const uint64_t         feature  = (0x4c474831ull << 32) | kFeatureBits;
+  const uint64_t         control  = ControlReset();
+  std::vector<RegAccess> accesses = {
+      Read(0x00, feature),      Read(0x08, control),
+      Write(0x08, 0),           Read(0x08, 0),
+      Write(0x08, ~0ull),       Read(0x08, control),
+      Write(0x00, 0),           Read(0x00, feature),
+      Read(0x10, 0),            Read(0x18, 0),
+      Read(0x20, 0),            Read(0x28, 0),
+      Write(0x20, 0xf0),        Read(0x20, 0),
+      Bad(false, 0x04),         Bad(true, 0x09),
+      Bad(false, 0x30),         Bad(false, 0xf8),
+      Read(0x08, control),
+  };
+  for (const auto& access : accesses) harness.QueueRegister(access);
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), {FenceOp()}, harness.Tables())});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// A single-bit data error injected into the next update-pipe write is
+// corrected without effect on any value and logged as corrected
+bool TestEcc(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 4);
+
+  std::vector<ProgOp> ops;
+  for (unsigned pass = 0; pass < 3; pass++) {
+    for (unsigned word = 0; word < 32; word++) ops.push_back(LoadOp(kData + 8 * word, 8));
+    ops.push_back(StoreOp(kData + 8 * random.Range(0, 31), 8, random.Next()));
+    ops.push_back(FenceOp());
+  }
+  const bool ecc     = (kFeatureBits & 4) != 0;
+  Phase      traffic = MakePhase(Bare(), ops, harness.Tables());
+  Phase      check   = MakePhase(Bare(), {FenceOp()}, harness.Tables());
+  check.before       = [&harness, ecc]() {
+    harness.QueueRegister(Read(0x20, 0));
+    harness.QueueRegister(Read(0x10, ecc ? 0x1 : 0x0, 0xf));
+  };
+  harness.QueueRegister(Write(0x20, 0x1));
+  harness.CoreOf(0).SetProgram({traffic, check});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// ----------------------------------------------------------------------------
+// Atomics and misaligned accesses
+// ----------------------------------------------------------------------------
+
+bool TestAtomics(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 4);
+
+  std::vector<ProgOp> ops;
+  for (unsigned amo = 0; amo <= 8; amo++)
+    for (unsigned size : {4u, 8u}) {
+      const uint64_t va = kData + 8 * random.Range(0, 31) + (size == 4 ? 4 * random.Range(0, 1) : 0);
+      ops.push_back(StoreOp(va, size, RandomValue(&random)));
+      ops.push_back(AtomicOp(Kind::Amo, va, size, RandomValue(&random), static_cast<uint8_t>(amo)));
+      ops.push_back(LoadOp(va, size, true));
+    }
+  for (unsigned i = 0; i < 8; i++) {
+    const uint64_t va = kData + 8 * random.Range(0, 31);
+    ops.push_back(AtomicOp(Kind::Lr, va, 8, 0));
+    ops.push_back(AtomicOp(Kind::Sc, va, 8, random.Next()));
+    ops.push_back(LoadOp(va, 8));
+    ops.push_back(AtomicOp(Kind::Sc, va, 8, random.Next()));
+  }
+  ops.push_back(FenceOp());
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+bool TestMisaligned(TestRun* run) {
+  Report      report;
+  TestConfig  config = BaseConfig(run, 1);
+  Harness     harness(config, run->context, &report);
+  Random      random(run->seed);
+  PageTables& tables = harness.Tables();
+  FillLines(&harness, &random, kMappedPa, 130);
+  tables.Map(1, kMapped, kMappedPa, 0, kPermRw);
+  tables.Map(1, kMapped + 0x1000, kMappedPa + 0x1000, 0, kPermRw);
+  tables.Unmap(1, kMapped + 0x2000, 0);
+
+  std::vector<ProgOp> ops;
+  for (unsigned i = 0; i < 120; i++) {
+    const unsigned size = 1u << random.Range(1, 3);
+    uint64_t       va;
+    switch (random.Range(0, 2)) {
+      case 0:  va = kMapped + 64 * random.Range(1, 62) - random.Range(1, size - 1); break;
+      case 1:  va = kMapped + 0x1000 - random.Range(1, size - 1); break;
+      default: va = kMapped + 0x2000 - random.Range(1, size - 1); break;
+    }
+    if (random.Chance(0.4)) ops.push_back(StoreOp(va, size, RandomValue(&random)));
+    else ops.push_back(LoadOp(va, size, random.Chance(0.5)));
+  }
+  ops.push_back(FenceOp());
+  harness.CoreOf(0).SetProgram({MakePhase(Supervisor(), ops, tables)});
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// ----------------------------------------------------------------------------
+// Measurements
+// ----------------------------------------------------------------------------
+
+bool TestLoadToUse(TestRun* run) {
+  Report     report;
+  TestConfig config           = BaseConfig(run, 1);
+  config.core.dispatch_chance = 1.0;
+  config.core.issue_chance    = 1.0;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 4);
+
+  // Warm the line, then single loads with nothing else in flight
+  std::vector<ProgOp> warm = {LoadOp(kData, 8), LoadOp(kData + 64, 8), FenceOp()};
+  std::vector<ProgOp> hits;
+  for (unsigned i = 0; i < 16; i++) {
+    ProgOp load      = LoadOp(kData + 8 * (i % 8), 8);
+    load.issue_delay = 1;
+    hits.push_back(load);
+    hits.push_back(FenceOp());
+  }
+  // Loads forwarded from an older store
+  std::vector<ProgOp> forwarded;
+  for (unsigned i = 0; i < 8; i++) {
+    ProgOp store      = StoreOp(kData + 64 + 8 * i, 8, random.Next());
+    store.issue_delay = 1;
+    store.data_delay  = 1;
+    ProgOp load       = LoadOp(kData + 64 + 8 * i, 8);
+    load.issue_delay  = 4;
+    forwarded.push_back(store);
+    forwarded.push_back(load);
+    forwarded.push_back(FenceOp());
+  }
+  forwarded.push_back(FenceOp());
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), warm, harness.Tables()),
+                                MakePhase(Bare(), hits, harness.Tables()),
+                                MakePhase(Bare(), forwarded, harness.Tables())});
+  bool ok = harness.Run();
+
+  std::map<size_t, unsigned> best;
+  for (const auto& [key, timing] : harness.CoreOf(0).LoadTimings()) {
+    if (key.first == 0 || timing.result == 0) continue;
+    const Phase& phase = harness.CoreOf(0).Phases()[key.first];
+    if (phase.ops[key.second].kind != Kind::Load) continue;
+    const unsigned cycles = static_cast<unsigned>(timing.result - timing.issue);
+    best[key.first] = best.count(key.first) ? std::min(best[key.first], cycles) : cycles;
+  }
+  const unsigned hit     = best.count(1) ? best[1] : 0;
+  const unsigned forward = best.count(2) ? best[2] : 0;
+  run->measures.push_back("load_to_use_hit " + std::to_string(hit));
+  run->measures.push_back("load_to_use_forward " + std::to_string(forward));
+  if (hit == 0 || forward == 0) report.Fail(harness.Cycle(), "no load-to-use sample");
+  if (hit > 4) report.Fail(harness.Cycle(), "hit load-to-use is " + std::to_string(hit) + " cycles, target 4");
+  if (forward > 4)
+    report.Fail(harness.Cycle(), "forwarded load-to-use is " + std::to_string(forward) + " cycles, target 4");
+  return Finish(run, &harness, &report, ok);
+}
+
+bool TestThroughput(TestRun* run) {
+  Report     report;
+  TestConfig config           = BaseConfig(run, 1);
+  config.core.dispatch_chance = 1.0;
+  config.core.issue_chance    = 1.0;
+  config.core.commit_chance   = 1.0;
+  config.core.issue_delay_max = 2;
+  config.core.data_delay_max  = 2;
+  config.core.rob_limit       = 128;
+  config.core.greedy          = true;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  const unsigned lines = 64;  // 4 KiB, resident
+  FillLines(&harness, &random, kData, lines);
+
+  std::vector<ProgOp> warm;
+  for (unsigned line = 0; line < lines; line++) warm.push_back(StoreOp(kData + line * 64, 8, random.Next()));
+  warm.push_back(FenceOp());
+  std::vector<ProgOp> loads;
+  for (unsigned i = 0; i < static_cast<unsigned>(4000 * run->scale); i++) {
+    const uint64_t va = kData + 8 * random.Range(0, lines * 8 - 1);
+    loads.push_back(i % 4 == 3 ? StoreOp(va, 8, random.Next()) : LoadOp(va, 8));
+  }
+  loads.push_back(FenceOp());
+  harness.CoreOf(0).SetProgram({MakePhase(Bare(), warm, harness.Tables()),
+                                MakePhase(Bare(), loads, harness.Tables())});
+  bool ok = harness.Run();
+
+  uint64_t first = ~0ull, last = 0, count = 0;
+  for (const auto& [key, timing] : harness.CoreOf(0).LoadTimings()) {
+    if (key.first != 1 || timing.result == 0) continue;
+    if (harness.CoreOf(0).Phases()[1].ops[key.second].kind != Kind::Load) continue;
+    first = std::min(first, timing.issue);
+    last  = std::max(last, timing.result);
+    count++;
+  }
+  const double rate = count && last > first ? static_cast<double>(count) / (last - first) : 0.0;
+  char text[64];
+  std::snprintf(text, sizeof text, "loads_per_cycle %.2f", rate);
+  run->measures.push_back(text);
+  if (rate < 1.6) report.Fail(harness.Cycle(), std::string(text) + ", target 1.6");
+  return Finish(run, &harness, &report, ok);
+}
+
+bool TestSlowHome(TestRun* run) {
+  HomeConfig home;
+  home.credit_delay_max = 40;
+  home.putack_delay_min = 30;
+  home.putack_delay_max = 90;
+  home.get_depth        = 2;
+  home.put_depth        = 2;
+  home.wb_credits       = 1;
+  home.compack_credits  = 1;
+  home.recall_rate      = 0.02;
+  return RunTso(run, 2, 14, 700, false, false, home);
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Options
+// ----------------------------------------------------------------------------
+
+bool ProbeFeatures(TestRun* run) {
+  Report     report;
+  TestConfig config;
+  config.seed = run->seed;
+  Harness        harness(config, run->context, &report);
+  const uint64_t feature = harness.ReadRegister(0x00);
+  if (feature == ~0ull || (feature >> 32) != 0x4c474831ull) {
+    std::printf("  FEATURE read failed: %s\n", Hex(feature).c_str());
+    return false;
+  }
+  kFeatureBits   = feature & 0xf;
+  kMisalignSplit = (kFeatureBits & 8) != 0;
+  const char* names[4] = {"store-set predictor", "prefetcher", "ECC", "misaligned split"};
+  for (unsigned bit = 0; bit < 4; bit++)
+    if ((kSelected >> bit & 1) && !(kFeatureBits >> bit & 1))
+      std::printf("NOTE option selected but not built: %s\n", names[bit]);
+  if (kFeatureBits & ~kSelected) {
+    std::printf("  FEATURE %s claims an option the build does not select\n", Hex(feature).c_str());
+    return false;
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Table
+// ----------------------------------------------------------------------------
+
+const std::vector<TestEntry>& Tests() {
+  static const std::vector<TestEntry> tests = {
+      {"basic", TestBasic},
+      {"forward", TestForward},
+      {"commit_race", TestCommitRace},
+      {"faults", TestFaults},
+      {"permissions", TestPermissions},
+      {"sfence", TestSfence},
+      {"sq_full", TestSqFull},
+      {"lq_full", TestLqFull},
+      {"fence_full_sb", TestFenceFullSb},
+      {"fence_full_sb_4", TestFenceFullSb4},
+      {"inv_race", TestInvRace},
+      {"aba", TestAba},
+      {"litmus_mp", [](TestRun* run) { return RunLitmus(run, "MP", 200); }},
+      {"litmus_sb", [](TestRun* run) { return RunLitmus(run, "SB", 300); }},
+      {"litmus_iriw", [](TestRun* run) { return RunLitmus(run, "IRIW", 150); }},
+      {"litmus_2p2w", [](TestRun* run) { return RunLitmus(run, "2+2W", 200); }},
+      {"litmus_corr", [](TestRun* run) { return RunLitmus(run, "CoRR", 200); }},
+      {"litmus_wrc", [](TestRun* run) { return RunLitmus(run, "WRC", 150); }},
+      {"litmus_sb_fences", [](TestRun* run) { return RunLitmus(run, "SB+fences", 150); }},
+      {"litmus_amo", [](TestRun* run) { return RunLitmus(run, "AMO-add", 100); }},
+      {"litmus_lrsc", [](TestRun* run) { return RunLitmus(run, "LR-SC", 100); }},
+      {"tso_random_2", [](TestRun* run) { return RunTso(run, 2, 12, 1200, false, false, RecallingHome()); }},
+      {"tso_random_4", [](TestRun* run) { return RunTso(run, 4, 10, 800, true, false, RecallingHome()); }},
+      {"tso_atomics", [](TestRun* run) { return RunTso(run, 3, 10, 600, false, true, RecallingHome()); }},
+      {"slow_home", TestSlowHome},
+      {"reset_mid", TestReset},
+      {"registers", TestRegisters},
+      {"ecc_correct", TestEcc},
+      {"atomics", TestAtomics},
+      {"misaligned", TestMisaligned},
+      {"measure_load_to_use", TestLoadToUse},
+      {"measure_throughput", TestThroughput},
+  };
+  return tests;
+}
+
+}  // namespace lgh
