@@ -26,15 +26,16 @@ using lgh::Unpacker;
 // Constants
 // ----------------------------------------------------------------------------
 
-constexpr int kPipes      = 2;
-constexpr int kCycles     = 30000;
-constexpr int kWakeWindow = 40;
-constexpr int kLineBytes  = 64;
-constexpr int kSqSbW      = 53 + 61 + 8 + 64;
-constexpr int kFwdLtW     = 1 + 7 + 7 + 61 + 8;
-constexpr int kFwdLmW     = 1 + 53;
-constexpr int kFwdRspW    = 8 + 64 + 1 + 4 + 6;
-constexpr int kDrainW     = 4 + 50 + 64 + 512;
+constexpr int kPipes       = 2;
+constexpr int kCycles      = 30000;
+constexpr int kDrainCycles = 2000;
+constexpr int kWakeWindow  = 40;
+constexpr int kLineBytes   = 64;
+constexpr int kSqSbW       = 53 + 61 + 8 + 64;
+constexpr int kFwdLtW      = 1 + 7 + 7 + 61 + 8;
+constexpr int kFwdLmW      = 1 + 53;
+constexpr int kFwdRspW     = 8 + 64 + 1 + 4 + 6;
+constexpr int kDrainW      = 4 + 50 + 64 + 512;
 constexpr uint64_t kAliasVa   = 0x2aaull;
 constexpr uint64_t kCanonVa   = 0x155ull;
 constexpr uint8_t  kWakeDrain = 6;
@@ -133,6 +134,7 @@ class Bench {
 
   // Store waiting at the SQ head
   bool     offer_valid_ = false;
+  bool     draining_ = false;
   uint64_t sequence_ = 0;
   Store offer_;
 
@@ -230,7 +232,7 @@ void Bench::Step() {
   // Stimulus
   // --------------------------------------------------------------------------
 
-  if (!offer_valid_ && Chance(0.45)) {
+  if (!offer_valid_ && !draining_ && Chance(0.45)) {
     offer_valid_ = true;
     offer_.line  = lines_[Pick(lines_.size())];
     offer_.word  = Pick(8);
@@ -465,7 +467,7 @@ void Bench::Step() {
   }
 
   // Lines come and go
-  if (Chance(0.04)) present_[lines_[Pick(lines_.size())]] = false;
+  if (!draining_ && Chance(0.04)) present_[lines_[Pick(lines_.size())]] = false;
 
   dut_->clk_i = 1;
   dut_->eval();
@@ -480,10 +482,12 @@ int Bench::Run() {
   }
   for (int i = 0; i < kCycles; i++) Step();
 
-  // Let everything drain with every line present
+  // The SQ goes quiet and every line stays present for the final drain. A
+  // store already offered is still handed over, because valid is not withdrawn.
+  draining_ = true;
   for (auto& line : lines_) present_[line] = true;
-  for (int i = 0; i < 2000 && performed_ < stores_.size(); i++) Step();
-  if (performed_ != stores_.size()) Fail("stores left in the buffer");
+  for (int i = 0; i < kDrainCycles && (offer_valid_ || performed_ < stores_.size()); i++) Step();
+  if (offer_valid_ || performed_ != stores_.size()) Fail("stores left in the buffer");
 
   std::printf(
       "sb_test: %llu cycles, %zu stores, %llu drains, %llu fails, %llu installs, "
