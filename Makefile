@@ -53,6 +53,9 @@ include $(wildcard dv/unit/*/unit.mk)
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
 
+include dv/cov/cov.mk
+include dv/mutants/mutants.mk
+
 test: test-ref $(UNIT_TESTS) test-top
 
 # ----------------------------------------------------------------------------

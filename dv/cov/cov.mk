@@ -1,0 +1,149 @@
+# ----------------------------------------------------------------------------
+# cov.mk
+# Line, branch and cover-point coverage of the RTL
+# ----------------------------------------------------------------------------
+
+ifndef TB_VFLAGS
+include dv/tb/tb.mk $(wildcard dv/unit/*/unit.mk)
+endif
+
+COV_DIR      := dv/cov
+COV_BUILD    := build/cov
+COV_TOPS     := default minimal
+COV_UNITS    := coh lq sb sq
+COV_HOOK_SV  := $(COV_DIR)/lgh_cov_dump.sv
+COV_HOOK_CPP := $(abspath $(COV_DIR)/lgh_cov_dump.cpp)
+COV_HOOK     := $(COV_HOOK_SV) $(COV_HOOK_CPP)
+COV_VFLAGS   := --coverage-line --coverage-user
+COV_REPORT   := $(COV_DIR)/cov_report.py
+COV_EXCLUDE  := $(COV_DIR)/exclusions.txt
+COV_MIN      := 90
+COV_RUNS     := $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/tests.status) \
+                $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/tests.status)
+
+# Each build binds the hook into its own top, written as it is built
+cov_bind = mkdir -p $(dir $(1)) && echo 'bind $(2) lgh_cov_dump u_cov_dump ();' > $(1)
+
+# The data of a failing run is kept, and its status is checked after the report
+cov_run = rm -rf $(COV_BUILD)/$(1)/data && mkdir -p $(COV_BUILD)/$(1)/data && \
+          status=0 && ( $(2) ) > $(COV_BUILD)/$(1)/tests.log 2>&1 || status=$$?; \
+          echo $$status > $(COV_BUILD)/$(1)/tests.status; \
+          echo "coverage run $(1): exit $$status"
+
+cov_file = +verilator+coverage+file+$(abspath $(COV_BUILD))/$(1)/data/run
+
+.PHONY: coverage cov-build cov-report cov-force
+
+cov-build: $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/Vlgh_lsu) \
+           $(COV_BUILD)/unit-coh/Vlgh_coh_tb $(COV_BUILD)/unit-lq/Vlgh_lq \
+           $(COV_BUILD)/unit-sb/Vlgh_sb $(COV_BUILD)/unit-sq/Vlgh_sq_tb
+
+cov-force:
+
+# ----------------------------------------------------------------------------
+# Top-level testbench
+# ----------------------------------------------------------------------------
+
+$(COV_BUILD)/%/Vlgh_lsu: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST) $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/$*/lgh_cov_bind.sv,lgh_lsu)
+	verilator $(TB_VFLAGS) $(COV_VFLAGS) $(if $(filter minimal,$*),$(TB_MINIMAL)) \
+	  -Mdir $(COV_BUILD)/$* -f $(TB_FILELIST) $(TB_CHECKERS) \
+	  $(COV_HOOK_SV) $(COV_BUILD)/$*/lgh_cov_bind.sv $(TB_SRCS) $(COV_HOOK_CPP) \
+	  -CFLAGS "$(TB_CFLAGS) $(if $(filter minimal,$*),-DLGH_TB_MINIMAL)" -o Vlgh_lsu \
+	  > $(COV_BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/$*/build.log; exit 1; }
+
+$(COV_BUILD)/default/tests.status $(COV_BUILD)/minimal/tests.status: \
+  $(COV_BUILD)/%/tests.status: $(COV_BUILD)/%/Vlgh_lsu cov-force
+	@$(call cov_run,$*,bash $(TB_RUN) $< $(TB_LIST) $* top "$(TB_PLUSARGS) $(call cov_file,$*)")
+
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+
+$(COV_BUILD)/unit-coh/Vlgh_coh_tb: $(COH_SOURCES) $(COH_CPP) $(COH_HEADERS) $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-coh/lgh_cov_bind.sv,lgh_coh_tb)
+	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_coh_tb --Mdir $(COV_BUILD)/unit-coh \
+	  -CFLAGS "-O1 -std=c++17 -I$(abspath $(COH_UNIT_DIR))" \
+	  $(COH_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-coh/lgh_cov_bind.sv \
+	  $(foreach file,$(COH_CPP),$(abspath $(file))) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-coh/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-coh/build.log; exit 1; }
+
+$(COV_BUILD)/unit-lq/Vlgh_lq: $(LQ_SOURCES) $(LQ_UNIT_DIR)/lq_test.cpp dv/tb/lgh_tb_bits.h \
+                              $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-lq/lgh_cov_bind.sv,lgh_lq)
+	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_lq --Mdir $(COV_BUILD)/unit-lq -CFLAGS "$(LQ_CFLAGS)" \
+	  $(LQ_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-lq/lgh_cov_bind.sv \
+	  $(abspath $(LQ_UNIT_DIR)/lq_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-lq/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-lq/build.log; exit 1; }
+
+$(COV_BUILD)/unit-sb/Vlgh_sb: $(SB_SOURCES) $(LQ_UNIT_DIR)/sb_test.cpp dv/tb/lgh_tb_bits.h \
+                              $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-sb/lgh_cov_bind.sv,lgh_sb)
+	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_sb --Mdir $(COV_BUILD)/unit-sb -CFLAGS "$(LQ_CFLAGS)" \
+	  $(SB_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-sb/lgh_cov_bind.sv \
+	  $(abspath $(LQ_UNIT_DIR)/sb_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-sb/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-sb/build.log; exit 1; }
+
+$(COV_BUILD)/unit-sq/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-sq/lgh_cov_bind.sv,lgh_sq_tb)
+	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_sq_tb --Mdir $(COV_BUILD)/unit-sq -CFLAGS "-O1 -std=c++17" \
+	  $(SQ_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-sq/lgh_cov_bind.sv \
+	  $(abspath $(SQ_UNIT_DIR)/sq_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-sq/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-sq/build.log; exit 1; }
+
+# Same seeds and arguments as the unit runs
+$(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb cov-force
+	@$(call cov_run,unit-coh,\
+	  for seed in $(COH_SEEDS); do \
+	    $< $(COH_PLUSARGS) +verilator+seed+$$seed $(call cov_file,unit-coh) \
+	      $(COH_RANDOM) $$seed || exit 1; \
+	  done; \
+	  $< $(COH_PLUSARGS) $(call cov_file,unit-coh) $(COH_DIRECTED) 1)
+
+$(COV_BUILD)/unit-lq/tests.status: $(COV_BUILD)/unit-lq/Vlgh_lq cov-force
+	@$(call cov_run,unit-lq,\
+	  for seed in $(LQ_SEEDS); do $< $$seed $(call cov_file,unit-lq) || exit 1; done)
+
+$(COV_BUILD)/unit-sb/tests.status: $(COV_BUILD)/unit-sb/Vlgh_sb cov-force
+	@$(call cov_run,unit-sb,\
+	  for seed in $(LQ_SEEDS); do $< $$seed $(call cov_file,unit-sb) || exit 1; done)
+
+$(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb cov-force
+	@$(call cov_run,unit-sq,\
+	  for seed in $(SQ_SEEDS); do $< $$seed $(call cov_file,unit-sq) || exit 1; done)
+
+# ----------------------------------------------------------------------------
+# Merge and report
+# ----------------------------------------------------------------------------
+
+coverage: $(COV_RUNS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-report
+
+# Merges and reports the data already written, without running anything
+cov-report:
+	@data="$$(find $(COV_BUILD) -path '*/data/*.dat' | sort)"; \
+	[ -n "$$data" ] || { echo "FAIL coverage: no coverage data was written"; exit 1; }; \
+	verilator_coverage --write $(COV_BUILD)/merged.dat $$data; \
+	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat; \
+	rm -rf $(COV_BUILD)/annotated; \
+	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null
+	@status=0; \
+	python3 $(COV_REPORT) --info $(COV_BUILD)/merged.info --data $(COV_BUILD)/merged.dat \
+	  --exclude $(COV_EXCLUDE) --minimum $(COV_MIN) > $(COV_BUILD)/report.txt || status=1; \
+	cat $(COV_BUILD)/report.txt; \
+	for run in $(COV_RUNS); do \
+	  if [ "$$(cat $$run)" != 0 ]; then \
+	    echo "FAIL coverage: a run failed, see $$(dirname $$run)/tests.log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
