@@ -196,6 +196,7 @@ void Env::reset_models() {
   wbdata_.clear();
   compack_wait_.clear();
   compack_done_.clear();
+  compack_owed_ = 0;
   put_window_.clear();
   credit_due_.clear();
   open_txn_.clear();
@@ -783,6 +784,7 @@ void Env::home_receive_rspo() {
       return;
     }
     dir_[progress.line].busy = false;
+    compack_owed_--;
     compack_cycle[progress.line] = now_;
     schedule_credit(1, kClassCompAck, config_.credit_lat_min, config_.credit_lat_max);
     return;
@@ -1071,6 +1073,13 @@ void Env::home_process() {
 }
 
 void Env::probe(uint64_t line, int msg) { send_snoop(line, msg, 0); }
+
+bool Env::request_amo(uint64_t line) {
+  if (atom_ != AtomState::kIdle || atom_next_ != 0 || hold_valid_) return false;
+  atom_line_ = line;
+  atom_ = AtomState::kRequest;
+  return true;
+}
 
 void Env::remote_get(int hart, uint64_t line, int msg, int latency) {
   HomeGet get;

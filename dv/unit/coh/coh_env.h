@@ -64,6 +64,7 @@ constexpr int kSnpEntries = 4;
 constexpr int kRspiDepth  = 8;
 constexpr int kLqEntries  = 64;
 constexpr int kMergeMax   = 8;
+constexpr int kCompAckMax = 8;
 constexpr int kSnoopBound = 48;
 constexpr int kLrHoldMax  = 32;
 constexpr int kHarts      = 4;
@@ -320,6 +321,7 @@ struct Stats {
   uint64_t head_at_last_entry = 0;
   uint64_t get_after_put = 0;
   uint64_t forced_requests = 0;
+  uint64_t compack_full_refusals = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -366,10 +368,14 @@ class Env {
   uint64_t first_snoop_delay() const { return first_snoop_delay_; }
   bool home_saw_get(uint64_t line) const;
   bool grant_delivered(uint64_t line) const;
+  bool request_amo(uint64_t line);
+  int mshr_count() const { return live_entries(); }
   std::vector<uint64_t> victim_lines;
   std::map<uint64_t, uint64_t> compack_cycle;
   std::map<uint64_t, uint64_t> snoop_cycle;
   std::map<uint64_t, uint64_t> put_ack_cycle;
+  std::map<uint64_t, uint64_t> amo_accept_cycle;
+  std::map<uint64_t, bool> install_amo;
   bool force_sb_request = false;
   uint64_t force_sb_line = 0;
   bool force_sb_upgrade = false;
@@ -472,6 +478,7 @@ class Env {
   uint64_t snp_rsp_post_init_ = 0;
   RspoProgress rspo_progress_[3];
   std::map<std::pair<int, uint64_t>, int> compack_done_;
+  int compack_owed_ = 0;
   uint64_t first_snoop_delay_ = ~0ull;
   std::map<int, uint64_t> open_txn_;
   std::multiset<uint64_t> put_window_;

@@ -511,7 +511,21 @@ void Env::pipe_u0() {
     t.reserve_put_i = !upgrade;
     t.reserve_compack_i = 1;
     eval();
+
+    // The CompAck on the wires now left in the previous cycle, so its slot is free
+    int owed = compack_owed_;
+    if (t.rspo_valid_o && t.rspo_msg_o == kCompAck) owed--;
+    if (t.reserve_granted_o && owed >= kCompAckMax) {
+      fail("CompAck reservation for MSHR %d granted with %d CompAcks owed", static_cast<int>(t.inst_mshr_o),
+           owed);
+      return;
+    }
+    if (!t.reserve_granted_o && owed >= kCompAckMax && rspo_credits_[kClassCompAck] > owed + 1)
+      stats_.compack_full_refusals++;
+
     if (t.reserve_granted_o) {
+      compack_owed_++;
+      install_amo[t.inst_line_o] = t.inst_amo_o;
       t.inst_ready_i = 1;
       PipeOp op;
       op.kind = OpKind::kInstall;

@@ -470,6 +470,7 @@ void Env::requesters_sample() {
 
   // Atomics
   if (amo_req_driven_ && t.amo_req_ready_o) {
+    amo_accept_cycle[atom_line_] = now_;
     accept_request(atom_line_, Requester::kAmo, amo_req_upgrade_);
     atom_ = AtomState::kWait;
   }

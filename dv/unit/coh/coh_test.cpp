@@ -275,6 +275,98 @@ bool test_reset_mid(Env& env) {
   return env.drain_out(20000);
 }
 
+// Installs streamed behind SnoopData answers until every CompAck slot is owed
+bool test_compack_slots(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  int loads = coh::kMshrs - 1;
+  for (int round = 0; round < 6; round++) {
+    std::vector<uint64_t> snooped;
+    for (int index = 0; index < 4; index++) {
+      uint64_t line = env.line_of(index, round);
+      if (!fetch_line(env, line, false)) return false;
+      snooped.push_back(line);
+    }
+
+    // Hold every grant back, then release them all at once
+    env.stall_installs = true;
+    std::vector<uint64_t> lines;
+    for (int index = 0; index < loads; index++) {
+      uint64_t line = env.line_of(8 + index, round);
+      lines.push_back(line);
+      env.issue_load(line);
+    }
+    auto granted = [&] {
+      for (uint64_t line : lines)
+        if (!env.grant_delivered(line)) return false;
+      return true;
+    };
+    if (!run_until(env, granted, 3000, "grants of the held installs")) return false;
+    env.stall_installs = false;
+
+    // A SnoopData answer holds the wires for two cycles but the pipe for one,
+    // so every answer met by the stream leaves one more CompAck owed
+    if (!env.run(2 + round % 3)) return false;
+    for (int index = 0; index < 4; index++) env.remote_get(1 + index % 3, snooped[index], coh::kGetS, 0);
+    if (!env.drain_out(5000)) return false;
+  }
+  if (!expect(env, env.stats().compack_full_refusals > 0, "no install waited with every CompAck slot owed"))
+    return false;
+  return env.drain_out(5000);
+}
+
+// AMO ownership request with one to three MSHRs left by held load misses
+bool test_amo_last_entries(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  for (int free = 1; free <= 3; free++) {
+    int loads = coh::kMshrs - free;
+    for (int index = 0; index < loads; index++) env.issue_load(env.line_of(index % 8, 10 * free + index));
+    if (!run_until(env, [&] { return env.mshr_count() == loads; }, 200, "load misses accepted")) return false;
+    if (!env.run(4)) return false;
+    if (!expect(env, env.mshr_count() == loads, "load misses took more entries than they asked for"))
+      return false;
+
+    uint64_t line = env.line_of(9, free);
+    if (!expect(env, env.request_amo(line), "atomic not idle before the request")) return false;
+    uint64_t start = env.now();
+    if (!run_until(env, [&] { return env.amo_accept_cycle.count(line) != 0; }, 4, "AMO request accepted"))
+      return false;
+    if (!expect(env, env.mshr_count() == loads + 1, "an entry retired before the AMO was accepted")) return false;
+    env.trace("AMO accepted %llu cycles after its request with %d entries free",
+              static_cast<unsigned long long>(env.amo_accept_cycle[line] - start), free);
+    if (!env.drain_out(5000)) return false;
+  }
+  return true;
+}
+
+// AMO takeover of an SB prefetch whose data is still at the home
+bool test_amo_takeover(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  for (int round = 0; round < 4; round++) {
+    uint64_t line = env.line_of(round, 1);
+    env.force_sb_request = true;
+    env.force_sb_line = line;
+    env.force_sb_upgrade = false;
+    env.force_sb_head = false;
+    env.force_sb_left_ = 0;
+    if (!run_until(env, [&] { return env.has_mshr(line); }, 50, "SB prefetch accepted")) return false;
+    if (!env.run(1 + 30 * round)) return false;
+
+    uint64_t amos = env.stats().amos;
+    if (!expect(env, env.request_amo(line), "atomic not idle before the request")) return false;
+    if (!run_until(env, [&] { return env.amo_accept_cycle.count(line) != 0; }, 4, "AMO takeover accepted"))
+      return false;
+    if (!expect(env, !env.grant_delivered(line), "prefetch data arrived before the takeover")) return false;
+    if (!run_until(env, [&] { return env.stats().amos > amos; }, 3000, "atomic performed")) return false;
+    bool carried = env.install_amo.count(line) != 0 && env.install_amo[line];
+    if (!expect(env, carried, "install of the taken-over line lacks amo")) return false;
+    if (!env.drain_out(5000)) return false;
+  }
+  return true;
+}
+
 // ----------------------------------------------------------------------------
 // Table
 // ----------------------------------------------------------------------------
@@ -343,6 +435,32 @@ std::vector<Test> tests() {
                      return config;
                    },
                    run_random, nullptr});
+  table.push_back({"compack_slots",
+                   [] {
+                     Config config = quiet_config("compack_slots");
+                     config.depth_compack = 16;
+                     config.depth_put = 8;
+                     config.install_rate = 100;
+                     config.rspi_rate = 100;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_compack_slots(env); }, nullptr});
+  table.push_back({"amo_last_entries",
+                   [] {
+                     Config config = quiet_config("amo_last_entries");
+                     config.get_lat_min = 300;
+                     config.get_lat_max = 400;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_amo_last_entries(env); }, nullptr});
+  table.push_back({"amo_takeover",
+                   [] {
+                     Config config = quiet_config("amo_takeover");
+                     config.get_lat_min = 200;
+                     config.get_lat_max = 250;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_amo_takeover(env); }, nullptr});
   table.push_back({"reset_mid",
                    [] {
                      Config config = random_config();

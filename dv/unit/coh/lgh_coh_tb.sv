@@ -350,6 +350,10 @@ module lgh_coh_tb
   // Coherence controller
   // --------------------------------------------------------------------------
 
+  // The CompAck checker bounds the credit count by the deepest home buffer
+  // of any unit test, which exceeds the 8 queue slots to load that limit.
+  defparam u_coh.u_rspo.u_lgh_coh_rspo_credit_sva.GRANT = 16;
+
   lgh_coh u_coh (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
