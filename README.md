@@ -48,7 +48,7 @@ review of the architecture in `doc/design_review.rst`. The register header is
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab formal
+make lint test elab formal mutants
 ```
 
 | Target | Contents |
