@@ -70,16 +70,21 @@ Measured results are listed below with the make target that measured them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L1 hit load-to-use | 4 cycles | 4 cycles (also with SQ forwarding) | `make test-top` (measure_load_to_use) |
+| L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding | `make test-top` (measure_load_to_use) |
 | Sustained loads per cycle | 1.6 | 1.81 | `make test-top` (measure_throughput) |
-| Snoop arrival to first answer beat | 48 cycles at most | 21 cycles worst over the random top-level tests, 38 in the unit LR-hold test | `make test-top`, `make unit-coh` |
-| Clock | 425 MHz at the ASAP7 slow corner | Units timed alone before placement, see known issues | `make synth DESIGN=<unit>` |
-| Protocol models | finish under 5 minutes | message model 152 s, pipeline model 293 s, no error found | `make model` |
+| Snoop arrival to first answer beat | 48 cycles at most | 21 cycles worst in the top-level tests, 38 in the unit LR-hold test | `make test-top`, `make unit-coh` |
+| Top-level tests | all pass | 32 of 32 on each build | `make test-top` |
+| Line and branch coverage | 90% | 98.5% lines, 96.5% branches (top-level tests, default build and part of the minimal build) | `make coverage` |
+| Mutants | every enabled row killed, at most two waived | 26 enabled rows: 24 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Protocol models | under 5 minutes each | message model 152 s, pipeline model 293 s, no error found | `make model` |
+| Clock | 425 MHz at the ASAP7 slow corner | Units timed alone before placement; see known issues | `make synth DESIGN=<unit>` |
 
 `make synth` synthesizes and times the whole block or one unit
 (`DESIGN=<unit>`), and `make pnr` takes one unit through the stock OpenROAD
-flow to routing. The whole block exceeds the size that routes in a session, so
-layout runs unit by unit from the same configuration and SDC (`syn/`).
+flow to routing. The whole block is past the size that routes in a session, so
+layout runs unit by unit from the same configuration and SDC in `syn/`.
+`make pnr DESIGN=lgh_store_pipe` routed with no DRC violation and positive
+setup and hold slack at both corners.
 
 ## Known issues
 
@@ -88,12 +93,14 @@ Every failing test, missed target and feature not yet built is listed below.
 | Item | Reason |
 |---|---|
 | Store-set predictor, stride prefetcher, ECC and misaligned split not built | The optional units come after the base path. Both builds behave as the minimal build, FEATURE reads 0 in bits 3:0, and every misaligned access faults |
-| Top-level tests ecc_correct and misaligned (default build) fail | They test the ECC and misaligned options, which are not built |
-| Store-buffer ownership prefetch not built | Younger SB entries send no non-binding GetM. A request that bypasses the array state could ask for a line already owned, so it needs a probe through the update pipe first |
+| Store-buffer ownership prefetch not built | Younger SB entries send no non-binding GetM. The SB does not see the array state and asked for lines it already owned, so the request needs a probe through the update pipe first |
 | An LR reservation may start holding a line on which a snoop already waits | The coherence controller reports a waiting snoop only for a line already held. The snoop still answers within the 48-cycle bound |
-| No evictable way in a set | The update pipe then evicts the pseudo-LRU way and an assertion fires, instead of dropping and reissuing the install. The MSHR file's evictable-way refusal is relied on to prevent the case |
+| No evictable way in a set | The update pipe then evicts the pseudo-LRU way and an assertion fires, instead of dropping and reissuing the install. The MSHR file's evictable-way refusal prevents the case |
 | Poison is not stored in the array | Without ECC a poisoned fill is installed as clean data |
-| Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim. See `doc/protocol_model.rst` |
-| Unit timing before placement: `lgh_update_pipe` -169 ps, `lgh_lq` -17 ps | Both are port-to-port paths measured with 706 ps port budgets on each end; the block-level paths are estimated to pass but have not been timed |
-| Whole-block synthesis and timing not completed | `make synth` on the whole block did not finish within the session |
-| CI time above the ten-minute aim | Two full Verilator builds of the block (default and minimal) dominate |
+| Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
+| Unit timing before placement: `lgh_update_pipe` -169 ps, `lgh_lq` -17 ps | Both are port-to-port paths with 706 ps port budgets on each end. The block-level paths are estimated to pass but have not been timed |
+| Whole-block synthesis not completed | `make synth` on the whole block did not finish technology mapping within 90 minutes |
+| Coverage not in CI | One run takes about 40 minutes. In the coverage build litmus_mp and litmus_2p2w on seed 1 reached the 900 s test time-out, which 16 other reset seeds of the normal build do not reproduce. The cover points c_hold_expires, c_wb_data_split_by_snoop and c_takeover were not hit by the top-level tests |
+| Formal proofs cover the store buffer and the coherence credits only | The MSHR file, the load queue and the update pipe have no proof yet |
+| Mutant rows of the load pipe, store pipe, AGU and registers not enabled | Their only tests are the top-level tests, whose full rebuild per mutant does not fit the CI time |
+| CI time above the ten-minute aim | Two full Verilator builds of the block and the mutant rebuilds dominate |
