@@ -75,7 +75,7 @@ Measured results are listed below with the make target that measured them.
 | Snoop arrival to first answer beat | 48 cycles at most | 21 cycles worst in the top-level tests, 38 in the unit LR-hold test | `make test-top`, `make unit-coh` |
 | Top-level tests | all pass | 32 of 32 on each build | `make test-top` |
 | Line and branch coverage | 90% | 98.5% lines, 96.5% branches (top-level tests, default build and part of the minimal build) | `make coverage` |
-| Mutants | every enabled row killed, at most two waived | 26 enabled rows: 24 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Mutants | every enabled row killed, at most two waived | 26 enabled rows: 23 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Protocol models | under 5 minutes each | message model 152 s, pipeline model 293 s, no error found | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | Units timed alone before placement; see known issues | `make synth DESIGN=<unit>` |
 
@@ -103,4 +103,5 @@ Every failing test, missed target and feature not yet built is listed below.
 | Coverage not in CI | One run takes about 40 minutes. In the coverage build litmus_mp and litmus_2p2w on seed 1 reached the 900 s test time-out, which 16 other reset seeds of the normal build do not reproduce. The cover points c_hold_expires, c_wb_data_split_by_snoop and c_takeover were not hit by the top-level tests |
 | Formal proofs cover the store buffer and the coherence credits only | The MSHR file, the load queue and the update pipe have no proof yet |
 | Mutant rows of the load pipe, store pipe, AGU and registers not enabled | Their only tests are the top-level tests, whose full rebuild per mutant does not fit the CI time |
+| Store-buffer coalescing is not checked by any test | Mutant m020, which stops coalescing, survives and is waived. The unit test checks the order and values of performed stores but not the occupancy of the buffer |
 | CI time above the ten-minute aim | Two full Verilator builds of the block and the mutant rebuilds dominate |
