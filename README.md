@@ -83,8 +83,9 @@ Measured results are listed below with the make target that measured them.
 (`DESIGN=<unit>`), and `make pnr` takes one unit through the stock OpenROAD
 flow to routing. The whole block is past the size that routes in a session, so
 layout runs unit by unit from the same configuration and SDC in `syn/`.
-`make pnr DESIGN=lgh_store_pipe` routed with no DRC violation and positive
-setup and hold slack at both corners.
+`make pnr DESIGN=lgh_store_pipe` routed an earlier revision of that unit with
+no DRC violation and positive setup and hold slack at both corners. The
+current revision has not been laid out.
 
 ## Known issues
 
