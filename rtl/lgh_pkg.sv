@@ -46,7 +46,6 @@ package lgh_pkg;
   localparam int unsigned SQ_IDX_W     = 6;
   localparam int unsigned SB_N         = 16;
   localparam int unsigned SB_IDX_W     = 4;
-  localparam int unsigned SB_PREFETCH_N = 8;
   localparam int unsigned MSHR_N       = 16;
   localparam int unsigned MSHR_IDX_W   = 4;
   localparam int unsigned MSHR_SEC_N   = 8;
