@@ -82,7 +82,8 @@ Name                   Dir  Type                Meaning
 =====================  ===  ==================  ===============================
 core_lsu_disp_valid_i  in   4 x 1               Slot valid
 core_lsu_disp_i        in   4 x disp_t          Operation, AMO opcode, SFENCE
-                                                flags, ROB ID
+                                                flags, ROB ID, instruction
+                                                address bits
 lsu_core_disp_ready_o  out  1                   At least four LQ and four SQ
                                                 entries are free
 lsu_core_disp_lq_o     out  4 x lq_pos_t        *comb*; LQ position of a load
@@ -105,7 +106,9 @@ core hands it back unchanged at issue, store data and flush.
 
 The SFENCE.VMA flags are ``sfence_va`` (rs1 is not x0, so only the page of the
 address is flushed) and ``sfence_asid`` (rs2 is not x0, so only the ASID in
-store data is flushed, and global entries are kept).
+store data is flushed, and global entries are kept). The ``pc`` field carries
+bits 16:1 of the instruction's address. Only the store-set predictor reads it,
+and it has no effect on any value.
 
 2.3 Load issue
 --------------
@@ -625,30 +628,54 @@ walker's fault answer, then permission (section 4).
 The registers are 64 bits wide at the byte addresses listed below. Reserved
 bits read 0 and ignore writes.
 
-======  ==========  ======  ===================================================
-Offset  Name        Access  Contents
-======  ==========  ======  ===================================================
-0x00    FEATURE     RO      Bits 3:0 built options (bit 0 store-set predictor,
-                            bit 1 prefetcher, bit 2 ECC, bit 3 misaligned
-                            split); bits 63:32 ``0x4c474831``
-0x08    CONTROL     RW      Bit 0 prefetcher enable, bit 1 predictor enable,
-                            bit 2 scrub enable, bit 3 error interrupt enable
-0x10    ECC_STATUS  RW1C    Bit 0 corrected error, bit 1 uncorrectable error,
-                            bit 2 tag error, bit 3 poisoned line
-0x18    ECC_ADDR    RO      Physical address of the last logged error
-0x20    ECC_INJECT  RW      Bit 0 data single, bit 1 data double, bit 2 tag
-                            single, bit 3 tag double; each bit arms one
-                            injection into the next update-pipe write and
-                            clears when used
-0x28    ECC_COUNT   RW1C    Corrected errors, saturating at 2^32-1 in bits
-                            31:0
-======  ==========  ======  ===================================================
+======  ============  ======  =================================================
+Offset  Name          Access  Contents
+======  ============  ======  =================================================
+0x00    FEATURE       RO      Bits 3:0 built options (bit 0 store-set
+                              predictor, bit 1 prefetcher, bit 2 ECC, bit 3
+                              misaligned split); bits 63:32 ``0x4c474831``
+0x08    CONTROL       RW      Bit 0 prefetcher enable, bit 1 predictor enable,
+                              bit 2 scrub enable, bit 3 error interrupt enable
+0x10    ECC_STATUS    RW1C    Bit 0 corrected error, bit 1 uncorrectable
+                              error, bit 2 tag error, bit 3 poisoned data
+0x18    ECC_ADDR      RO      Physical address of the first error logged
+                              while ECC_STATUS read 0
+0x20    ECC_INJECT    RW      Bit 0 armed, bits 2:1 target array, bits 15:8
+                              check-bit flip mask
+0x28    ECC_COUNT     RW1C    Corrected errors in bits 31:0
+0x30    ECC_UCOUNT    RW1C    Uncorrectable errors in bits 31:0
+0x38    ECC_INFO      RO      First error: bits 1:0 array, bits 6:4 way, bits
+                              15:8 syndrome
+0x40    ECC_FLIP      RW      Flip mask of the data bits (data array) or of
+                              tag bits 43:0 (tag arrays) for the injection
+0x48    SSP_INTERVAL  RW      Cycles between clears of the store-set tables
+                              in bits 31:0, 0 for never; resets to 0x100000
+0x50    SSP_WAITS     RW1C    Loads held by a prediction, bits 31:0
+0x58    SSP_VIOL      RW1C    Store-to-load ordering violations, bits 31:0
+0x60    PF_CONFIG     RW      Bits 3:0 distance in strides, bits 10:8 degree;
+                              resets to distance 4, degree 2
+0x68    PF_ISSUED     RW1C    Prefetch requests sent to the home, bits 31:0
+0x70    PF_DROPPED    RW1C    Prefetch requests dropped, bits 31:0
+0x78    PF_USEFUL     RW1C    Prefetched lines later hit by a demand access,
+                              bits 31:0
+======  ============  ======  =================================================
 
 A FEATURE bit is set only for an option that is both selected by its build
 parameter and built. A CONTROL bit of an option that is not built reads 0 and
-ignores writes, and the other CONTROL bits reset to 1. Without ECC the ECC
-registers read 0 and ignore writes. ``lsu_irq_error_o`` is high while
-ECC_STATUS bit 1 or bit 2 is set and CONTROL bit 3 is set.
+ignores writes, and the other CONTROL bits reset to 1. The registers of an
+option that is not built (ECC_STATUS to ECC_FLIP for ECC, SSP_INTERVAL to
+SSP_VIOL for the predictor, PF_CONFIG to PF_USEFUL for the prefetcher) read 0
+and ignore writes. ``lsu_irq_error_o`` is high while ECC_STATUS bit 1 or bit 2
+is set and CONTROL bit 3 is set.
+
+The counters saturate at 2^32-1. A write to a counter clears the bits that are
+set in its data, and an event in the same cycle is counted after the clear.
+Counters add up to three events a cycle.
+
+The ECC target arrays are 0 for data, 1 for the update pipe's tag copy, 2 and
+3 for the tag copies of load pipes 0 and 1. A write to ECC_INJECT with bit 0
+set arms one injection, and ECC_FLIP holds its data or tag flip mask. The
+injection is described in section 10.
 
 9. Reset
 ========
@@ -727,3 +754,19 @@ Sustained loads                 1.6 per cycle, random 8-byte loads to an
                                 four loads
 Clock                           425 MHz at the ASAP7 slow corner
 ==============================  ===============================================
+
+13. Misaligned Accesses
+=======================
+
+This section is reserved for the misaligned option.
+
+14. Store-Set Predictor
+=======================
+
+This section is reserved for the store-set predictor.
+
+15. Prefetcher and Ownership Probes
+===================================
+
+This section is reserved for the prefetcher and the store-buffer ownership
+probes.

@@ -202,13 +202,18 @@ module lgh_lsu
   mshr_event_t  sb_retire;
   lq_vec_t      lq_mshr_free;
 
-  // Registers. Control and injection feed the optional units, none of which
-  // is built yet.
+  // Registers. Control, configuration and injection feed the optional units,
+  // and an option that is not built leaves its fields unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  ctrl_t       regs_ctrl;
-  ecc_inject_t regs_ecc_inject;
+  ctrl_t                        regs_ctrl;
+  ecc_inject_t                  regs_ecc_inject;
+  ssp_cfg_t                     regs_ssp_cfg;
+  pf_cfg_t                      regs_pf_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  ecc_event_t  ecc_regs_event;
+  ecc_event_t  [ECC_SRC_N-1:0]  ecc_regs_event;
+  logic                         ecc_regs_inject_used;
+  ssp_stat_t                    ssp_regs_stat;
+  pf_stat_t                     pf_regs_stat;
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -612,13 +617,21 @@ module lgh_lsu
       .regs_reg_ready_o   (lsu_reg_req_ready_o),
       .regs_reg_rsp_valid_o(lsu_reg_rsp_valid_o),
       .regs_reg_rsp_o     (lsu_reg_rsp_o),
-      .regs_ctrl_o        (regs_ctrl),
-      .ecc_regs_event_i   (ecc_regs_event),
-      .regs_ecc_inject_o  (regs_ecc_inject),
-      .regs_irq_error_o   (lsu_irq_error_o)
+      .regs_ctrl_o           (regs_ctrl),
+      .ecc_regs_event_i      (ecc_regs_event),
+      .regs_ecc_inject_o     (regs_ecc_inject),
+      .ecc_regs_inject_used_i(ecc_regs_inject_used),
+      .regs_ssp_cfg_o        (regs_ssp_cfg),
+      .ssp_regs_stat_i       (ssp_regs_stat),
+      .regs_pf_cfg_o         (regs_pf_cfg),
+      .pf_regs_stat_i        (pf_regs_stat),
+      .regs_irq_error_o      (lsu_irq_error_o)
   );
 
-  // No ECC unit is built yet, so no error is ever reported
-  assign ecc_regs_event = '0;
+  // Optional units not built report no events
+  assign ecc_regs_event       = '0;
+  assign ecc_regs_inject_used = 1'b0;
+  assign ssp_regs_stat        = '0;
+  assign pf_regs_stat         = '0;
 
 endmodule

@@ -20,6 +20,7 @@ package lgh_pkg;
   localparam int unsigned ASID_W       = 16;
   localparam int unsigned IMM_W        = 12;
   localparam int unsigned ROB_ID_W     = 8;
+  localparam int unsigned DISP_PC_W    = 16;
 
   localparam int unsigned LINE_BYTES   = 64;
   localparam int unsigned LINE_OFF_W   = 6;
@@ -74,6 +75,12 @@ package lgh_pkg;
   localparam int unsigned SNOOP_BOUND     = 48;
 
   localparam int unsigned REG_ADDR_W   = 8;
+  localparam int unsigned REG_COUNT_W  = 32;
+
+  localparam int unsigned ECC_DATA_CHK_W = 8;
+  localparam int unsigned ECC_TAG_CHK_W  = 7;
+  localparam int unsigned ECC_SYN_W      = 8;
+  localparam int unsigned ECC_SRC_N      = 3;
 
   // --------------------------------------------------------------------------
   // Build options (default build)
@@ -114,6 +121,8 @@ package lgh_pkg;
   typedef logic [TXN_W-1:0]        txn_id_t;
   typedef logic [HOME_TAG_W-1:0]   home_tag_t;
   typedef logic [LQ_N-1:0]         lq_vec_t;
+  typedef logic [DISP_PC_W-1:0]    disp_pc_t;
+  typedef logic [REG_COUNT_W-1:0]  count_t;
 
   // Queue positions carry a wrap bit so a full queue differs from an empty one
   typedef struct packed {
@@ -246,8 +255,9 @@ package lgh_pkg;
     mem_op_e op;
     amo_op_e amo;
     logic    sfence_va;
-    logic    sfence_asid;
-    rob_id_t rob_id;
+    logic     sfence_asid;
+    rob_id_t  rob_id;
+    disp_pc_t pc;
   } disp_t;
 
   typedef struct packed {
@@ -364,14 +374,28 @@ package lgh_pkg;
     logic  error;
   } reg_rsp_t;
 
-  localparam logic [REG_ADDR_W-1:0] REG_FEATURE    = 8'h00;
-  localparam logic [REG_ADDR_W-1:0] REG_CONTROL    = 8'h08;
-  localparam logic [REG_ADDR_W-1:0] REG_ECC_STATUS = 8'h10;
-  localparam logic [REG_ADDR_W-1:0] REG_ECC_ADDR   = 8'h18;
-  localparam logic [REG_ADDR_W-1:0] REG_ECC_INJECT = 8'h20;
-  localparam logic [REG_ADDR_W-1:0] REG_ECC_COUNT  = 8'h28;
+  localparam logic [REG_ADDR_W-1:0] REG_FEATURE      = 8'h00;
+  localparam logic [REG_ADDR_W-1:0] REG_CONTROL      = 8'h08;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_STATUS   = 8'h10;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_ADDR     = 8'h18;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_INJECT   = 8'h20;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_COUNT    = 8'h28;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_UCOUNT   = 8'h30;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_INFO     = 8'h38;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_FLIP     = 8'h40;
+  localparam logic [REG_ADDR_W-1:0] REG_SSP_INTERVAL = 8'h48;
+  localparam logic [REG_ADDR_W-1:0] REG_SSP_WAITS    = 8'h50;
+  localparam logic [REG_ADDR_W-1:0] REG_SSP_VIOL     = 8'h58;
+  localparam logic [REG_ADDR_W-1:0] REG_PF_CONFIG    = 8'h60;
+  localparam logic [REG_ADDR_W-1:0] REG_PF_ISSUED    = 8'h68;
+  localparam logic [REG_ADDR_W-1:0] REG_PF_DROPPED   = 8'h70;
+  localparam logic [REG_ADDR_W-1:0] REG_PF_USEFUL    = 8'h78;
 
   localparam logic [31:0] FEATURE_ID = 32'h4c47_4831;
+
+  localparam logic [REG_COUNT_W-1:0] SSP_INTERVAL_RESET = 32'h0010_0000;
+  localparam logic [3:0]         PF_DISTANCE_RESET  = 4'd4;
+  localparam logic [2:0]         PF_DEGREE_RESET    = 3'd2;
 
   typedef struct packed {
     logic irq_en;
@@ -380,20 +404,52 @@ package lgh_pkg;
     logic prefetch_en;
   } ctrl_t;
 
+  typedef enum logic [1:0] {
+    ECC_ARR_DATA    = 2'd0,
+    ECC_ARR_TAG_UP  = 2'd1,
+    ECC_ARR_TAG_LP0 = 2'd2,
+    ECC_ARR_TAG_LP1 = 2'd3
+  } ecc_array_e;
+
+  // Armed injection, applied to the next write of the selected array
   typedef struct packed {
-    logic tag_double;
-    logic tag_single;
-    logic data_double;
-    logic data_single;
+    logic                      arm;
+    ecc_array_e                array;
+    logic [ECC_DATA_CHK_W-1:0] check_flip;
+    logic [XLEN-1:0]           flip;
   } ecc_inject_t;
 
+  // One error report a cycle from each source (update pipe, load pipe 0, 1)
   typedef struct packed {
-    logic   corrected;
-    logic   uncorrectable;
-    logic   tag;
-    logic   poisoned;
-    paddr_t addr;
+    logic                 corrected;
+    logic                 uncorrectable;
+    logic                 tag;
+    logic                 poisoned;
+    ecc_array_e           array;
+    way_idx_t             way;
+    logic [ECC_SYN_W-1:0] syndrome;
+    paddr_t               addr;
   } ecc_event_t;
+
+  typedef struct packed {
+    count_t interval;
+  } ssp_cfg_t;
+
+  typedef struct packed {
+    logic [1:0] waits;
+    logic [1:0] violations;
+  } ssp_stat_t;
+
+  typedef struct packed {
+    logic [3:0] distance;
+    logic [2:0] degree;
+  } pf_cfg_t;
+
+  typedef struct packed {
+    logic [1:0] issued;
+    logic [1:0] dropped;
+    logic [1:0] useful;
+  } pf_stat_t;
 
   // --------------------------------------------------------------------------
   // Coherence port
@@ -865,6 +921,30 @@ package lgh_pkg;
     logic [WB_N-1:0]             valid;
     logic [WB_N-1:0][LINE_W-1:0] line;
   } wb_lines_t;
+
+  // --------------------------------------------------------------------------
+  // Internal: ECC
+  // --------------------------------------------------------------------------
+
+  // (reserved)
+
+  // --------------------------------------------------------------------------
+  // Internal: misaligned split
+  // --------------------------------------------------------------------------
+
+  // (reserved)
+
+  // --------------------------------------------------------------------------
+  // Internal: store-set predictor
+  // --------------------------------------------------------------------------
+
+  // (reserved)
+
+  // --------------------------------------------------------------------------
+  // Internal: prefetcher and ownership probes
+  // --------------------------------------------------------------------------
+
+  // (reserved)
 
   // --------------------------------------------------------------------------
   // Helpers

@@ -13,6 +13,16 @@
 #define LGH_REG_ECC_ADDR            0x18u
 #define LGH_REG_ECC_INJECT          0x20u
 #define LGH_REG_ECC_COUNT           0x28u
+#define LGH_REG_ECC_UCOUNT          0x30u
+#define LGH_REG_ECC_INFO            0x38u
+#define LGH_REG_ECC_FLIP            0x40u
+#define LGH_REG_SSP_INTERVAL        0x48u
+#define LGH_REG_SSP_WAITS           0x50u
+#define LGH_REG_SSP_VIOL            0x58u
+#define LGH_REG_PF_CONFIG           0x60u
+#define LGH_REG_PF_ISSUED           0x68u
+#define LGH_REG_PF_DROPPED          0x70u
+#define LGH_REG_PF_USEFUL           0x78u
 
 /* FEATURE */
 #define LGH_FEATURE_STORE_SET       (1ull << 0)
@@ -34,13 +44,33 @@
 #define LGH_ECC_STATUS_TAG          (1ull << 2)
 #define LGH_ECC_STATUS_POISONED     (1ull << 3)
 
-/* ECC_INJECT, each bit arms one injection */
-#define LGH_ECC_INJECT_DATA_SINGLE  (1ull << 0)
-#define LGH_ECC_INJECT_DATA_DOUBLE  (1ull << 1)
-#define LGH_ECC_INJECT_TAG_SINGLE   (1ull << 2)
-#define LGH_ECC_INJECT_TAG_DOUBLE   (1ull << 3)
+/* ECC_INJECT */
+#define LGH_ECC_INJECT_ARM          (1ull << 0)
+#define LGH_ECC_INJECT_ARRAY_SHIFT  1
+#define LGH_ECC_INJECT_ARRAY_MASK   (0x3ull << 1)
+#define LGH_ECC_INJECT_CHECK_SHIFT  8
+#define LGH_ECC_INJECT_CHECK_MASK   (0xffull << 8)
 
-/* ECC_COUNT */
-#define LGH_ECC_COUNT_MASK          0xffffffffull
+/* ECC target arrays */
+#define LGH_ECC_ARRAY_DATA          0u
+#define LGH_ECC_ARRAY_TAG_UP        1u
+#define LGH_ECC_ARRAY_TAG_LP0       2u
+#define LGH_ECC_ARRAY_TAG_LP1       3u
+
+/* ECC_INFO */
+#define LGH_ECC_INFO_ARRAY_MASK     0x3ull
+#define LGH_ECC_INFO_WAY_SHIFT      4
+#define LGH_ECC_INFO_WAY_MASK       (0x7ull << 4)
+#define LGH_ECC_INFO_SYNDROME_SHIFT 8
+#define LGH_ECC_INFO_SYNDROME_MASK  (0xffull << 8)
+
+/* PF_CONFIG */
+#define LGH_PF_DISTANCE_MASK        0xfull
+#define LGH_PF_DEGREE_SHIFT         8
+#define LGH_PF_DEGREE_MASK          (0x7ull << 8)
+
+/* Counters: ECC_COUNT, ECC_UCOUNT, SSP_WAITS, SSP_VIOL, PF_ISSUED,
+ * PF_DROPPED and PF_USEFUL, write 1 to clear */
+#define LGH_COUNT_MASK              0xffffffffull
 
 #endif

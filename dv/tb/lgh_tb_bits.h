@@ -203,6 +203,7 @@ struct DispSlot {
   bool    sfence_va   = false;
   bool    sfence_asid = false;
   uint8_t rob_id      = 0;
+  uint16_t pc         = 0;
 };
 
 struct LdIssue {
@@ -323,7 +324,7 @@ struct HomeRspo {
 
 constexpr unsigned kPosW      = 7;
 constexpr unsigned kExcW      = 1 + 4 + 64;
-constexpr unsigned kDispW     = 3 + 4 + 1 + 1 + 8;
+constexpr unsigned kDispW     = 3 + 4 + 1 + 1 + 8 + 16;
 constexpr unsigned kLdIssueW  = kPosW + 64 + 12 + 2 + 1;
 constexpr unsigned kStIssueW  = kPosW + 64 + 12 + 2;
 constexpr unsigned kStDataW   = kPosW + 64;
@@ -370,6 +371,7 @@ inline void Pack(Bits* bits, unsigned index, const DispSlot& slot) {
   packer.Put(1, slot.sfence_va);
   packer.Put(1, slot.sfence_asid);
   packer.Put(8, slot.rob_id);
+  packer.Put(16, slot.pc);
 }
 
 inline void Pack(Bits* bits, unsigned index, const LdIssue& issue) {

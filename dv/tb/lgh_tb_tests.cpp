@@ -925,7 +925,7 @@ bool TestRegisters(TestRun* run) {
       Read(0x20, 0),            Read(0x28, 0),
       Write(0x20, 0xf0),        Read(0x20, 0),
       Bad(false, 0x04),         Bad(true, 0x09),
-      Bad(false, 0x30),         Bad(false, 0xf8),
+      Bad(false, 0x80),         Bad(false, 0xf8),
       Read(0x08, control),
   };
   for (const auto& access : accesses) harness.QueueRegister(access);

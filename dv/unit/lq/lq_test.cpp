@@ -39,7 +39,7 @@ constexpr int kXlatW      = 56;
 constexpr int kWbW        = 1 + kPosW + 2 + 4 + 6 + 64 + 2 + 1 + 1 + 56 + kXlatW + 1 + 1;
 constexpr int kReplayW    = 1 + kPosW + kPosW + 64 + 2 + 1 + kXlatW + 1 + 4;
 constexpr int kInfoW      = 8 + kPosW;
-constexpr int kDispW      = 3 + 4 + 1 + 1 + 8;
+constexpr int kDispW      = 3 + 4 + 1 + 1 + 8 + 16;
 constexpr int kViolW      = 1 + kPosW + kPosW + 53 + 8;
 constexpr int kAddrW      = 1 + kPosW + 64 + 56 + 2 + 8 + 69 + 1 + 3;
 constexpr int kStdW       = kPosW + 64;
@@ -454,6 +454,7 @@ void Bench::Step() {
       packer.Put(1, 0);
       packer.Put(1, 0);
       packer.Put(8, disp_rob[slot]);
+      packer.Put(16, 0);
       sq_pos.Set(slot * kPosW, kPosW, disp_sq[slot].Raw());
     }
     dut_->core_lq_disp_valid_i = valid;
