@@ -45,7 +45,7 @@ enum Cause : uint8_t {
 enum CohState : uint8_t { kCohI, kCohS, kCohE, kCohM };
 enum ReqMsg : uint8_t { kGetS = 0, kGetM = 1, kUpgrade = 2, kPutM = 4, kPutE = 5, kPutS = 6 };
 enum SnpMsg : uint8_t { kInv = 0, kFwdGetS = 1, kFwdGetM = 2 };
-enum RspiMsg : uint8_t { kData = 0, kUpgradeAck = 1, kPutAck = 2 };
+enum RspiMsg : uint8_t { kLineData = 0, kUpgradeAck = 1, kPutAck = 2 };
 enum RspoMsg : uint8_t { kInvAck = 0, kSnoopAck = 1, kSnoopData = 2, kCompAck = 3, kWbData = 4 };
 enum RspoClass : uint8_t { kClassSnoop = 0, kClassCompAck = 1, kClassWb = 2 };
 

@@ -571,7 +571,7 @@ void Home::Grant(uint64_t address, Line& line) {
   Txn&           txn  = line.txn;
   const unsigned hart = txn.hart;
   const uint32_t bit  = 1u << hart;
-  uint8_t        msg  = kData;
+  uint8_t        msg  = kLineData;
   uint8_t        grant;
 
   switch (txn.kind) {
@@ -600,7 +600,7 @@ void Home::Grant(uint64_t address, Line& line) {
       break;
   }
   txn.granted = true;
-  SendResponse(hart, msg, txn.mshr, grant, address, msg == kData ? &line.data : nullptr,
+  SendResponse(hart, msg, txn.mshr, grant, address, msg == kLineData ? &line.data : nullptr,
                config_.latency_min, config_.latency_max);
 }
 

@@ -12,167 +12,11 @@
 
 #include "lgh_litmus.h"
 #include "lgh_tb_harness.h"
+#include "lgh_tb_testlib.h"
 
 namespace lgh {
 
 namespace {
-
-// ----------------------------------------------------------------------------
-// Address map
-// ----------------------------------------------------------------------------
-
-constexpr uint64_t kData     = 0x8000'0000ull;  // bare data, VA equals PA
-constexpr uint64_t kMapped   = 0x0000'4000'0000ull;  // translated window
-constexpr uint64_t kMappedPa = 0x9000'0000ull;
-constexpr uint64_t kSetStride = 4096;  // lines one cache set apart
-
-#ifdef LGH_TB_MINIMAL
-constexpr uint64_t kSelected = 0x0;
-#else
-constexpr uint64_t kSelected = 0xf;
-#endif
-
-// FEATURE bits 3:0 are read once per run. An option that is selected but not
-// yet built behaves as if its parameter were clear.
-uint64_t kFeatureBits   = 0;
-bool     kMisalignSplit = false;
-
-const uint8_t kPermRw   = kPermR | kPermW | kPermA | kPermD;
-
-const uint8_t kPermAll  = kPermR | kPermW | kPermX | kPermA | kPermD;
-
-Ctx Bare() { return Ctx{}; }
-
-Ctx Supervisor(uint16_t asid = 1) {
-  Ctx ctx;
-  ctx.priv = kPrivS;
-  ctx.sv48 = true;
-  ctx.asid = asid;
-  return ctx;
-}
-
-// ----------------------------------------------------------------------------
-// Operations
-// ----------------------------------------------------------------------------
-
-ProgOp LoadOp(uint64_t va, unsigned size, bool sign = false, int dest = -1) {
-  ProgOp op;
-  op.kind = Kind::Load;
-  op.va   = va;
-  op.size = size;
-  op.sign = sign;
-  op.dest = dest;
-  return op;
-}
-
-ProgOp StoreOp(uint64_t va, unsigned size, uint64_t data) {
-  ProgOp op;
-  op.kind = Kind::Store;
-  op.va   = va;
-  op.size = size;
-  op.data = data;
-  return op;
-}
-
-ProgOp FenceOp() { return ProgOp{}; }
-
-ProgOp AtomicOp(Kind kind, uint64_t va, unsigned size, uint64_t data, uint8_t amo = 0,
-                int dest = -1) {
-  ProgOp op;
-  op.kind = kind;
-  op.va   = va;
-  op.size = size;
-  op.data = data;
-  op.amo  = amo;
-  op.dest = dest;
-  return op;
-}
-
-ProgOp SfenceOp(uint64_t va, bool by_va, uint16_t asid, bool by_asid) {
-  ProgOp op;
-  op.kind        = Kind::Sfence;
-  op.va          = va;
-  op.size        = 8;
-  op.data        = asid;
-  op.sfence_va   = by_va;
-  op.sfence_asid = by_asid;
-  return op;
-}
-
-bool StoreLike(Kind kind) { return kind == Kind::Store || kind == Kind::Amo || kind == Kind::Sc; }
-
-// Expected physical address and fault of every operation of a phase
-void Resolve(Phase* phase, const PageTables& tables) {
-  for (auto& op : phase->ops) {
-    if (op.kind == Kind::Fence || op.kind == Kind::Sfence) continue;
-    const bool split = kMisalignSplit && (op.kind == Kind::Load || op.kind == Kind::Store);
-    const auto xlat  = tables.Translate(phase->ctx, op.va, op.size, StoreLike(op.kind), split);
-    op.expect        = xlat.exc;
-    op.pa            = xlat.pa;
-  }
-}
-
-Phase MakePhase(const Ctx& ctx, std::vector<ProgOp> ops, const PageTables& tables,
-                bool sync = false) {
-  Phase phase;
-  phase.ctx  = ctx;
-  phase.ops  = std::move(ops);
-  phase.sync = sync;
-  Resolve(&phase, tables);
-  return phase;
-}
-
-unsigned RandomSize(Random* random) { return 1u << random->Range(0, 3); }
-
-uint64_t RandomValue(Random* random) {
-  switch (random->Range(0, 3)) {
-    case 0:  return random->Next() | 0x8080'8080'8080'8080ull;
-    case 1:  return random->Next() & 0x7f7f'7f7f'7f7f'7f7full;
-    default: return random->Next();
-  }
-}
-
-// Random single-hart traffic over a few lines, sizes aligned
-std::vector<ProgOp> RandomOps(Random* random, unsigned count, const std::vector<uint64_t>& lines,
-                              double store_share, double fence_share) {
-  std::vector<ProgOp> ops;
-  for (unsigned i = 0; i < count; i++) {
-    const unsigned size = RandomSize(random);
-    const uint64_t va   = random->Pick(lines) + random->Range(0, 63) / size * size;
-    const double   pick = static_cast<double>(random->Range(0, 999)) / 1000.0;
-    if (pick < fence_share) ops.push_back(FenceOp());
-    else if (pick < fence_share + store_share) ops.push_back(StoreOp(va, size, RandomValue(random)));
-    else ops.push_back(LoadOp(va, size, random->Chance(0.5)));
-  }
-  return ops;
-}
-
-void FillLines(Harness* harness, Random* random, uint64_t pa, unsigned lines) {
-  for (unsigned i = 0; i < lines * 8; i++) harness->InitMemory(pa + i * 8, 8, random->Next());
-}
-
-// ----------------------------------------------------------------------------
-// Running and reporting
-// ----------------------------------------------------------------------------
-
-bool Finish(TestRun*, Harness* harness, Report* report, bool ok) {
-  ok = ok && report->Ok();
-  std::printf("  cycles %llu, snoops %llu, max snoop latency %u, recalls %llu\n",
-              static_cast<unsigned long long>(harness->Cycle()),
-              static_cast<unsigned long long>(harness->HomeNode().Snoops()),
-              harness->HomeNode().MaxSnoopLatency(),
-              static_cast<unsigned long long>(harness->HomeNode().Recalls()));
-  for (const auto& line : report->Messages()) std::printf("  %s\n", line.c_str());
-  return ok;
-}
-
-TestConfig BaseConfig(TestRun* run, unsigned harts) {
-  TestConfig config;
-  config.harts      = harts;
-  config.seed       = run->seed;
-  config.core.trace = run->trace;
-  return config;
-}
 
 // ----------------------------------------------------------------------------
 // Single-hart basics
@@ -761,118 +605,6 @@ bool RunLitmus(TestRun* run, const std::string& name, unsigned iterations) {
   return Finish(run, &harness, &report, ok);
 }
 
-// ----------------------------------------------------------------------------
-// Random multi-hart TSO runs
-// ----------------------------------------------------------------------------
-
-struct Footprint {
-  std::vector<Location> locations;
-  std::vector<uint64_t> lines;
-};
-
-// Lines one set apart, so that more lines than ways compete for one set
-Footprint SameSetFootprint(Random* random, unsigned lines) {
-  Footprint footprint;
-  for (unsigned line = 0; line < lines; line++) {
-    const uint64_t base = kData + line * kSetStride;
-    footprint.lines.push_back(base >> 6);
-    for (unsigned word = 0; word < 8; word += 2) {
-      const unsigned size = RandomSize(random);
-      footprint.locations.push_back({base + word * 8 + random->Range(0, 8 / size - 1) * size, size});
-    }
-  }
-  return footprint;
-}
-
-std::vector<ProgOp> TsoOps(Random* random, unsigned count, const Footprint& footprint,
-                           std::map<uint64_t, uint64_t>* counters, bool atomics) {
-  std::vector<ProgOp> ops;
-  for (unsigned i = 0; i < count; i++) {
-    const Location& location = random->Pick(footprint.locations);
-    const uint64_t  limit    = location.size >= 8 ? ~0ull : (1ull << (8 * location.size)) - 1;
-    uint64_t&       counter  = (*counters)[location.address];
-    const unsigned  pick     = static_cast<unsigned>(random->Range(0, 99));
-    const bool      fresh    = counter < limit;
-    const bool      wide     = location.size >= 4;
-    if (pick < 4) {
-      ops.push_back(FenceOp());
-    } else if (pick < 45 && fresh) {
-      ops.push_back(StoreOp(location.address, location.size, ++counter));
-    } else if (atomics && wide && pick < 52 && fresh) {
-      ops.push_back(AtomicOp(Kind::Amo, location.address, location.size, ++counter, 0));
-    } else if (atomics && wide && pick < 56 && fresh) {
-      ops.push_back(AtomicOp(Kind::Lr, location.address, location.size, 0));
-      ops.push_back(AtomicOp(Kind::Sc, location.address, location.size, ++counter));
-    } else {
-      ops.push_back(LoadOp(location.address, location.size, random->Chance(0.3)));
-    }
-  }
-  ops.push_back(FenceOp());
-  return ops;
-}
-
-bool RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count, bool translate,
-            bool atomics, const HomeConfig& home) {
-  Report     report;
-  TestConfig config       = BaseConfig(run, harts);
-  config.single_reference = false;
-  config.tso_check        = true;
-  config.home             = home;
-  config.core.flush_rate  = 0.01;
-  config.max_cycles       = 400000;
-  Harness    harness(config, run->context, &report);
-  Random     random(run->seed);
-  Footprint  footprint = SameSetFootprint(&random, lines);
-  harness.HomeNode().AddRecallLines(footprint.lines);
-
-  // Identity map through 2 MiB leaves when translated
-  Ctx ctx = Bare();
-  if (translate) {
-    ctx = Supervisor();
-    for (uint64_t mega = 0; mega < 4; mega++)
-      harness.Tables().Map(1, kData + mega * 0x20'0000, kData + mega * 0x20'0000, 1, kPermRw);
-  }
-  std::map<uint64_t, uint64_t> counters;
-  for (unsigned hart = 0; hart < harts; hart++)
-    harness.CoreOf(hart).SetProgram(
-        {MakePhase(ctx, TsoOps(&random, static_cast<unsigned>(count * run->scale), footprint,
-                               &counters, atomics),
-                   harness.Tables())});
-  bool ok = harness.Run();
-  run->measures.push_back("snoop_latency_max_" + std::to_string(harts) + "hart " +
-                          std::to_string(harness.HomeNode().MaxSnoopLatency()));
-  return Finish(run, &harness, &report, ok);
-}
-
-HomeConfig RecallingHome() {
-  HomeConfig home;
-  home.recall_rate = 0.02;
-  home.stray_rate  = 0.01;
-  return home;
-}
-
-// ----------------------------------------------------------------------------
-// Reset and registers
-// ----------------------------------------------------------------------------
-
-// CONTROL bits 2:0 follow the built options (prefetcher, predictor, ECC
-// scrub) and bit 3, which belongs to no option, resets to 1
-uint64_t ControlReset() {
-  return (kFeatureBits >> 1 & 1) | (kFeatureBits & 1) << 1 | (kFeatureBits & 4) | 8;
-}
-
-RegAccess Read(uint8_t address, uint64_t expect, uint64_t mask = ~0ull) {
-  return {{false, address, 0}, true, expect, false, mask};
-}
-
-RegAccess Write(uint8_t address, uint64_t data) { return {{true, address, data}, false, 0, false}; }
-
-RegAccess Bad(bool write, uint8_t address) { return {{write, address, 0}, true, 0, true}; }
-
-std::vector<RegAccess> RegisterChecks() {
-  const uint64_t feature = (0x4c474831ull << 32) | kFeatureBits;
-  return {Read(0x00, feature), Read(0x08, ControlReset())};
-}
 
 bool TestReset(TestRun* run) {
   Report     report;
@@ -1168,41 +900,60 @@ bool ProbeFeatures(TestRun* run) {
 // Table
 // ----------------------------------------------------------------------------
 
+namespace {
+
+// Entries of other files, gathered during static initialization
+std::vector<TestEntry>& AddedTests() {
+  static std::vector<TestEntry> added;
+  return added;
+}
+
+}  // namespace
+
+TestTable::TestTable(std::vector<TestEntry> entries) {
+  auto& added = AddedTests();
+  added.insert(added.end(), entries.begin(), entries.end());
+}
+
 const std::vector<TestEntry>& Tests() {
-  static const std::vector<TestEntry> tests = {
-      {"basic", TestBasic},
-      {"forward", TestForward},
-      {"commit_race", TestCommitRace},
-      {"faults", TestFaults},
-      {"permissions", TestPermissions},
-      {"sfence", TestSfence},
-      {"sq_full", TestSqFull},
-      {"lq_full", TestLqFull},
-      {"fence_full_sb", TestFenceFullSb},
-      {"fence_full_sb_4", TestFenceFullSb4},
-      {"inv_race", TestInvRace},
-      {"aba", TestAba},
-      {"litmus_mp", [](TestRun* run) { return RunLitmus(run, "MP", 200); }},
-      {"litmus_sb", [](TestRun* run) { return RunLitmus(run, "SB", 300); }},
-      {"litmus_iriw", [](TestRun* run) { return RunLitmus(run, "IRIW", 150); }},
-      {"litmus_2p2w", [](TestRun* run) { return RunLitmus(run, "2+2W", 200); }},
-      {"litmus_corr", [](TestRun* run) { return RunLitmus(run, "CoRR", 200); }},
-      {"litmus_wrc", [](TestRun* run) { return RunLitmus(run, "WRC", 150); }},
-      {"litmus_sb_fences", [](TestRun* run) { return RunLitmus(run, "SB+fences", 150); }},
-      {"litmus_amo", [](TestRun* run) { return RunLitmus(run, "AMO-add", 100); }},
-      {"litmus_lrsc", [](TestRun* run) { return RunLitmus(run, "LR-SC", 100); }},
-      {"tso_random_2", [](TestRun* run) { return RunTso(run, 2, 12, 1200, false, false, RecallingHome()); }},
-      {"tso_random_4", [](TestRun* run) { return RunTso(run, 4, 10, 800, true, false, RecallingHome()); }},
-      {"tso_atomics", [](TestRun* run) { return RunTso(run, 3, 10, 600, false, true, RecallingHome()); }},
-      {"slow_home", TestSlowHome},
-      {"reset_mid", TestReset},
-      {"registers", TestRegisters},
-      {"ecc_correct", TestEcc},
-      {"atomics", TestAtomics},
-      {"misaligned", TestMisaligned},
-      {"measure_load_to_use", TestLoadToUse},
-      {"measure_throughput", TestThroughput},
-  };
+  static const std::vector<TestEntry> tests = [] {
+    std::vector<TestEntry> all = {
+        {"basic", TestBasic},
+        {"forward", TestForward},
+        {"commit_race", TestCommitRace},
+        {"faults", TestFaults},
+        {"permissions", TestPermissions},
+        {"sfence", TestSfence},
+        {"sq_full", TestSqFull},
+        {"lq_full", TestLqFull},
+        {"fence_full_sb", TestFenceFullSb},
+        {"fence_full_sb_4", TestFenceFullSb4},
+        {"inv_race", TestInvRace},
+        {"aba", TestAba},
+        {"litmus_mp", [](TestRun* run) { return RunLitmus(run, "MP", 200); }},
+        {"litmus_sb", [](TestRun* run) { return RunLitmus(run, "SB", 300); }},
+        {"litmus_iriw", [](TestRun* run) { return RunLitmus(run, "IRIW", 150); }},
+        {"litmus_2p2w", [](TestRun* run) { return RunLitmus(run, "2+2W", 200); }},
+        {"litmus_corr", [](TestRun* run) { return RunLitmus(run, "CoRR", 200); }},
+        {"litmus_wrc", [](TestRun* run) { return RunLitmus(run, "WRC", 150); }},
+        {"litmus_sb_fences", [](TestRun* run) { return RunLitmus(run, "SB+fences", 150); }},
+        {"litmus_amo", [](TestRun* run) { return RunLitmus(run, "AMO-add", 100); }},
+        {"litmus_lrsc", [](TestRun* run) { return RunLitmus(run, "LR-SC", 100); }},
+        {"tso_random_2", [](TestRun* run) { return RunTso(run, 2, 12, 1200, false, false, RecallingHome()); }},
+        {"tso_random_4", [](TestRun* run) { return RunTso(run, 4, 10, 800, true, false, RecallingHome()); }},
+        {"tso_atomics", [](TestRun* run) { return RunTso(run, 3, 10, 600, false, true, RecallingHome()); }},
+        {"slow_home", TestSlowHome},
+        {"reset_mid", TestReset},
+        {"registers", TestRegisters},
+        {"ecc_correct", TestEcc},
+        {"atomics", TestAtomics},
+        {"misaligned", TestMisaligned},
+        {"measure_load_to_use", TestLoadToUse},
+        {"measure_throughput", TestThroughput},
+    };
+    all.insert(all.end(), AddedTests().begin(), AddedTests().end());
+    return all;
+  }();
   return tests;
 }
 

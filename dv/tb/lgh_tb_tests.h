@@ -29,6 +29,12 @@ struct TestEntry {
 
 const std::vector<TestEntry>& Tests();
 
+// A test file other than lgh_tb_tests.cpp adds its entries to the table with
+// one static TestTable
+struct TestTable {
+  explicit TestTable(std::vector<TestEntry> entries);
+};
+
 // Reads FEATURE from a fresh block and sets the option expectations
 bool ProbeFeatures(TestRun* run);
 

@@ -1,0 +1,102 @@
+// ----------------------------------------------------------------------------
+// lgh_tb_testlib.h
+// Helpers shared by the top-level test files
+// ----------------------------------------------------------------------------
+
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <vector>
+
+#include "lgh_tb_harness.h"
+#include "lgh_tb_tests.h"
+
+namespace lgh {
+
+// ----------------------------------------------------------------------------
+// Address map
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kData      = 0x8000'0000ull;      // bare data, VA equals PA
+constexpr uint64_t kMapped    = 0x0000'4000'0000ull;  // translated window
+constexpr uint64_t kMappedPa  = 0x9000'0000ull;
+constexpr uint64_t kSetStride = 4096;  // lines one cache set apart
+
+#ifdef LGH_TB_MINIMAL
+constexpr uint64_t kSelected = 0x0;
+#else
+constexpr uint64_t kSelected = 0xf;
+#endif
+
+// FEATURE bits 3:0 are read once per run. An option that is selected but not
+// yet built behaves as if its parameter were clear.
+extern uint64_t kFeatureBits;
+extern bool     kMisalignSplit;
+
+constexpr uint8_t kPermRw  = kPermR | kPermW | kPermA | kPermD;
+constexpr uint8_t kPermAll = kPermR | kPermW | kPermX | kPermA | kPermD;
+
+Ctx Bare();
+Ctx Supervisor(uint16_t asid = 1);
+
+// ----------------------------------------------------------------------------
+// Operations and phases
+// ----------------------------------------------------------------------------
+
+ProgOp LoadOp(uint64_t va, unsigned size, bool sign = false, int dest = -1);
+ProgOp StoreOp(uint64_t va, unsigned size, uint64_t data);
+ProgOp FenceOp();
+ProgOp AtomicOp(Kind kind, uint64_t va, unsigned size, uint64_t data, uint8_t amo = 0,
+                int dest = -1);
+ProgOp SfenceOp(uint64_t va, bool by_va, uint16_t asid, bool by_asid);
+bool   StoreLike(Kind kind);
+
+// Expected physical address and fault of every operation of a phase
+void  Resolve(Phase* phase, const PageTables& tables);
+Phase MakePhase(const Ctx& ctx, std::vector<ProgOp> ops, const PageTables& tables,
+                bool sync = false);
+
+unsigned            RandomSize(Random* random);
+uint64_t            RandomValue(Random* random);
+std::vector<ProgOp> RandomOps(Random* random, unsigned count, const std::vector<uint64_t>& lines,
+                              double store_share, double fence_share);
+void                FillLines(Harness* harness, Random* random, uint64_t pa, unsigned lines);
+
+// ----------------------------------------------------------------------------
+// Running and reporting
+// ----------------------------------------------------------------------------
+
+bool       Finish(TestRun* run, Harness* harness, Report* report, bool ok);
+TestConfig BaseConfig(TestRun* run, unsigned harts);
+
+// ----------------------------------------------------------------------------
+// Random multi-hart TSO runs
+// ----------------------------------------------------------------------------
+
+struct Footprint {
+  std::vector<Location> locations;
+  std::vector<uint64_t> lines;
+};
+
+// Lines one set apart, so that more lines than ways compete for one set
+Footprint           SameSetFootprint(Random* random, unsigned lines);
+std::vector<ProgOp> TsoOps(Random* random, unsigned count, const Footprint& footprint,
+                           std::map<uint64_t, uint64_t>* counters, bool atomics);
+bool                RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count,
+                           bool translate, bool atomics, const HomeConfig& home);
+HomeConfig          RecallingHome();
+
+// ----------------------------------------------------------------------------
+// Registers
+// ----------------------------------------------------------------------------
+
+// CONTROL bits 2:0 follow the built options (prefetcher, predictor, ECC
+// scrub) and bit 3, which belongs to no option, resets to 1
+uint64_t               ControlReset();
+RegAccess              Read(uint8_t address, uint64_t expect, uint64_t mask = ~0ull);
+RegAccess              Write(uint8_t address, uint64_t data);
+RegAccess              Bad(bool write, uint8_t address);
+std::vector<RegAccess> RegisterChecks();
+
+}  // namespace lgh
