@@ -51,6 +51,13 @@ uint64_t SizeMask(unsigned size) { return size >= 8 ? ~0ull : (1ull << (8 * size
 
 }  // namespace
 
+uint64_t ProgramPc(const Phase& phase, size_t index) {
+  const ProgOp& op = phase.ops.at(index);
+  if (op.pc >= 0) return static_cast<uint64_t>(op.pc);
+  const size_t position = phase.loop_ops ? index % phase.loop_ops : index;
+  return kPcBase + 4 * position;
+}
+
 Core::Core(unsigned hart, const CoreConfig& config, uint64_t seed, Report* report)
     : hart_(hart), config_(config), random_(seed), report_(report) {}
 
@@ -283,6 +290,7 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
       drive->disp[slot].sfence_va   = op.sfence_va;
       drive->disp[slot].sfence_asid = op.sfence_asid;
       drive->disp[slot].rob_id      = entry.rob_id;
+      drive->disp[slot].pc          = static_cast<uint16_t>(ProgramPc(phases_[phase_], entry.index) >> 1);
       expected_slots_[slot]         = static_cast<int>(rob_.size());
       rob_.push_back(entry);
     }

@@ -31,6 +31,7 @@ struct ProgOp {
   bool     sfence_va   = false;
   bool     sfence_asid = false;
   int      dest        = -1;  // litmus register
+  int64_t  pc          = -1;  // instruction address, or -1 for one from the position
 
   // Expected translation, filled by the test
   Exc      expect;
@@ -47,7 +48,14 @@ struct Phase {
   std::vector<ProgOp>   ops;
   std::function<void()> before;  // runs once the hart is idle, before dispatch
   bool                  sync = false;  // every hart starts the phase together
+  size_t                loop_ops = 0;  // default pcs repeat with this period when set
 };
+
+constexpr uint64_t kPcBase = 0x1000;
+
+// Instruction address of an operation, by default kPcBase plus four bytes per
+// position, so that every iteration of a loop body reuses its addresses
+uint64_t ProgramPc(const Phase& phase, size_t index);
 
 // Flop outputs seen at the start of a cycle, and the comb outputs after
 struct CoreView {
