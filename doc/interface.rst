@@ -763,7 +763,128 @@ This section is reserved for the misaligned option.
 14. Store-Set Predictor
 =======================
 
-This section is reserved for the store-set predictor.
+With ``STORE_SET_EN``, the store-set predictor (``lgh_ssp``) holds back a load
+that has been caught reading ahead of an older store to the same bytes, until
+that store's address is known. It contains a store-set ID table (SSIT) and a
+last-fetched-store table (LFST). An SSIT entry is a valid bit and a 6-bit
+store-set ID. The LFST has one entry per store-set ID, holding a valid bit and
+the SQ position of the youngest dispatched store of the set whose address is
+not yet known. A prediction only delays a load and never changes a value.
+
+The figures of the predictor are listed below.
+
+==============================  ===============================================
+Item                            Value
+==============================  ===============================================
+SSIT                            1,024 entries, 16 cleared per cycle
+LFST                            64 entries
+SSIT index                      ``pc[9:0] ^ {4'b0, pc[15:10]}``
+Prediction in place             2 cycles after the dispatch cycle
+Sweep                           64 cycles
+Training write                  Within 4 cycles after the violation
+==============================  ===============================================
+
+14.1 Lookup at dispatch
+-----------------------
+
+Every load and store of an accepted dispatch looks up the SSIT entry at the
+index computed from its ``pc`` field (bits 16:1 of the instruction address).
+A store whose entry is valid becomes the last store of its set, and the LFST
+entry of that set is loaded with the store's SQ position. A load whose entry
+is valid, and whose set has a valid LFST entry, is predicted to wait for that
+store. Within one dispatch, a load sees the stores of earlier slots of the
+same dispatch. AMO, LR, SC, FENCE and SFENCE.VMA neither look up nor update
+the tables.
+
+Dispatch is never held by the predictor. The prediction of a load is in place
+from the second cycle after its dispatch cycle, so a load issued in the cycle
+after its dispatch is not held. A load dispatched in a flush cycle (which is
+not accepted) or in the cycle before a flush gets no prediction, and a store
+dispatched in the cycle before a flush does not update the LFST.
+
+14.2 Waiting and release
+------------------------
+
+A load that has a prediction and is issued or replayed while its predicted
+store's address is unknown neither reads the cache nor returns a result. It
+parks in the LQ until the store's address is written into the SQ, and then
+replays like any parked load and completes. The address is written when the
+store leaves the store pipe without a DTLB miss, with or without a fault. A
+store address that misses the DTLB releases the load only at its replay. This
+is the one case in which a load waits for an older store whose address is
+unknown (section 3.1).
+
+A flush that removes the predicted store also removes every load that waits
+for it, because the store is older. A store commits only after its address is
+known, so a committed store never holds a load. A load dispatched after its
+predicted store has been flushed, has committed or has its address is never
+held by that store.
+
+With CONTROL bit 1 clear, a load dispatched in that cycle or later is never
+held. Lookups, training and both counters continue.
+
+14.3 Training
+-------------
+
+A store-to-load ordering violation (rule 5) trains the predictor. The pair
+trained is the store whose address found the violation and the oldest
+overlapping younger load that had executed. Their SSIT entries, as read at
+their dispatch, decide the update, as the table gives.
+
+=====================  =====================  =================================
+Load entry             Store entry            Update
+=====================  =====================  =================================
+Invalid                Invalid                Both get the new ID
+                                              ``s[5:0] ^ {2'b0, s[9:6]}``,
+                                              where ``s`` is the store's index
+Valid                  Invalid                The store gets the load's ID
+Invalid                Valid                  The load gets the store's ID
+Valid                  Valid, other ID        Both get the smaller ID
+Valid                  Valid, same ID         None
+=====================  =====================  =================================
+
+A violation found while a previous update is still being written, or during
+a sweep, does not train. It is still counted.
+
+14.4 Clearing
+-------------
+
+An LFST entry is cleared when its store's address is written into the SQ,
+when its store is flushed, and when a sweep starts. The store's commit needs
+no separate clear, because its address is always known first.
+
+A sweep clears the whole LFST in its first cycle and the SSIT in 64 cycles.
+While a sweep runs, every lookup finds no set, the LFST stays empty, and
+violations do not train. A sweep runs in the cycles 0 to 63 after reset, where
+cycle 0 is the first cycle after reset, so a load dispatched in cycle 64 or
+later can be predicted. Dispatch is not held during the sweep (section 9).
+
+With SSP_INTERVAL not 0, a sweep starts whenever SSP_INTERVAL cycles have
+passed since the end of the previous sweep. A write to SSP_INTERVAL restarts
+the count. With SSP_INTERVAL 0 only the sweep after reset runs. The reset
+value is ``0x100000``.
+
+14.5 Counters
+-------------
+
+SSP_WAITS counts the loads parked on a predicted store, at most once per load
+and dispatch. SSP_VIOL counts the store-to-load ordering violations, one for
+every store address that finds at least one overlapping younger load that has
+executed. It counts with CONTROL bit 1 set or clear. Each violation raises
+exactly one squash, unless an older squash or a flush removes its load first.
+
+14.6 Trained loop
+-----------------
+
+Consider a loop of at least 16 iterations in which each iteration has one
+store and then one load of the same 8 bytes, with the same ``pc`` values in
+every iteration and with different SSIT indexes for the store and the load.
+The store address is issued 20 or more cycles after the store's dispatch and
+the load 2 to 4 cycles after its own dispatch, and store data comes with the
+store address. With CONTROL bit 1 clear and an untrained predictor, the loop
+takes one squash per iteration. With CONTROL bit 1 set, and started after the
+sweep, it takes at most 2 squashes in total. In both runs SSP_VIOL rises by the
+number of squashes.
 
 15. Prefetcher and Ownership Probes
 ===================================
