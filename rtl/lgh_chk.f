@@ -3,6 +3,7 @@ rtl/chk/lgh_store_pipe_chk.sv
 rtl/chk/lgh_load_pipe_chk.sv
 rtl/chk/lgh_sq_chk.sv
 rtl/chk/lgh_lq_chk.sv
+rtl/chk/lgh_ssp_chk.sv
 rtl/chk/lgh_sb_chk.sv
 rtl/chk/lgh_dcache_chk.sv
 rtl/chk/lgh_update_pipe_chk.sv

@@ -25,6 +25,7 @@ module lgh_load_pipe
     input  lq_replay_t lq_lp_replay_la_i,
     output lq_pos_t    lp_lq_info_idx_la_o,
     input  lq_info_t   lq_lp_info_la_i,
+    input  ssp_wait_t  ssp_lp_wait_la_i,
 
     // Cache arrays
     output lp_dc_req_t  lp_dc_req_la_o,
@@ -191,6 +192,12 @@ module lgh_load_pipe
     la_ctl.exc      = agu_exc;
     la_ctl.park     = la_denied;
     la_ctl.wake     = WAKE_NEXT;
+    // Predicted store without an address
+    if (ssp_lp_wait_la_i.valid) begin
+      la_ctl.park     = 1'b1;
+      la_ctl.wake     = WAKE_STORE_ADDR;
+      la_ctl.wake_tag = ssp_lp_wait_la_i.sq.idx;
+    end
   end
 
   // LA to LT register
@@ -585,7 +592,8 @@ module lgh_load_pipe
           tlb_lp_result_lt_i.miss,
           mshr_lp_rsp_lw_i.full,
           core_lp_flush_i.sq,
-          sp_lp_viol_sm_i.sq
+          sp_lp_viol_sm_i.sq,
+          ssp_lp_wait_la_i.sq.wrap
       };
   /* verilator lint_on UNUSEDSIGNAL */
 

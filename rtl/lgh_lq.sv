@@ -47,7 +47,10 @@ module lgh_lq
     // MSHR release and squash request
     output lq_vec_t lq_mshr_free_o,
     output logic    lq_core_squash_valid_o,
-    output squash_t lq_core_squash_o
+    output squash_t lq_core_squash_o,
+
+    // Loads marked by the store in SM, for predictor training
+    output lq_vec_t lq_ssp_viol_o
 );
 
   localparam int unsigned PTR_W = LQ_IDX_W + 1;
@@ -551,6 +554,8 @@ module lgh_lq
            (lp_lq_wb_lw_i[wb_pipe[entry]].inv_hit && !exempt[entry]));
     end
   end
+
+  assign lq_ssp_viol_o = viol_mark;
 
   // A commit in the same cycle frees the entry first, so a load that
   // commits is never marked.

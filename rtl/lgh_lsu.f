@@ -6,6 +6,9 @@ rtl/lgh_dtlb.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
 rtl/lgh_lq.sv
+rtl/lgh_ssp_ssit.sv
+rtl/lgh_ssp_viol.sv
+rtl/lgh_ssp.sv
 rtl/lgh_sq_fwd.sv
 rtl/lgh_sq.sv
 rtl/lgh_sb.sv

@@ -215,6 +215,10 @@ module lgh_lsu
   ssp_stat_t                    ssp_regs_stat;
   pf_stat_t                     pf_regs_stat;
 
+  // Store-set predictor
+  lq_vec_t                      lq_ssp_viol;
+  ssp_wait_t    [LP_N-1:0]      ssp_lp_wait_la;
+
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
@@ -257,7 +261,8 @@ module lgh_lsu
       .sq_lq_ord_done_i      (lsu_core_ord_done_valid_o),
       .lq_mshr_free_o        (lq_mshr_free),
       .lq_core_squash_valid_o(lsu_core_squash_valid_o),
-      .lq_core_squash_o      (lsu_core_squash_o)
+      .lq_core_squash_o      (lsu_core_squash_o),
+      .lq_ssp_viol_o         (lq_ssp_viol)
   );
 
   // --------------------------------------------------------------------------
@@ -301,6 +306,41 @@ module lgh_lsu
       .sq_core_ord_done_valid_o(lsu_core_ord_done_valid_o),
       .sq_core_ord_done_o     (lsu_core_ord_done_o)
   );
+
+  // --------------------------------------------------------------------------
+  // Store-set predictor
+  // --------------------------------------------------------------------------
+
+  if (STORE_SET_EN) begin : g_ssp
+    lgh_ssp u_ssp (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .core_ssp_disp_valid_i(core_lsu_disp_valid_i),
+        .core_ssp_disp_i      (core_lsu_disp_i),
+        .lsu_ssp_disp_ready_i (lsu_core_disp_ready_o),
+        .lq_ssp_disp_pos_i    (lq_disp_pos),
+        .sq_ssp_disp_pos_i    (sq_disp_pos),
+        .core_ssp_flush_valid_i(core_lsu_flush_valid_i),
+        .core_ssp_flush_sq_i  (core_lsu_flush_i.sq),
+        .sp_ssp_addr_sm_i     (sp_sq_wr_sm),
+        .sp_ssp_viol_sm_i     (sp_viol_sm),
+        .lq_ssp_viol_i        (lq_ssp_viol),
+        .lp_ssp_wb_lw_i       (lp_lq_wb_lw),
+        .lp_ssp_idx_la_i      (lp_lq_info_idx_la),
+        .ssp_lp_wait_la_o     (ssp_lp_wait_la),
+        .regs_ssp_enable_i    (regs_ctrl.predictor_en),
+        .regs_ssp_cfg_i       (regs_ssp_cfg),
+        .ssp_regs_stat_o      (ssp_regs_stat)
+    );
+  end else begin : g_no_ssp
+    // Loads never wait for a prediction, and the pc field stays unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    lq_vec_t unused_ssp;
+    assign unused_ssp = lq_ssp_viol;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign ssp_lp_wait_la = '0;
+    assign ssp_regs_stat  = '0;
+  end
 
   // --------------------------------------------------------------------------
   // Store buffer
@@ -353,6 +393,7 @@ module lgh_lsu
         .lq_lp_replay_la_i      (lq_lp_replay_la[pipe]),
         .lp_lq_info_idx_la_o    (lp_lq_info_idx_la[pipe]),
         .lq_lp_info_la_i        (lq_lp_info_la[pipe]),
+        .ssp_lp_wait_la_i       (ssp_lp_wait_la[pipe]),
         .lp_dc_req_la_o         (lp_dc_req_la[pipe]),
         .dc_lp_gnt_la_i         (dc_lp_gnt_la[pipe]),
         .dc_lp_rd_lt_i          (dc_lp_rd_lt[pipe]),
@@ -631,7 +672,6 @@ module lgh_lsu
   // Optional units not built report no events
   assign ecc_regs_event       = '0;
   assign ecc_regs_inject_used = 1'b0;
-  assign ssp_regs_stat        = '0;
   assign pf_regs_stat         = '0;
 
 endmodule

@@ -938,7 +938,47 @@ package lgh_pkg;
   // Internal: store-set predictor
   // --------------------------------------------------------------------------
 
-  // (reserved)
+  localparam int unsigned SSIT_IDX_W   = 10;
+  localparam int unsigned SSID_W       = 6;
+  localparam int unsigned SSIT_ROWS    = 64;
+  localparam int unsigned SSIT_ROW_W   = 6;
+  localparam int unsigned SSIT_LANES   = 16;
+  localparam int unsigned SSIT_LANE_W  = 4;
+  localparam int unsigned SSIT_ENTRY_W = SSID_W + 1;
+
+  typedef logic [SSIT_IDX_W-1:0] ssit_idx_t;
+  typedef logic [SSID_W-1:0]     ssid_t;
+
+  typedef struct packed {
+    logic  valid;
+    ssid_t ssid;
+  } ssit_entry_t;
+
+  // Row write to every SSIT copy, by the sweep or by training
+  typedef struct packed {
+    logic                              valid;
+    logic [SSIT_ROW_W-1:0]             row;
+    logic [SSIT_LANES-1:0]             lanes;
+    ssit_entry_t [SSIT_LANES-1:0]      data;
+  } ssit_wr_t;
+
+  // Predicted store a load waits for
+  typedef struct packed {
+    logic    valid;
+    sq_pos_t sq;
+  } ssp_wait_t;
+
+  // Store-to-load ordering violation chosen for training
+  typedef struct packed {
+    logic    valid;
+    lq_pos_t lq;
+    sq_pos_t sq;
+  } ssp_viol_t;
+
+  // Index folds PC bits 16:11 onto bits 10:1
+  function automatic ssit_idx_t ssit_index(disp_pc_t pc);
+    return pc[SSIT_IDX_W-1:0] ^ ssit_idx_t'(pc[DISP_PC_W-1:SSIT_IDX_W]);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Internal: prefetcher and ownership probes

@@ -1,0 +1,439 @@
+// ----------------------------------------------------------------------------
+// lgh_ssp.sv
+// Store-set memory-dependence predictor
+// ----------------------------------------------------------------------------
+
+module lgh_ssp
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input logic    [DISP_N-1:0] core_ssp_disp_valid_i,
+    input disp_t   [DISP_N-1:0] core_ssp_disp_i,
+    input logic                 lsu_ssp_disp_ready_i,
+    input lq_pos_t [DISP_N-1:0] lq_ssp_disp_pos_i,
+    input sq_pos_t [DISP_N-1:0] sq_ssp_disp_pos_i,
+
+    // Flush
+    input logic    core_ssp_flush_valid_i,
+    input sq_pos_t core_ssp_flush_sq_i,
+
+    // Store addresses and violations. Only the position and the park flag
+    // of an address are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sp_sq_wr_t            sp_ssp_addr_sm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input sp_viol_t             sp_ssp_viol_sm_i,
+    input lq_vec_t              lq_ssp_viol_i,
+    input lp_lq_wb_t [LP_N-1:0] lp_ssp_wb_lw_i,
+
+    // Load pipes
+    input  lq_pos_t   [LP_N-1:0] lp_ssp_idx_la_i,
+    output ssp_wait_t [LP_N-1:0] ssp_lp_wait_la_o,
+
+    // Registers
+    input  logic      regs_ssp_enable_i,
+    input  ssp_cfg_t  regs_ssp_cfg_i,
+    output ssp_stat_t ssp_regs_stat_o
+);
+
+  typedef logic [SSIT_ROW_W-1:0] row_t;
+
+  typedef struct packed {
+    logic        load_write;
+    ssit_idx_t   load_idx;
+    logic        store_write;
+    ssit_idx_t   store_idx;
+    ssit_entry_t entry;
+  } train_t;
+
+  function automatic logic sq_at_or_after(sq_pos_t sq, sq_pos_t limit);
+    return (sq.wrap == limit.wrap) ? (sq.idx >= limit.idx) : (sq.idx < limit.idx);
+  endfunction
+
+  logic addr_event;
+
+  assign addr_event = sp_ssp_addr_sm_i.valid && !sp_ssp_addr_sm_i.park;
+
+  // --------------------------------------------------------------------------
+  // Sweep and clear interval
+  // --------------------------------------------------------------------------
+
+  logic   sweep_q;
+  row_t   sweep_row_q;
+  count_t interval_q;
+  count_t interval_count_q;
+  logic   interval_changed;
+  logic   interval_due;
+
+  assign interval_changed = regs_ssp_cfg_i.interval != interval_q;
+  assign interval_due = !sweep_q && !interval_changed && regs_ssp_cfg_i.interval != '0 &&
+      interval_count_q + count_t'(1) >= regs_ssp_cfg_i.interval;
+
+  // The sweep is running out of reset and clears row 0 in the first cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q          <= 1'b1;
+      sweep_row_q      <= '0;
+      interval_q       <= SSP_INTERVAL_RESET;
+      interval_count_q <= '0;
+    end else begin
+      interval_q <= regs_ssp_cfg_i.interval;
+      if (sweep_q) begin
+        sweep_row_q      <= sweep_row_q + row_t'(1);
+        sweep_q          <= sweep_row_q != row_t'(SSIT_ROWS - 1);
+        interval_count_q <= '0;
+      end else if (interval_due) begin
+        sweep_q          <= 1'b1;
+        sweep_row_q      <= '0;
+        interval_count_q <= '0;
+      end else if (interval_changed) begin
+        interval_count_q <= '0;
+      end else begin
+        interval_count_q <= interval_count_q + count_t'(1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Training
+  // --------------------------------------------------------------------------
+
+  ssp_viol_t              viol;
+  ssit_idx_t   [LQ_N-1:0] lq_index_q;
+  ssit_entry_t [LQ_N-1:0] lq_entry_q;
+  ssit_idx_t   [SQ_N-1:0] sq_index_q;
+  ssit_entry_t [SQ_N-1:0] sq_entry_q;
+  logic        [SQ_N-1:0] sq_store_q;
+
+  lgh_ssp_viol u_viol (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sp_ssp_viol_sm_i(sp_ssp_viol_sm_i),
+      .lq_ssp_viol_i   (lq_ssp_viol_i),
+      .lp_ssp_wb_lw_i  (lp_ssp_wb_lw_i),
+      .ssp_viol_o      (viol)
+  );
+
+  ssit_idx_t   viol_load_idx;
+  ssit_entry_t viol_load_entry;
+  ssit_idx_t   viol_store_idx;
+  ssit_entry_t viol_store_entry;
+  train_t      train_request;
+  ssid_t       smaller_ssid;
+
+  assign viol_load_idx = lq_index_q[viol.lq.idx];
+  assign viol_load_entry = lq_entry_q[viol.lq.idx];
+  assign viol_store_idx = sq_index_q[viol.sq.idx];
+  assign viol_store_entry = sq_entry_q[viol.sq.idx];
+  assign smaller_ssid = (viol_load_entry.ssid < viol_store_entry.ssid) ? viol_load_entry.ssid
+                                                                        : viol_store_entry.ssid;
+
+  // Update rule of the original store-set scheme, on the entries read at
+  // dispatch. Only a violation by a plain store trains.
+  always_comb begin
+    train_request           = '0;
+    train_request.load_idx  = viol_load_idx;
+    train_request.store_idx = viol_store_idx;
+    if (viol.valid && sq_store_q[viol.sq.idx]) begin
+      case ({
+        viol_load_entry.valid, viol_store_entry.valid
+      })
+        2'b00: begin
+          train_request.load_write = 1'b1;
+          train_request.store_write = 1'b1;
+          train_request.entry = '{
+              valid: 1'b1,
+              ssid: viol_store_idx[SSID_W-1:0] ^ ssid_t'(viol_store_idx[SSIT_IDX_W-1:SSID_W])
+          };
+        end
+        2'b10: begin
+          train_request.store_write = 1'b1;
+          train_request.entry       = viol_load_entry;
+        end
+        2'b01: begin
+          train_request.load_write = 1'b1;
+          train_request.entry      = viol_store_entry;
+        end
+        default: begin
+          train_request.load_write  = viol_load_entry.ssid != smaller_ssid;
+          train_request.store_write = viol_store_entry.ssid != smaller_ssid;
+          train_request.entry       = '{valid: 1'b1, ssid: smaller_ssid};
+        end
+      endcase
+    end
+  end
+
+  // The load entry is written first, together with the store entry when
+  // both are in one row
+  train_t                    train_q;
+  train_t                    train_left;
+  ssit_wr_t                  ssit_wr;
+  logic                      train_same_row;
+
+  logic     [SSIT_LANES-1:0] train_load_lane;
+  logic     [SSIT_LANES-1:0] train_store_lane;
+
+  assign train_load_lane  = SSIT_LANES'(1) << train_q.load_idx[SSIT_IDX_W-1:SSIT_ROW_W];
+  assign train_store_lane = SSIT_LANES'(1) << train_q.store_idx[SSIT_IDX_W-1:SSIT_ROW_W];
+  assign train_same_row   = train_q.load_idx[SSIT_ROW_W-1:0] == train_q.store_idx[SSIT_ROW_W-1:0];
+
+  always_comb begin
+    ssit_wr    = '0;
+    train_left = train_q;
+    if (sweep_q) begin
+      ssit_wr.valid = 1'b1;
+      ssit_wr.row   = sweep_row_q;
+      ssit_wr.lanes = '1;
+    end else if (train_q.load_write) begin
+      ssit_wr.valid = 1'b1;
+      ssit_wr.row   = train_q.load_idx[SSIT_ROW_W-1:0];
+      ssit_wr.lanes = train_load_lane;
+      ssit_wr.data  = {SSIT_LANES{train_q.entry}};
+      if (train_q.store_write && train_same_row) begin
+        ssit_wr.lanes          = ssit_wr.lanes | train_store_lane;
+        train_left.store_write = 1'b0;
+      end
+      train_left.load_write = 1'b0;
+    end else if (train_q.store_write) begin
+      ssit_wr.valid          = 1'b1;
+      ssit_wr.row            = train_q.store_idx[SSIT_ROW_W-1:0];
+      ssit_wr.lanes          = train_store_lane;
+      ssit_wr.data           = {SSIT_LANES{train_q.entry}};
+      train_left.store_write = 1'b0;
+    end
+  end
+
+  // A violation that meets a pending write or a sweep is not trained
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_q <= '0;
+    end else if (sweep_q) begin
+      train_q <= '0;
+    end else if (!train_left.load_write && !train_left.store_write &&
+                 (train_request.load_write || train_request.store_write)) begin
+      train_q <= train_request;
+    end else begin
+      train_q <= train_left;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lookup, D0: SSIT read
+  // --------------------------------------------------------------------------
+
+  logic        [DISP_N-1:0] disp_accept;
+  logic        [DISP_N-1:0] disp_load;
+  logic        [DISP_N-1:0] disp_store;
+  ssit_idx_t   [DISP_N-1:0] disp_idx;
+  ssit_entry_t [DISP_N-1:0] ssit_entry;
+
+  always_comb begin
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      disp_accept[slot] = core_ssp_disp_valid_i[slot] && lsu_ssp_disp_ready_i &&
+          !core_ssp_flush_valid_i;
+      disp_load[slot] = disp_accept[slot] && core_ssp_disp_i[slot].op == MOP_LOAD;
+      disp_store[slot] = disp_accept[slot] && core_ssp_disp_i[slot].op == MOP_STORE;
+      disp_idx[slot] = ssit_index(core_ssp_disp_i[slot].pc);
+    end
+  end
+
+  for (genvar slot = 0; slot < DISP_N; slot++) begin : g_ssit
+    lgh_ssp_ssit u_ssit (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .ssp_ssit_rd_en_i   (disp_load[slot] || disp_store[slot]),
+        .ssp_ssit_rd_idx_i  (disp_idx[slot]),
+        .ssit_ssp_rd_entry_o(ssit_entry[slot]),
+        .ssp_ssit_wr_i      (ssit_wr)
+    );
+  end
+
+  logic    [DISP_N-1:0] d1_load_q;
+  logic    [DISP_N-1:0] d1_store_q;
+  lq_pos_t [DISP_N-1:0] d1_lq_q;
+  sq_pos_t [DISP_N-1:0] d1_sq_q;
+  logic                 d1_sweep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_load_q  <= '0;
+      d1_store_q <= '0;
+      d1_lq_q    <= '0;
+      d1_sq_q    <= '0;
+      d1_sweep_q <= 1'b1;
+    end else begin
+      d1_load_q  <= disp_load;
+      d1_store_q <= disp_store;
+      d1_lq_q    <= lq_ssp_disp_pos_i;
+      d1_sq_q    <= sq_ssp_disp_pos_i;
+      d1_sweep_q <= sweep_q;
+    end
+  end
+
+  // Queue records for training
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      if (disp_load[slot]) begin
+        lq_index_q[lq_ssp_disp_pos_i[slot].idx] <= disp_idx[slot];
+      end
+      if (disp_accept[slot] && core_ssp_disp_i[slot].op != MOP_LOAD) begin
+        sq_index_q[sq_ssp_disp_pos_i[slot].idx] <= disp_idx[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_store_q <= '0;
+    end else begin
+      for (int slot = 0; slot < DISP_N; slot++) begin
+        if (disp_accept[slot] && core_ssp_disp_i[slot].op != MOP_LOAD) begin
+          sq_store_q[sq_ssp_disp_pos_i[slot].idx] <= disp_store[slot];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lookup, D1: LFST read and update
+  // --------------------------------------------------------------------------
+
+  logic        [LFST_N-1:0] lfst_valid_q;
+  sq_pos_t     [LFST_N-1:0] lfst_sq_q;
+  ssit_entry_t [DISP_N-1:0] d1_entry;
+  ssp_wait_t   [DISP_N-1:0] d1_wait;
+  logic                     d1_update;
+
+  assign d1_update = !core_ssp_flush_valid_i && !sweep_q;
+
+  // A load sees the youngest store of its set in an earlier slot, and the
+  // LFST otherwise
+  always_comb begin
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      d1_entry[slot]       = ssit_entry[slot];
+      d1_entry[slot].valid = ssit_entry[slot].valid && !d1_sweep_q;
+    end
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      d1_wait[slot].valid = lfst_valid_q[d1_entry[slot].ssid] &&
+          !(addr_event && lfst_sq_q[d1_entry[slot].ssid] == sp_ssp_addr_sm_i.sq);
+      d1_wait[slot].sq = lfst_sq_q[d1_entry[slot].ssid];
+      for (int older = 0; older < slot; older++) begin
+        if (d1_store_q[older] && d1_entry[older].valid &&
+            d1_entry[older].ssid == d1_entry[slot].ssid) begin
+          d1_wait[slot] = '{valid: 1'b1, sq: d1_sq_q[older]};
+        end
+      end
+      d1_wait[slot].valid = d1_wait[slot].valid && d1_entry[slot].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      if (d1_load_q[slot]) lq_entry_q[d1_lq_q[slot].idx] <= d1_entry[slot];
+      if (d1_store_q[slot]) sq_entry_q[d1_sq_q[slot].idx] <= d1_entry[slot];
+    end
+  end
+
+  // Clears come first, and a store of this dispatch then takes its set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfst_valid_q <= '0;
+    end else begin
+      for (int set = 0; set < LFST_N; set++) begin
+        if (sweep_q || (addr_event && lfst_sq_q[set] == sp_ssp_addr_sm_i.sq) ||
+            (core_ssp_flush_valid_i && sq_at_or_after(
+                lfst_sq_q[set], core_ssp_flush_sq_i
+            ))) begin
+          lfst_valid_q[set] <= 1'b0;
+        end
+      end
+      for (int slot = 0; slot < DISP_N; slot++) begin
+        if (d1_update && d1_store_q[slot] && d1_entry[slot].valid) begin
+          lfst_valid_q[d1_entry[slot].ssid] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      if (d1_update && d1_store_q[slot] && d1_entry[slot].valid) begin
+        lfst_sq_q[d1_entry[slot].ssid] <= d1_sq_q[slot];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Load waits
+  // --------------------------------------------------------------------------
+
+  logic    [LQ_N-1:0] wait_valid_q;
+  sq_pos_t [LQ_N-1:0] wait_sq_q;
+  logic    [LQ_N-1:0] wait_alloc;
+  logic    [LQ_N-1:0] wait_set;
+  ssp_wait_t [LQ_N-1:0] wait_new;
+
+  always_comb begin
+    wait_alloc = '0;
+    wait_set   = '0;
+    wait_new   = '0;
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      if (disp_load[slot]) wait_alloc[lq_ssp_disp_pos_i[slot].idx] = 1'b1;
+      if (d1_update && d1_load_q[slot]) begin
+        wait_set[d1_lq_q[slot].idx] = 1'b1;
+        wait_new[d1_lq_q[slot].idx] = d1_wait[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= '0;
+    end else begin
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        if (wait_alloc[entry]) begin
+          wait_valid_q[entry] <= 1'b0;
+        end else if (wait_set[entry]) begin
+          wait_valid_q[entry] <= wait_new[entry].valid;
+        end else if (addr_event && wait_sq_q[entry].idx == sp_ssp_addr_sm_i.sq.idx) begin
+          wait_valid_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      if (wait_set[entry]) wait_sq_q[entry] <= wait_new[entry].sq;
+    end
+  end
+
+  // The address written in this cycle releases the load at once, because
+  // the LQ only keeps the wake events of later cycles for a parking load.
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      ssp_lp_wait_la_o[pipe].sq = wait_sq_q[lp_ssp_idx_la_i[pipe].idx];
+      ssp_lp_wait_la_o[pipe].valid = regs_ssp_enable_i &&
+          wait_valid_q[lp_ssp_idx_la_i[pipe].idx] &&
+          !(addr_event && wait_sq_q[lp_ssp_idx_la_i[pipe].idx].idx == sp_ssp_addr_sm_i.sq.idx);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    ssp_regs_stat_o = '0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      ssp_regs_stat_o.waits += 2'(lp_ssp_wb_lw_i[pipe].valid &&
+                                  lp_ssp_wb_lw_i[pipe].outcome == LDO_PARK &&
+                                  lp_ssp_wb_lw_i[pipe].wake == WAKE_STORE_ADDR);
+    end
+    ssp_regs_stat_o.violations = 2'(viol.valid);
+  end
+
+endmodule
