@@ -305,23 +305,25 @@ module lgh_ssp
   sq_pos_t     [LFST_N-1:0] lfst_sq_q;
   ssit_entry_t [DISP_N-1:0] d1_entry;
   ssp_wait_t   [DISP_N-1:0] d1_wait;
+  logic        [DISP_N-1:0] d1_store_live;
   logic                     d1_update;
 
   assign d1_update = !core_ssp_flush_valid_i && !sweep_q;
 
   // A load sees the youngest store of its set in an earlier slot, and the
-  // LFST otherwise
+  // LFST otherwise. A store whose address is written now is left out.
   always_comb begin
     for (int slot = 0; slot < DISP_N; slot++) begin
-      d1_entry[slot]       = ssit_entry[slot];
+      d1_entry[slot] = ssit_entry[slot];
       d1_entry[slot].valid = ssit_entry[slot].valid && !d1_sweep_q;
+      d1_store_live[slot] = d1_store_q[slot] && !(addr_event && d1_sq_q[slot] == sp_ssp_addr_sm_i.sq);
     end
     for (int slot = 0; slot < DISP_N; slot++) begin
       d1_wait[slot].valid = lfst_valid_q[d1_entry[slot].ssid] &&
           !(addr_event && lfst_sq_q[d1_entry[slot].ssid] == sp_ssp_addr_sm_i.sq);
       d1_wait[slot].sq = lfst_sq_q[d1_entry[slot].ssid];
       for (int older = 0; older < slot; older++) begin
-        if (d1_store_q[older] && d1_entry[older].valid &&
+        if (d1_store_live[older] && d1_entry[older].valid &&
             d1_entry[older].ssid == d1_entry[slot].ssid) begin
           d1_wait[slot] = '{valid: 1'b1, sq: d1_sq_q[older]};
         end
@@ -351,7 +353,7 @@ module lgh_ssp
         end
       end
       for (int slot = 0; slot < DISP_N; slot++) begin
-        if (d1_update && d1_store_q[slot] && d1_entry[slot].valid) begin
+        if (d1_update && d1_store_live[slot] && d1_entry[slot].valid) begin
           lfst_valid_q[d1_entry[slot].ssid] <= 1'b1;
         end
       end
@@ -360,7 +362,7 @@ module lgh_ssp
 
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < DISP_N; slot++) begin
-      if (d1_update && d1_store_q[slot] && d1_entry[slot].valid) begin
+      if (d1_update && d1_store_live[slot] && d1_entry[slot].valid) begin
         lfst_sq_q[d1_entry[slot].ssid] <= d1_sq_q[slot];
       end
     end

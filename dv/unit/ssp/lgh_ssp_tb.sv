@@ -1,0 +1,102 @@
+// ----------------------------------------------------------------------------
+// lgh_ssp_tb.sv
+// Flat-port wrapper of the store-set predictor
+// ----------------------------------------------------------------------------
+
+module lgh_ssp_tb
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input logic [DISP_N-1:0]                disp_valid_i,
+    input logic [DISP_N-1:0][          2:0] disp_op_i,
+    input logic [DISP_N-1:0][DISP_PC_W-1:0] disp_pc_i,
+    input logic                             disp_ready_i,
+    input logic [DISP_N-1:0][   LQ_IDX_W:0] disp_lq_i,
+    input logic [DISP_N-1:0][   SQ_IDX_W:0] disp_sq_i,
+
+    // Flush
+    input logic              flush_valid_i,
+    input logic [SQ_IDX_W:0] flush_sq_i,
+
+    // Store address and violation
+    input logic              addr_valid_i,
+    input logic              addr_park_i,
+    input logic [SQ_IDX_W:0] addr_sq_i,
+    input logic              viol_valid_i,
+    input logic [SQ_IDX_W:0] viol_sq_i,
+    input logic [LQ_IDX_W:0] viol_lq_younger_i,
+    input logic [  LQ_N-1:0] viol_marks_i,
+
+    // Load pipes
+    input  logic [LP_N-1:0][LQ_IDX_W:0] la_lq_i,
+    output logic [LP_N-1:0]             wait_valid_o,
+    output logic [LP_N-1:0][SQ_IDX_W:0] wait_sq_o,
+
+    // Registers
+    input  logic                   enable_i,
+    input  logic [REG_COUNT_W-1:0] interval_i,
+    output logic [            1:0] stat_waits_o,
+    output logic [            1:0] stat_violations_o
+);
+
+  disp_t     [DISP_N-1:0] disp;
+  lq_pos_t   [DISP_N-1:0] disp_lq;
+  sq_pos_t   [DISP_N-1:0] disp_sq;
+  sp_sq_wr_t              addr;
+  sp_viol_t               viol;
+  lp_lq_wb_t [  LP_N-1:0] wb;
+  lq_pos_t   [  LP_N-1:0] la_lq;
+  ssp_wait_t [  LP_N-1:0] wait_la;
+  ssp_stat_t              stat;
+
+  always_comb begin
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      disp[slot]    = '0;
+      disp[slot].op = mem_op_e'(disp_op_i[slot]);
+      disp[slot].pc = disp_pc_i[slot];
+      disp_lq[slot] = disp_lq_i[slot];
+      disp_sq[slot] = disp_sq_i[slot];
+    end
+    addr            = '0;
+    addr.valid      = addr_valid_i;
+    addr.park       = addr_park_i;
+    addr.sq         = addr_sq_i;
+    viol            = '0;
+    viol.valid      = viol_valid_i;
+    viol.sq         = viol_sq_i;
+    viol.lq_younger = viol_lq_younger_i;
+    wb              = '0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      la_lq[pipe]        = la_lq_i[pipe];
+      wait_valid_o[pipe] = wait_la[pipe].valid;
+      wait_sq_o[pipe]    = wait_la[pipe].sq;
+    end
+    stat_waits_o      = stat.waits;
+    stat_violations_o = stat.violations;
+  end
+
+  lgh_ssp u_ssp (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .core_ssp_disp_valid_i (disp_valid_i),
+      .core_ssp_disp_i       (disp),
+      .lsu_ssp_disp_ready_i  (disp_ready_i),
+      .lq_ssp_disp_pos_i     (disp_lq),
+      .sq_ssp_disp_pos_i     (disp_sq),
+      .core_ssp_flush_valid_i(flush_valid_i),
+      .core_ssp_flush_sq_i   (flush_sq_i),
+      .sp_ssp_addr_sm_i      (addr),
+      .sp_ssp_viol_sm_i      (viol),
+      .lq_ssp_viol_i         (viol_marks_i),
+      .lp_ssp_wb_lw_i        (wb),
+      .lp_ssp_idx_la_i       (la_lq),
+      .ssp_lp_wait_la_o      (wait_la),
+      .regs_ssp_enable_i     (enable_i),
+      .regs_ssp_cfg_i        ('{interval: interval_i}),
+      .ssp_regs_stat_o       (stat)
+  );
+
+endmodule

@@ -1,0 +1,679 @@
+// ----------------------------------------------------------------------------
+// ssp_test.cpp
+// Random store-set predictor test against a table model
+// ----------------------------------------------------------------------------
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vlgh_ssp_tb.h"
+#include "verilated.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+
+constexpr int kSlots    = 4;
+constexpr int kPipes    = 2;
+constexpr int kLq       = 64;
+constexpr int kSq       = 48;
+constexpr int kSsit     = 1024;
+constexpr int kLfst     = 64;
+constexpr int kRows     = 64;
+constexpr int kRowW     = 6;
+constexpr int kPosW     = 7;
+constexpr int kIdxMask  = 63;
+constexpr int kCycles   = 30000;
+constexpr uint32_t kIntervalReset = 0x100000;
+
+constexpr int kOpLoad  = 0;
+constexpr int kOpStore = 1;
+constexpr int kOpAmo   = 2;
+constexpr int kOpFence = 5;
+
+// Store and load PCs; 5 and 69 share an SSIT row, and 0x0c07 folds onto 0x0004
+const std::vector<uint16_t> kStorePcs = {5, 17, 0x0c07, 33};
+const std::vector<uint16_t> kLoadPcs  = {69, 18, 4, 40, 41};
+
+// ----------------------------------------------------------------------------
+// Positions
+// ----------------------------------------------------------------------------
+
+struct Pos {
+  int  idx  = 0;
+  bool wrap = false;
+
+  unsigned Raw() const { return (static_cast<unsigned>(wrap) << (kPosW - 1)) | idx; }
+  static Pos FromRaw(unsigned raw) { return {static_cast<int>(raw & kIdxMask), ((raw >> (kPosW - 1)) & 1) != 0}; }
+  bool operator==(const Pos& other) const { return idx == other.idx && wrap == other.wrap; }
+  bool operator!=(const Pos& other) const { return !(*this == other); }
+};
+
+Pos Advance(Pos pos, int size) {
+  if (++pos.idx == size) {
+    pos.idx  = 0;
+    pos.wrap = !pos.wrap;
+  }
+  return pos;
+}
+
+bool AtOrAfter(Pos pos, Pos limit) {
+  return pos.wrap == limit.wrap ? pos.idx >= limit.idx : pos.idx < limit.idx;
+}
+
+int Index(uint16_t pc) { return (pc & 0x3ff) ^ (pc >> 10); }
+
+// ----------------------------------------------------------------------------
+// Inputs of one cycle
+// ----------------------------------------------------------------------------
+
+struct Slot {
+  bool     valid = false;
+  int      op    = kOpLoad;
+  uint16_t pc    = 0;
+  Pos      lq;
+  Pos      sq;
+};
+
+struct Inputs {
+  Slot     slot[kSlots];
+  bool     ready       = true;
+  bool     flush       = false;
+  Pos      flush_sq;
+  bool     addr        = false;
+  bool     addr_park   = false;
+  Pos      addr_sq;
+  bool     viol        = false;
+  Pos      viol_sq;
+  Pos      viol_younger;
+  uint64_t marks       = 0;
+  Pos      la[kPipes];
+  bool     enable      = true;
+  uint32_t interval    = kIntervalReset;
+};
+
+struct Wait {
+  bool valid = false;
+  Pos  sq;
+};
+
+struct Outputs {
+  Wait wait[kPipes];
+  int  violations = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Table model
+// ----------------------------------------------------------------------------
+
+struct Entry {
+  bool valid = false;
+  int  ssid  = 0;
+  bool operator==(const Entry& other) const {
+    return valid == other.valid && (!valid || ssid == other.ssid);
+  }
+};
+
+struct Train {
+  bool  load_write  = false;
+  int   load_idx    = 0;
+  bool  store_write = false;
+  int   store_idx   = 0;
+  Entry entry;
+};
+
+class Model {
+ public:
+  uint64_t trainings      = 0;
+  uint64_t interval_sweeps = 0;
+  uint64_t predictions    = 0;
+
+  Outputs Evaluate(const Inputs& in) const {
+    Outputs out;
+    const bool event = in.addr && !in.addr_park;
+    for (int pipe = 0; pipe < kPipes; pipe++) {
+      const int entry = in.la[pipe].idx;
+      out.wait[pipe].valid = in.enable && wait_valid_[entry] &&
+                             !(event && wait_sq_[entry].idx == in.addr_sq.idx);
+      out.wait[pipe].sq = wait_sq_[entry];
+    }
+    out.violations = (viol_store_ && viol_found_) ? 1 : 0;
+    return out;
+  }
+
+  void Step(const Inputs& in) {
+    const bool event     = in.addr && !in.addr_park;
+    const bool sweep_now = sweep_;
+
+    // Interval
+    const bool changed = in.interval != interval_prev_;
+    const bool due = !sweep_ && !changed && in.interval != 0 && count_ + 1 >= in.interval;
+
+    // SSIT write of this cycle
+    bool  write       = false;
+    int   write_row   = 0;
+    bool  write_lane[16] = {};
+    Entry write_entry;
+    Train left = train_;
+    if (sweep_) {
+      write     = true;
+      write_row = sweep_row_;
+      for (bool& lane : write_lane) lane = true;
+    } else if (train_.load_write) {
+      write                                 = true;
+      write_row                             = train_.load_idx % kRows;
+      write_entry                           = train_.entry;
+      write_lane[train_.load_idx / kRows]   = true;
+      if (train_.store_write && train_.store_idx % kRows == write_row) {
+        write_lane[train_.store_idx / kRows] = true;
+        left.store_write                     = false;
+      }
+      left.load_write = false;
+    } else if (train_.store_write) {
+      write                                = true;
+      write_row                            = train_.store_idx % kRows;
+      write_entry                          = train_.entry;
+      write_lane[train_.store_idx / kRows] = true;
+      left.store_write                     = false;
+    }
+
+    // Training request from the violation of the previous cycle
+    Train request;
+    if (viol_store_ && viol_found_ && sq_store_[viol_sq_.idx]) {
+      const Entry load  = lq_entry_[viol_load_.idx];
+      const Entry store = sq_entry_[viol_sq_.idx];
+      request.load_idx  = lq_index_[viol_load_.idx];
+      request.store_idx = sq_index_[viol_sq_.idx];
+      if (!load.valid && !store.valid) {
+        request.load_write  = true;
+        request.store_write = true;
+        request.entry = {true, (request.store_idx & 63) ^ (request.store_idx >> kRowW)};
+      } else if (load.valid && !store.valid) {
+        request.store_write = true;
+        request.entry       = load;
+      } else if (!load.valid && store.valid) {
+        request.load_write = true;
+        request.entry      = store;
+      } else {
+        const int smaller   = std::min(load.ssid, store.ssid);
+        request.load_write  = load.ssid != smaller;
+        request.store_write = store.ssid != smaller;
+        request.entry       = {true, smaller};
+      }
+    }
+    if (sweep_) {
+      train_ = Train();
+    } else if (!left.load_write && !left.store_write &&
+               (request.load_write || request.store_write)) {
+      train_ = request;
+      trainings++;
+    } else {
+      train_ = left;
+    }
+
+    // D1: predictions and LFST
+    const bool update = !in.flush && !sweep_;
+    Entry entry[kSlots];
+    Wait  wait[kSlots];
+    bool  live_store[kSlots];
+    for (int slot = 0; slot < kSlots; slot++) {
+      entry[slot]       = d1_read_[slot];
+      entry[slot].valid = entry[slot].valid && !d1_sweep_;
+      live_store[slot]  = d1_store_[slot] && !(event && d1_sq_[slot] == in.addr_sq);
+    }
+    for (int slot = 0; slot < kSlots; slot++) {
+      const int set = entry[slot].ssid;
+      wait[slot].valid = lfst_valid_[set] && !(event && lfst_sq_[set] == in.addr_sq);
+      wait[slot].sq    = lfst_sq_[set];
+      for (int older = 0; older < slot; older++) {
+        if (live_store[older] && entry[older].valid && entry[older].ssid == set) {
+          wait[slot] = {true, d1_sq_[older]};
+        }
+      }
+      wait[slot].valid = wait[slot].valid && entry[slot].valid;
+    }
+    for (int slot = 0; slot < kSlots; slot++) {
+      if (d1_load_[slot]) lq_entry_[d1_lq_[slot].idx] = entry[slot];
+      if (d1_store_[slot]) sq_entry_[d1_sq_[slot].idx] = entry[slot];
+    }
+    for (int set = 0; set < kLfst; set++) {
+      if (sweep_ || (event && lfst_sq_[set] == in.addr_sq) ||
+          (in.flush && AtOrAfter(lfst_sq_[set], in.flush_sq))) {
+        lfst_valid_[set] = false;
+      }
+    }
+    for (int slot = 0; slot < kSlots; slot++) {
+      if (update && live_store[slot] && entry[slot].valid) {
+        lfst_valid_[entry[slot].ssid] = true;
+        lfst_sq_[entry[slot].ssid]    = d1_sq_[slot];
+      }
+    }
+
+    // D0: reads, with the row being written forwarded or lost
+    bool  accept[kSlots];
+    bool  load[kSlots];
+    bool  store[kSlots];
+    Entry read[kSlots];
+    for (int slot = 0; slot < kSlots; slot++) {
+      const Slot& disp = in.slot[slot];
+      accept[slot]     = disp.valid && in.ready && !in.flush;
+      load[slot]       = accept[slot] && disp.op == kOpLoad;
+      store[slot]      = accept[slot] && disp.op == kOpStore;
+      const int index  = Index(disp.pc);
+      if (write && write_row == index % kRows) {
+        read[slot] = write_lane[index / kRows] ? write_entry : Entry();
+      } else {
+        read[slot] = ssit_[index];
+      }
+    }
+
+    // Waits, alloc first
+    bool alloc[kLq] = {};
+    bool set_wait[kLq] = {};
+    Wait new_wait[kLq];
+    for (int slot = 0; slot < kSlots; slot++) {
+      if (load[slot]) alloc[in.slot[slot].lq.idx] = true;
+      if (update && d1_load_[slot]) {
+        set_wait[d1_lq_[slot].idx] = true;
+        new_wait[d1_lq_[slot].idx] = wait[slot];
+        if (wait[slot].valid) predictions++;
+      }
+    }
+    for (int entry_idx = 0; entry_idx < kLq; entry_idx++) {
+      if (alloc[entry_idx]) {
+        wait_valid_[entry_idx] = false;
+      } else if (set_wait[entry_idx]) {
+        wait_valid_[entry_idx] = new_wait[entry_idx].valid;
+      } else if (event && wait_sq_[entry_idx].idx == in.addr_sq.idx) {
+        wait_valid_[entry_idx] = false;
+      }
+      if (set_wait[entry_idx]) wait_sq_[entry_idx] = new_wait[entry_idx].sq;
+    }
+
+    // Records
+    for (int slot = 0; slot < kSlots; slot++) {
+      const Slot& disp = in.slot[slot];
+      if (load[slot]) lq_index_[disp.lq.idx] = Index(disp.pc);
+      if (accept[slot] && disp.op != kOpLoad) {
+        sq_index_[disp.sq.idx] = Index(disp.pc);
+        sq_store_[disp.sq.idx] = store[slot];
+      }
+    }
+
+    // Violation record
+    viol_store_ = in.viol;
+    viol_sq_    = in.viol_sq;
+    viol_found_ = in.viol && in.marks != 0;
+    if (viol_found_) {
+      int low = -1;
+      int upper = -1;
+      for (int entry_idx = kLq - 1; entry_idx >= 0; entry_idx--) {
+        if (!((in.marks >> entry_idx) & 1)) continue;
+        low = entry_idx;
+        if (entry_idx >= in.viol_younger.idx) upper = entry_idx;
+      }
+      viol_load_.idx  = upper >= 0 ? upper : low;
+      viol_load_.wrap = in.viol_younger.wrap ^ (upper < 0);
+    }
+
+    // SSIT contents
+    if (write) {
+      for (int lane = 0; lane < 16; lane++) {
+        if (write_lane[lane]) ssit_[lane * kRows + write_row] = write_entry;
+      }
+    }
+
+    // Sweep and interval
+    interval_prev_ = in.interval;
+    if (sweep_) {
+      sweep_ = sweep_row_ != kRows - 1;
+      sweep_row_ = (sweep_row_ + 1) % kRows;
+      count_ = 0;
+    } else if (due) {
+      sweep_     = true;
+      sweep_row_ = 0;
+      count_     = 0;
+      interval_sweeps++;
+    } else if (changed) {
+      count_ = 0;
+    } else {
+      count_++;
+    }
+
+    // D1 registers
+    for (int slot = 0; slot < kSlots; slot++) {
+      d1_load_[slot]  = load[slot];
+      d1_store_[slot] = store[slot];
+      d1_lq_[slot]    = in.slot[slot].lq;
+      d1_sq_[slot]    = in.slot[slot].sq;
+      d1_read_[slot]  = read[slot];
+    }
+    d1_sweep_ = sweep_now;
+  }
+
+ private:
+  Entry    ssit_[kSsit];
+  bool     sweep_         = true;
+  int      sweep_row_     = 0;
+  uint32_t interval_prev_ = kIntervalReset;
+  uint32_t count_         = 0;
+  bool     lfst_valid_[kLfst] = {};
+  Pos      lfst_sq_[kLfst];
+  bool     wait_valid_[kLq] = {};
+  Pos      wait_sq_[kLq];
+  int      lq_index_[kLq] = {};
+  Entry    lq_entry_[kLq];
+  int      sq_index_[kSq] = {};
+  Entry    sq_entry_[kSq];
+  bool     sq_store_[kSq] = {};
+  bool     d1_load_[kSlots]  = {};
+  bool     d1_store_[kSlots] = {};
+  Pos      d1_lq_[kSlots];
+  Pos      d1_sq_[kSlots];
+  Entry    d1_read_[kSlots];
+  bool     d1_sweep_ = true;
+  bool     viol_store_ = false;
+  bool     viol_found_ = false;
+  Pos      viol_sq_;
+  Pos      viol_load_;
+  Train    train_;
+};
+
+// ----------------------------------------------------------------------------
+// Stimulus: a ROB of loads and SQ operations
+// ----------------------------------------------------------------------------
+
+struct Op {
+  int      kind;
+  uint16_t pc;
+  Pos      lq;      // own position for a load
+  Pos      sq;      // own position for an SQ operation
+  Pos      lq_at;   // LQ tail at dispatch, the lq_younger of a store
+  uint64_t dispatched = 0;
+  bool     addr_known = false;
+};
+
+class Stimulus {
+ public:
+  explicit Stimulus(uint64_t seed) : random_(seed) {}
+
+  bool Chance(double p) { return std::uniform_real_distribution<double>(0, 1)(random_) < p; }
+  int Range(int low, int high) { return std::uniform_int_distribution<int>(low, high)(random_); }
+
+  Inputs Next(uint64_t cycle) {
+    Inputs in;
+    in.enable   = enable_;
+    in.interval = interval_;
+    if (Chance(0.002)) enable_ = !enable_ || Chance(0.5);
+    if (Chance(0.0005)) interval_ = Chance(0.5) ? static_cast<uint32_t>(Range(70, 400)) : 0;
+
+    // Commit from the head
+    while (!rob_.empty() && Chance(0.3)) {
+      const Op& head = rob_.front();
+      if (head.kind != kOpLoad && head.kind != kOpFence && !head.addr_known) break;
+      rob_.pop_front();
+    }
+
+    // Store address, sometimes a DTLB park, sometimes with a violation
+    std::vector<size_t> pending;
+    for (size_t i = 0; i < rob_.size(); i++) {
+      if ((rob_[i].kind == kOpStore || rob_[i].kind == kOpAmo) && !rob_[i].addr_known) {
+        pending.push_back(i);
+      }
+    }
+    if (!pending.empty() && Chance(0.25)) {
+      const size_t pick = pending[Chance(0.6) ? 0 : Range(0, static_cast<int>(pending.size()) - 1)];
+      Op& op       = rob_[pick];
+      in.addr      = true;
+      in.addr_sq   = op.sq;
+      in.addr_park = Chance(0.1);
+      if (!in.addr_park) op.addr_known = true;
+      if (!in.addr_park && Chance(0.35)) {
+        std::vector<size_t> younger;
+        for (size_t i = pick + 1; i < rob_.size(); i++) {
+          if (rob_[i].kind == kOpLoad) younger.push_back(i);
+        }
+        if (!younger.empty()) {
+          in.viol         = true;
+          in.viol_sq      = op.sq;
+          in.viol_younger = op.lq_at;
+          const int marks = Range(1, 2);
+          for (int m = 0; m < marks; m++) {
+            in.marks |= 1ull << rob_[younger[Range(0, static_cast<int>(younger.size()) - 1)]].lq.idx;
+          }
+        } else {
+          in.viol         = Chance(0.2);
+          in.viol_sq      = op.sq;
+          in.viol_younger = op.lq_at;
+        }
+      }
+    }
+
+    // Flush from a random operation, never in the cycle of a store address
+    if (!in.addr && !rob_.empty() && Chance(0.01)) {
+      const size_t from = Range(0, static_cast<int>(rob_.size()) - 1);
+      in.flush    = true;
+      in.flush_sq = sq_tail_;
+      Pos lq      = lq_tail_;
+      for (size_t i = rob_.size(); i-- > from;) {
+        if (rob_[i].kind == kOpLoad) lq = rob_[i].lq;
+        else in.flush_sq = rob_[i].sq;
+      }
+      rob_.erase(rob_.begin() + from, rob_.end());
+      lq_tail_ = lq;
+      sq_tail_ = in.flush_sq;
+    }
+
+    // Dispatch
+    int lq_used = 0;
+    int sq_used = 0;
+    for (const Op& op : rob_) (op.kind == kOpLoad ? lq_used : sq_used)++;
+    in.ready = lq_used <= kLq - kSlots && sq_used <= kSq - kSlots;
+    if (!in.flush && in.ready && cycle > 2 && Chance(0.7)) {
+      for (int slot = 0; slot < kSlots; slot++) {
+        Slot& disp = in.slot[slot];
+        disp.lq    = lq_tail_;
+        disp.sq    = sq_tail_;
+        if (!Chance(0.75)) continue;
+        const int roll = Range(0, 99);
+        disp.valid     = true;
+        disp.op        = roll < 50 ? kOpLoad : roll < 90 ? kOpStore : roll < 95 ? kOpAmo : kOpFence;
+        if (disp.op == kOpLoad) {
+          disp.pc  = kLoadPcs[Range(0, static_cast<int>(kLoadPcs.size()) - 1)];
+          rob_.push_back({kOpLoad, disp.pc, lq_tail_, sq_tail_, lq_tail_, cycle});
+          lq_tail_ = Advance(lq_tail_, kLq);
+        } else {
+          disp.pc = kStorePcs[Range(0, static_cast<int>(kStorePcs.size()) - 1)];
+          rob_.push_back({disp.op, disp.pc, lq_tail_, sq_tail_, lq_tail_, cycle});
+          sq_tail_ = Advance(sq_tail_, kSq);
+        }
+      }
+    }
+
+    // Loads presented in LA, issued after their dispatch cycle
+    std::vector<size_t> loads;
+    for (size_t i = 0; i < rob_.size(); i++) {
+      if (rob_[i].kind == kOpLoad && rob_[i].dispatched < cycle) loads.push_back(i);
+    }
+    for (int pipe = 0; pipe < kPipes; pipe++) {
+      in.la[pipe] = loads.empty() ? Pos() : rob_[loads[Range(0, static_cast<int>(loads.size()) - 1)]].lq;
+    }
+    return in;
+  }
+
+  // A wait must name an older plain store whose address is not known
+  std::string CheckWait(const Pos& lq, const Wait& wait) const {
+    int load = -1;
+    for (size_t i = 0; i < rob_.size(); i++) {
+      if (rob_[i].kind == kOpLoad && rob_[i].lq == lq) load = static_cast<int>(i);
+    }
+    if (load < 0) return "";
+    for (int i = 0; i < load; i++) {
+      const Op& op = rob_[i];
+      if (op.kind == kOpLoad || op.sq != wait.sq) continue;
+      if (op.kind != kOpStore) return "names an SQ operation that is not a store";
+      if (op.addr_known) return "names a store whose address is known";
+      return "";
+    }
+    return "names no older store in the queue (sq " + std::to_string(wait.sq.Raw()) + ")";
+  }
+
+ private:
+  std::mt19937_64 random_;
+  std::deque<Op>  rob_;
+  Pos             lq_tail_;
+  Pos             sq_tail_;
+  bool            enable_   = true;
+  uint32_t        interval_ = kIntervalReset;
+};
+
+// ----------------------------------------------------------------------------
+// Design under test
+// ----------------------------------------------------------------------------
+
+void Apply(Vlgh_ssp_tb* dut, const Inputs& in) {
+  uint8_t  valid = 0;
+  uint16_t ops   = 0;
+  uint64_t pcs   = 0;
+  uint32_t lqs   = 0;
+  uint32_t sqs   = 0;
+  for (int slot = 0; slot < kSlots; slot++) {
+    const Slot& disp = in.slot[slot];
+    valid |= static_cast<uint8_t>(disp.valid) << slot;
+    ops |= static_cast<uint16_t>(disp.op & 7) << (3 * slot);
+    pcs |= static_cast<uint64_t>(disp.pc) << (16 * slot);
+    lqs |= disp.lq.Raw() << (kPosW * slot);
+    sqs |= disp.sq.Raw() << (kPosW * slot);
+  }
+  dut->disp_valid_i      = valid;
+  dut->disp_op_i         = ops;
+  dut->disp_pc_i         = pcs;
+  dut->disp_ready_i      = in.ready;
+  dut->disp_lq_i         = lqs;
+  dut->disp_sq_i         = sqs;
+  dut->flush_valid_i     = in.flush;
+  dut->flush_sq_i        = in.flush_sq.Raw();
+  dut->addr_valid_i      = in.addr;
+  dut->addr_park_i       = in.addr_park;
+  dut->addr_sq_i         = in.addr_sq.Raw();
+  dut->viol_valid_i      = in.viol;
+  dut->viol_sq_i         = in.viol_sq.Raw();
+  dut->viol_lq_younger_i = in.viol_younger.Raw();
+  dut->viol_marks_i      = in.marks;
+  dut->la_lq_i           = in.la[0].Raw() | (in.la[1].Raw() << kPosW);
+  dut->enable_i          = in.enable;
+  dut->interval_i        = in.interval;
+}
+
+Outputs Read(const Vlgh_ssp_tb* dut) {
+  Outputs out;
+  for (int pipe = 0; pipe < kPipes; pipe++) {
+    out.wait[pipe].valid = (dut->wait_valid_o >> pipe) & 1;
+    out.wait[pipe].sq    = Pos::FromRaw((dut->wait_sq_o >> (kPosW * pipe)) & 0x7f);
+  }
+  out.violations = dut->stat_violations_o;
+  return out;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const uint64_t seed = argc > 1 ? std::strtoull(argv[1], nullptr, 0) : 1;
+  Verilated::commandArgs(argc, argv);
+  auto* dut = new Vlgh_ssp_tb;
+
+  Stimulus stimulus(seed);
+  Model    model;
+  int      failures = 0;
+  uint64_t waits_seen = 0;
+  uint64_t violations = 0;
+
+  // Reset
+  dut->clk_i  = 0;
+  dut->rst_ni = 0;
+  Apply(dut, Inputs());
+  dut->eval();
+  dut->clk_i = 1;
+  dut->eval();
+  dut->clk_i = 0;
+  dut->eval();
+  dut->rst_ni = 1;
+  dut->eval();
+
+  for (uint64_t cycle = 0; cycle < kCycles && failures < 10; cycle++) {
+    const Inputs in = stimulus.Next(cycle);
+    Apply(dut, in);
+    dut->eval();
+
+    const Outputs got    = Read(dut);
+    const Outputs expect = model.Evaluate(in);
+    for (int pipe = 0; pipe < kPipes; pipe++) {
+      const Wait& g = got.wait[pipe];
+      const Wait& e = expect.wait[pipe];
+      if (g.valid != e.valid || (g.valid && g.sq != e.sq)) {
+        std::printf("FAIL cycle %llu pipe %d lq %d: wait %d sq %u, model %d sq %u\n",
+                    static_cast<unsigned long long>(cycle), pipe, in.la[pipe].idx, g.valid,
+                    g.sq.Raw(), e.valid, e.sq.Raw());
+        failures++;
+      }
+      if (g.valid) {
+        waits_seen++;
+        const std::string problem = stimulus.CheckWait(in.la[pipe], g);
+        if (!problem.empty()) {
+          std::printf("FAIL cycle %llu pipe %d lq %d: wait %s\n",
+                      static_cast<unsigned long long>(cycle), pipe, in.la[pipe].idx,
+                      problem.c_str());
+          failures++;
+        }
+      }
+    }
+    if (got.violations != expect.violations) {
+      std::printf("FAIL cycle %llu: violations %d, model %d\n",
+                  static_cast<unsigned long long>(cycle), got.violations, expect.violations);
+      failures++;
+    }
+    violations += got.violations;
+
+    dut->clk_i = 1;
+    dut->eval();
+    model.Step(in);
+    dut->clk_i = 0;
+    dut->eval();
+  }
+
+  // Every run must reach the cases below
+  struct Goal {
+    const char* name;
+    uint64_t    reached;
+    uint64_t    needed;
+  };
+  const Goal goals[] = {
+      {"waits presented", waits_seen, 200},
+      {"predictions", model.predictions, 200},
+      {"violations", violations, 100},
+      {"trainings", model.trainings, 20},
+      {"interval sweeps", model.interval_sweeps, 1},
+  };
+  for (const Goal& goal : goals) {
+    std::printf("  %-16s %llu\n", goal.name, static_cast<unsigned long long>(goal.reached));
+    if (goal.reached < goal.needed) {
+      std::printf("FAIL %s: %llu, at least %llu needed\n", goal.name,
+                  static_cast<unsigned long long>(goal.reached),
+                  static_cast<unsigned long long>(goal.needed));
+      failures++;
+    }
+  }
+
+  dut->final();
+  delete dut;
+  std::printf("%s unit-ssp seed %llu\n", failures ? "FAIL" : "PASS",
+              static_cast<unsigned long long>(seed));
+  return failures ? 1 : 0;
+}
