@@ -806,7 +806,8 @@ dispatched in the cycle before a flush does not update the LFST.
 ------------------------
 
 A load that has a prediction and is issued or replayed while its predicted
-store's address is unknown neither reads the cache nor returns a result. It
+store's address is unknown neither reads the cache nor returns a result. A
+replay that reads the fill buffer of its miss is not held. It
 parks in the LQ until the store's address is written into the SQ, and then
 replays like any parked load and completes. The address is written when the
 store leaves the store pipe without a DTLB miss, with or without a fault. A
@@ -820,15 +821,17 @@ known, so a committed store never holds a load. A load dispatched after its
 predicted store has been flushed, has committed or has its address is never
 held by that store.
 
-With CONTROL bit 1 clear, a load dispatched in that cycle or later is never
-held. Lookups, training and both counters continue.
+While CONTROL bit 1 is clear no load parks on a prediction, and a load
+already parked is released by its store's address as usual. Lookups, training
+and both counters continue.
 
 14.3 Training
 -------------
 
 A store-to-load ordering violation (rule 5) trains the predictor. The pair
-trained is the store whose address found the violation and the oldest
-overlapping younger load that had executed. Their SSIT entries, as read at
+trained is the store whose address found the violation and one overlapping
+younger load that had executed, the oldest one in the LQ when there are
+several there. Their SSIT entries, as read at
 their dispatch, decide the update, as the table gives.
 
 =====================  =====================  =================================
@@ -860,7 +863,7 @@ cycle 0 is the first cycle after reset, so a load dispatched in cycle 64 or
 later can be predicted. Dispatch is not held during the sweep (section 9).
 
 With SSP_INTERVAL not 0, a sweep starts whenever SSP_INTERVAL cycles have
-passed since the end of the previous sweep. A write to SSP_INTERVAL restarts
+passed since the end of the previous sweep. A change of SSP_INTERVAL restarts
 the count. With SSP_INTERVAL 0 only the sweep after reset runs. The reset
 value is ``0x100000``.
 

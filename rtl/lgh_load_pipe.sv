@@ -192,8 +192,8 @@ module lgh_load_pipe
     la_ctl.exc      = agu_exc;
     la_ctl.park     = la_denied;
     la_ctl.wake     = WAKE_NEXT;
-    // Predicted store without an address
-    if (ssp_lp_wait_la_i.valid) begin
+    // Predicted store without an address, unless the load already has its line
+    if (ssp_lp_wait_la_i.valid && !la_ctl.fill) begin
       la_ctl.park     = 1'b1;
       la_ctl.wake     = WAKE_STORE_ADDR;
       la_ctl.wake_tag = ssp_lp_wait_la_i.sq.idx;
