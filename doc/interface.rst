@@ -732,7 +732,7 @@ FEATURE register reads 0 in bits 3:0, and only CONTROL bit 3 is writable.
 =================  ==========================================  =============
 Parameter          Effect when clear                           Unit built
 =================  ==========================================  =============
-STORE_SET_EN       No memory-dependence predictor              No
+STORE_SET_EN       No memory-dependence predictor              Yes
 PREFETCH_EN        No stride prefetcher                        No
 ECC_EN             No check bits and no ECC registers          No
 MISALIGN_EN        Misaligned accesses fault                   No
