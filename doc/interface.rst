@@ -881,13 +881,19 @@ exactly one squash, unless an older squash or a flush removes its load first.
 
 Consider a loop of at least 16 iterations in which each iteration has one
 store and then one load of the same 8 bytes, with the same ``pc`` values in
-every iteration and with different SSIT indexes for the store and the load.
-The store address is issued 20 or more cycles after the store's dispatch and
-the load 2 to 4 cycles after its own dispatch, and store data comes with the
-store address. With CONTROL bit 1 clear and an untrained predictor, the loop
-takes one squash per iteration. With CONTROL bit 1 set, and started after the
-sweep, it takes at most 2 squashes in total. In both runs SSP_VIOL rises by the
-number of squashes.
+every iteration and different SSIT indexes for the store and the load. The
+store address is issued 20 or more cycles after the store's dispatch and the
+load 2 to 4 cycles after its own dispatch, store data comes with the store
+address, and the core dispatches an iteration only after the previous one has
+committed. Started after the sweep, with CONTROL bit 1 set and the predictor
+not yet trained on these ``pc`` values, the loop takes at most one squash, in
+its first iteration. With CONTROL bit 1 clear it takes a squash in at least
+half of its iterations. In both runs SSP_VIOL rises by the number of squashes
+that store addresses cause.
+
+A load waits only for the youngest older store of its set. When several
+iterations are in flight and the store addresses are issued out of order, an
+older store of the set can still squash a load that has been released.
 
 15. Prefetcher and Ownership Probes
 ===================================
