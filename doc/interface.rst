@@ -396,8 +396,10 @@ performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
 7. FENCE, SFENCE.VMA, AMO, LR and SC perform only when committed and when every
    older store has been performed. A committed operation is never flushed.
    Younger loads may execute earlier, and rules 1 and 2 keep them correct.
-8. Prefetches and store-buffer ownership requests are non-binding. They change
-   coherence state only.
+8. Prefetches and ownership probes (section 15) are non-binding. They change
+   only which lines the cache holds and in which state. They never perform a
+   store, never give a load its value, and never hold a line against a snoop,
+   so they have no effect on the memory order.
 
 5.1 Requests that meet
 ----------------------
@@ -446,6 +448,8 @@ Store-buffer drain and a snoop on one line  Served in update-pipe order; a
 Fill install and a snoop on one line        Cannot meet (CompAck rule)
 Flush and a load miss in flight             The load is dropped and the miss
                                             completes as a prefetch
+Prefetch or probe and a demand request on   Section 15.6
+one line
 Flush and a walk in flight                  The walk completes and fills the
                                             DTLB
 SFENCE.VMA and a walk in flight             The answer is not installed
@@ -768,5 +772,198 @@ This section is reserved for the store-set predictor.
 15. Prefetcher and Ownership Probes
 ===================================
 
-This section is reserved for the prefetcher and the store-buffer ownership
-probes.
+Two non-binding requesters share the lowest-priority source of the update
+pipe. The stride prefetcher (``PREFETCH_EN``) watches demand loads and store
+addresses and asks for the lines that a stream will reach next. The ownership
+probes let the store buffer ask for the lines of younger entries while its
+head waits for ownership, so that the misses of a full store buffer overlap.
+The probes are part of the store buffer and are present in both builds.
+
+A prefetch or probe is looked up in the update pipe like any other operation
+and asks the MSHR file for a transaction only when the lookup shows that one
+is needed. It never writes the arrays and never performs a store, and a
+dropped prefetch is not retried. A line that it brings in is an ordinary
+line from its install on.
+
+15.1 Lookup and request
+-----------------------
+
+The update pipe takes a prefetch or probe only in a cycle in which no other
+source presents a request, and a probe goes ahead of a prefetch. The
+operation reads the tag state of its line in U1, and in U2 it asks the MSHR
+file for the request given below.
+
+==============  ==================  =========================================
+Requester       Line state in U1    Request
+==============  ==================  =========================================
+Read stream     I                   GetS
+Read stream     S, E or M           None
+Write stream    I                   GetM
+Write stream    S                   Upgrade
+Write stream    E or M              None
+Probe           I                   GetM
+Probe           S                   Upgrade
+Probe           E or M              None
+==============  ==================  =========================================
+
+The MSHR file refuses the request, and nothing is sent, when an MSHR or a
+writeback-buffer entry for the line is busy, when a load pipe opens an MSHR
+for the line in the same cycle, when the reserve of section 15.5 would be
+broken, or when a GetM or Upgrade would bar the last evictable way of the set
+(section 6.4). An accepted request opens an MSHR that behaves as any other,
+and its grant is installed with no store performed. A probe's line is written
+later by the ordinary drain of its store-buffer entry.
+
+15.2 Stride prefetcher
+----------------------
+
+The prefetcher holds 16 streams. A stream is keyed by the 4 KiB physical page
+of its accesses and records the last line index in the page, a stride in
+lines, a confirmation count, a write flag and the position of its prefetches.
+It is trained by the physical address of every demand load that leaves LW
+with a translation and of every store, AMO, LR and SC address written into the
+SQ without a fault. At most one access a cycle trains the table. When several
+are offered, the load pipes and the store pipe take turns, and the others are
+not used for training.
+
+An access to a page that no stream holds takes a stream, replacing the streams
+in round-robin order, with its stride cleared. An access to the line last
+recorded changes nothing. An access to another line of the stream's page
+compares the distance from the last line with the stride. An equal distance
+confirms the stride, and any other distance becomes the new stride, clears
+the confirmation and discards the prefetches the stream had planned. A stream
+is trained once a stride has been confirmed, that is after three accesses to
+lines of one page at equal, nonzero spacing. A store address sets the write
+flag of its stream, and a write stream requests GetM (or Upgrade) in place of
+GetS.
+
+A trained stream runs ahead of its demand accesses by up to ``distance``
+strides. Each confirming access lowers the stream's lead by one stride. When
+the lead reaches zero, the next prefetch restarts one stride beyond the
+access. The stream then plans up to ``degree`` prefetches, each one stride
+beyond the previous, until the lead equals ``distance``. For example, with
+distance 4 and degree 2, a stream trained on lines 0, 1 and 2 prefetches lines
+3 and 4, and its access to line 3 adds lines 5 and 6. A prefetch is never made
+outside the page of the stream, and a stream stops at the page boundary. The
+prefetcher offers one planned prefetch a cycle to the update pipe.
+
+The PF_CONFIG fields are listed below.
+
+=======  =========  ======  ===================================================
+Bits     Field      Reset   Meaning
+=======  =========  ======  ===================================================
+3:0      distance   4       Strides ahead of the last demand access; 0 stops
+                            prefetching
+10:8     degree     2       Prefetches planned per confirming access; 0 stops
+                            prefetching
+=======  =========  ======  ===================================================
+
+While CONTROL bit 0 is clear the prefetcher neither trains nor plans, and a
+prefetch already offered to the update pipe still completes. A write to
+PF_CONFIG applies from the next confirming access.
+
+15.3 Prefetch counters
+----------------------
+
+Every prefetch that the prefetcher offers to the update pipe is counted once,
+in PF_ISSUED or in PF_DROPPED, in the cycle in which it reaches U2. Probes are
+not counted. The counters are listed below.
+
+===========  ==================================================================
+Counter      Event
+===========  ==================================================================
+PF_ISSUED    The MSHR file accepted the prefetch's GetS, GetM or Upgrade
+PF_DROPPED   The lookup found the line held with enough permission, or the
+             MSHR file refused the request
+PF_USEFUL    A demand access reached a line that is still in the list of
+             useful candidates
+===========  ==================================================================
+
+The list of useful candidates holds the lines of the last 16 issued
+prefetches. A demand access (a load leaving LW with a translation, or a store,
+AMO, LR or SC address written into the SQ) whose line is in the list counts
+once and removes the line from the list, also when the access merges into the
+prefetch's MSHR before the grant. A line that the update pipe invalidates or
+evicts leaves the list uncounted. Up to three accesses a cycle are compared.
+
+15.4 Ownership probes
+---------------------
+
+The SB head waits for ownership from the cycle after its drain fails in U2
+until its store is written or it is presented for drain again. While it
+waits, each of up to eight entries that follow it sends one probe. Probes go
+out oldest first, at most one a cycle. When the head advances, every entry
+may send a probe again the next time a head waits. A probe asks
+for its line as section 15.1 gives, so a line already held in M or E is never
+requested. The head itself never probes, because it sends its own ownership
+request.
+
+When a younger entry reaches the head while its probe's GetM is outstanding,
+the head's ownership request takes the MSHR over, and the install performs
+the head's store as for any head request. When its probe's Upgrade is
+outstanding, the head waits for that MSHR to retire and then drains.
+
+15.5 Demand reserve
+-------------------
+
+A prefetch or probe must never delay a demand request for a resource. The
+reserve kept for demand misses is listed below.
+
+=======================  ======================================================
+Resource                 Rule
+=======================  ======================================================
+MSHRs                    A prefetch or probe opens an MSHR only while at least
+                         four are free, so three stay for the load pipes and
+                         the SB head or an atomic
+Get credits              A non-binding Get is sent only while no demand Get
+                         waits and the block holds at least two Get credits,
+                         so one credit stays for a demand miss
+Evictable ways           A probe's or write stream's GetM or Upgrade bars its
+                         line from eviction until its install, and is refused
+                         when the set would reach the limit of section 6.4
+Snoops                   A prefetch or probe never holds a line, and a snoop
+                         is answered as the table of section 6.4 gives
+=======================  ======================================================
+
+A Get counts as non-binding while its MSHR was opened by a prefetch or probe
+and no load has merged into it and no SB head or atomic has taken it over.
+The install of a prefetched or probed line reserves its CompAck credit,
+writeback entry and Put credit in U0 as any install does. A prefetch or probe
+in U1 to U4 holds off a later operation on the same set for at most 4 cycles,
+which is the same-set interlock of the snoop budget (section 6.6).
+
+15.6 Requests that meet
+-----------------------
+
+The outcome where a prefetch or probe meets another request on its line is
+given below.
+
+===========================================  ==================================
+Case                                         Outcome
+===========================================  ==================================
+Line held in M or E (or S for a read         No request is sent. A prefetch is
+stream) when the lookup reads it             counted as dropped
+Demand miss, atomic or SB head request       No request is sent. A prefetch is
+already outstanding for the line             counted as dropped
+Writeback of the line outstanding            No request is sent. A prefetch is
+                                             counted as dropped
+Load miss after a prefetch or probe opened   The load merges into the MSHR and
+its MSHR                                     is served by its grant
+SB head or atomic after a GetM was opened    It takes the MSHR over, and the
+                                             install performs its store or
+                                             atomic
+SB head or atomic after a GetS or Upgrade    It waits for the MSHR to retire
+was opened                                   and then asks again
+Inv or FwdGetM while a probe's Upgrade is    The S copy is given up at once
+outstanding                                  (InvAck or SnoopAck), and the
+                                             Upgrade is answered with Data
+Snoop while a GetS or GetM of a prefetch or  Answered at once for the state in
+probe is outstanding                         the array, never held
+Snoop, eviction or demand access after the   The line is an ordinary line
+install
+Eviction of a prefetched line before a       Allowed. The line leaves the list
+demand access reaches it                     of useful candidates
+Another hart takes the line (FwdGetM, Inv)   The SB entry's drain fails when
+after a probe's install                      it reaches the head, and the head
+                                             asks for ownership again
+===========================================  ==================================
