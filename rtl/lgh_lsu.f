@@ -16,6 +16,7 @@ rtl/lgh_amo_alu.sv
 rtl/lgh_amo.sv
 rtl/lgh_mshr_alloc.sv
 rtl/lgh_mshr.sv
+rtl/lgh_prefetch.sv
 rtl/lgh_coh_snoop.sv
 rtl/lgh_coh_wb.sv
 rtl/lgh_coh_rspo.sv

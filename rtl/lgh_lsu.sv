@@ -166,6 +166,14 @@ module lgh_lsu
   mshr_install_t mshr_up_install;
   logic          up_mshr_install_ready;
   mshr_event_t   up_installed_u4;
+  logic          sb_up_probe_valid;
+  line_addr_t    sb_up_probe;
+  logic          up_sb_probe_ready;
+  logic          pf_up_req_valid;
+  pf_req_t       pf_up_req;
+  logic          up_pf_req_ready;
+  pf_mshr_req_t  up_mshr_pf_req_u2;
+  logic          mshr_up_pf_ready;
   mshr_event_t   up_coh_compack_u5;
   fill_update_t  up_mshr_fill_upd_u4;
   mshr_barred_t  mshr_up_barred;
@@ -326,7 +334,10 @@ module lgh_lsu
       .sb_mshr_req_valid_o(sb_mshr_req_valid),
       .sb_mshr_req_o      (sb_mshr_req),
       .mshr_sb_req_ready_i(mshr_sb_req_ready),
-      .mshr_sb_retire_i   (sb_retire)
+      .mshr_sb_retire_i   (sb_retire),
+      .sb_up_probe_valid_o(sb_up_probe_valid),
+      .sb_up_probe_o      (sb_up_probe),
+      .up_sb_probe_ready_i(up_sb_probe_ready)
   );
 
   // A refused ownership request waits for an MSHR or a writeback entry
@@ -481,6 +492,13 @@ module lgh_lsu
       .up_sb_done_u4_o        (up_sb_done_u4),
       .sb_up_head_valid_i     (sb_up_head_valid),
       .sb_up_head_i           (sb_up_head),
+      .sb_up_probe_valid_i    (sb_up_probe_valid),
+      .sb_up_probe_i          (sb_up_probe),
+      .up_sb_probe_ready_o    (up_sb_probe_ready),
+      .pf_up_req_valid_i      (pf_up_req_valid),
+      .pf_up_req_i            (pf_up_req),
+      .up_pf_req_ready_o      (up_pf_req_ready),
+      .up_mshr_pf_req_u2_o    (up_mshr_pf_req_u2),
       .up_coh_reserve_u0_o    (up_coh_reserve_u0),
       .coh_up_reserve_u0_i    (coh_up_reserve_u0),
       .up_coh_wb_release_o    (up_coh_wb_release),
@@ -541,6 +559,9 @@ module lgh_lsu
       .amo_mshr_req_i         (amo_mshr_req),
       .mshr_amo_req_ready_o   (mshr_amo_req_ready),
       .amo_mshr_hold_i        (amo_coh_hold),
+      .up_mshr_pf_req_u2_i    (up_mshr_pf_req_u2),
+      .mshr_up_pf_ready_o     (mshr_up_pf_ready),
+      .home_mshr_get_credit_i (home_lsu_req_credit_i[REQ_CLS_GET]),
       .coh_mshr_wb_lines_i    (coh_wb_lines),
       .mshr_coh_req_valid_o   (mshr_coh_req_valid),
       .mshr_coh_req_o         (mshr_coh_req),
@@ -557,6 +578,51 @@ module lgh_lsu
       .lq_mshr_free_i         (lq_mshr_free),
       .mshr_retire_o          (mshr_lq_retire)
   );
+
+  // --------------------------------------------------------------------------
+  // Prefetcher
+  // --------------------------------------------------------------------------
+
+  pf_access_t [PF_ACCESS_N-1:0] lsu_pf_access;
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      lsu_pf_access[pipe].valid = lp_lq_wb_lw[pipe].valid && lp_lq_wb_lw[pipe].pa_valid &&
+          (lp_lq_wb_lw[pipe].outcome != LDO_FAULT);
+      lsu_pf_access[pipe].store = 1'b0;
+      lsu_pf_access[pipe].line  = lp_lq_wb_lw[pipe].pa[PA_W-1:LINE_OFF_W];
+    end
+    lsu_pf_access[LP_N].valid = sp_viol_sm.valid;
+    lsu_pf_access[LP_N].store = 1'b1;
+    lsu_pf_access[LP_N].line  = sp_viol_sm.pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W];
+  end
+
+  if (PREFETCH_EN) begin : g_prefetch
+    lgh_prefetch u_prefetch (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .regs_pf_enable_i   (regs_ctrl.prefetch_en),
+        .regs_pf_cfg_i      (regs_pf_cfg),
+        .pf_regs_stat_o     (pf_regs_stat),
+        .lsu_pf_access_i    (lsu_pf_access),
+        .pf_up_req_valid_o  (pf_up_req_valid),
+        .pf_up_req_o        (pf_up_req),
+        .up_pf_req_ready_i  (up_pf_req_ready),
+        .up_mshr_pf_req_u2_i(up_mshr_pf_req_u2),
+        .mshr_up_pf_ready_i (mshr_up_pf_ready),
+        .up_pf_inv_u4_i     (up_inv_u4)
+    );
+  end else begin : g_no_prefetch
+    assign pf_up_req_valid = 1'b0;
+    assign pf_up_req       = '0;
+    assign pf_regs_stat    = '0;
+
+    // Nothing trains or counts without the prefetcher
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_prefetch;
+    assign unused_prefetch = ^{lsu_pf_access, up_pf_req_ready, mshr_up_pf_ready};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // --------------------------------------------------------------------------
   // Coherence controller
@@ -632,6 +698,5 @@ module lgh_lsu
   assign ecc_regs_event       = '0;
   assign ecc_regs_inject_used = 1'b0;
   assign ssp_regs_stat        = '0;
-  assign pf_regs_stat         = '0;
 
 endmodule

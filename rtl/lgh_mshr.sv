@@ -26,6 +26,11 @@ module lgh_mshr
     output logic         mshr_amo_req_ready_o,
     input  amo_hold_t    amo_mshr_hold_i,
 
+    // Prefetches and probes
+    input  pf_mshr_req_t up_mshr_pf_req_u2_i,
+    output logic         mshr_up_pf_ready_o,
+    input  logic         home_mshr_get_credit_i,
+
     // Coherence controller
     input  wb_lines_t  coh_mshr_wb_lines_i,
     output logic       mshr_coh_req_valid_o,
@@ -80,6 +85,7 @@ module lgh_mshr
   entry_vec_t                            poison_q;
   entry_vec_t                            sb_head_q;
   entry_vec_t                            amo_q;
+  entry_vec_t                            spec_q;
   logic        [MSHR_N-1:0][COUNT_W-1:0] count_q;
   logic        [MSHR_N-1:0][COUNT_W-1:0] count_d;
   lq_vec_t     [MSHR_N-1:0]              lq_mask_q;
@@ -144,6 +150,8 @@ module lgh_mshr
   logic                 sb_alloc;
   logic                 sb_takeover;
   mshr_idx_t            sb_index;
+  logic                 pf_alloc;
+  mshr_idx_t            pf_index;
   logic                 install_u1_valid_q;
   set_idx_t             install_u1_set_q;
 
@@ -169,6 +177,8 @@ module lgh_mshr
       .sb_mshr_head_line_i  (sb_mshr_head_line_i),
       .amo_mshr_hold_i      (amo_mshr_hold_i),
       .coh_mshr_wb_lines_i  (coh_mshr_wb_lines_i),
+      .up_mshr_pf_req_u2_i  (up_mshr_pf_req_u2_i),
+      .mshr_up_pf_ready_o   (mshr_up_pf_ready_o),
       .lp_alloc_o           (lp_alloc),
       .lp_merge_o           (lp_merge),
       .lp_index_o           (lp_index),
@@ -177,7 +187,9 @@ module lgh_mshr
       .amo_index_o          (amo_index),
       .sb_alloc_o           (sb_alloc),
       .sb_takeover_o        (sb_takeover),
-      .sb_index_o           (sb_index)
+      .sb_index_o           (sb_index),
+      .pf_alloc_o           (pf_alloc),
+      .pf_index_o           (pf_index)
   );
 
   // Per-entry view of the requests of this cycle
@@ -185,6 +197,9 @@ module lgh_mshr
   entry_vec_t                           alloc_load;
   entry_vec_t                           alloc_amo;
   entry_vec_t                           alloc_sb;
+  entry_vec_t                           alloc_pf;
+  entry_vec_t                           alloc_read;
+  entry_vec_t                           joined;
   entry_vec_t                           take_amo;
   entry_vec_t                           take_sb;
   line_addr_t [MSHR_N-1:0]              alloc_line;
@@ -225,7 +240,17 @@ module lgh_mshr
         alloc_line[entry]    = sb_mshr_req_i.line;
         alloc_upgrade[entry] = sb_mshr_req_i.upgrade;
       end
-      alloc[entry] = alloc_load[entry] || alloc_amo[entry] || alloc_sb[entry];
+
+      alloc_pf[entry] = pf_alloc && (pf_index == mshr_idx_t'(entry));
+      if (alloc_pf[entry]) begin
+        alloc_line[entry]    = up_mshr_pf_req_u2_i.line;
+        alloc_upgrade[entry] = up_mshr_pf_req_u2_i.msg == REQ_UPGRADE;
+      end
+
+      alloc_read[entry] = alloc_load[entry] ||
+          (alloc_pf[entry] && (up_mshr_pf_req_u2_i.msg == REQ_GETS));
+      joined[entry] = |join_mask[entry];
+      alloc[entry] = alloc_load[entry] || alloc_amo[entry] || alloc_sb[entry] || alloc_pf[entry];
     end
   end
 
@@ -233,17 +258,29 @@ module lgh_mshr
   // Get requests
   // --------------------------------------------------------------------------
 
-  logic      get_hold_q;
-  mshr_idx_t get_hold_idx_q;
-  mshr_idx_t get_idx;
-  logic      get_accept;
+  logic                get_hold_q;
+  mshr_idx_t           get_hold_idx_q;
+  mshr_idx_t           get_idx;
+  logic                get_accept;
+  logic [CREDIT_W-1:0] get_credit_q;
+  entry_vec_t          demand_pending;
+  entry_vec_t          spec_pending;
+  entry_vec_t          send_pending;
+
+  // Non-binding Gets wait behind every demand Get and leave one Get credit
+  // for a demand miss. The count mirrors the coherence controller's, which
+  // spends a credit exactly on each accepted Get.
+  assign demand_pending = get_pending & ~spec_q;
+  assign spec_pending = (get_credit_q >= CREDIT_W'(PF_GET_CREDITS)) ?
+      (get_pending & spec_q) : '0;
+  assign send_pending = (|demand_pending) ? demand_pending : spec_pending;
 
   // A request left waiting keeps its entry, so the handshake stays stable.
   // Each entry sends one Get, so the lowest-index pick cannot starve one.
-  assign get_idx = get_hold_q ? get_hold_idx_q : lowest(get_pending);
+  assign get_idx = get_hold_q ? get_hold_idx_q : lowest(send_pending);
   assign get_accept = mshr_coh_req_valid_o && coh_mshr_req_ready_i;
 
-  assign mshr_coh_req_valid_o = |get_pending;
+  assign mshr_coh_req_valid_o = get_hold_q || (|send_pending);
   assign mshr_coh_req_o.msg = msg_q[get_idx];
   assign mshr_coh_req_o.line = line_q[get_idx];
   assign mshr_coh_req_o.txn = txn_id_t'(get_idx);
@@ -255,6 +292,14 @@ module lgh_mshr
     end else begin
       get_hold_q <= mshr_coh_req_valid_o && !coh_mshr_req_ready_i;
       if (mshr_coh_req_valid_o) get_hold_idx_q <= get_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      get_credit_q <= '0;
+    end else if (home_mshr_get_credit_i || get_accept) begin
+      get_credit_q <= get_credit_q + CREDIT_W'(home_mshr_get_credit_i) - CREDIT_W'(get_accept);
     end
   end
 
@@ -333,7 +378,7 @@ module lgh_mshr
 
       case (state_q[entry])
         MS_FREE: begin
-          if (alloc_load[entry]) begin
+          if (alloc_read[entry]) begin
             state_d[entry] = MS_IS_D;
           end else if (alloc[entry]) begin
             state_d[entry] = alloc_upgrade[entry] ? MS_SM_A : MS_IM_D;
@@ -402,6 +447,7 @@ module lgh_mshr
       poison_q  <= '0;
       sb_head_q <= '0;
       amo_q     <= '0;
+      spec_q    <= '0;
       count_q   <= '0;
       lq_mask_q <= '0;
     end else begin
@@ -413,7 +459,7 @@ module lgh_mshr
       for (int entry = 0; entry < MSHR_N; entry++) begin
         if (alloc[entry]) begin
           line_q[entry] <= alloc_line[entry];
-          msg_q[entry]     <= alloc_load[entry] ? REQ_GETS :
+          msg_q[entry]     <= alloc_read[entry] ? REQ_GETS :
                               alloc_upgrade[entry] ? REQ_UPGRADE : REQ_GETM;
           sent_q[entry] <= 1'b0;
           acked_q[entry] <= 1'b0;
@@ -421,7 +467,10 @@ module lgh_mshr
           grant_q[entry] <= COH_I;
           sb_head_q[entry] <= alloc_sb[entry] && sb_mshr_req_i.head;
           amo_q[entry] <= alloc_amo[entry];
+          spec_q[entry] <= alloc_pf[entry];
         end else begin
+          if (joined[entry] || take_sb[entry] || take_amo[entry]) spec_q[entry] <= 1'b0;
+
           if (get_accept && (get_idx == mshr_idx_t'(entry))) sent_q[entry] <= 1'b1;
 
           if (coh_mshr_rspi_valid_i && (coh_mshr_rspi_i.txn == txn_id_t'(entry))) begin

@@ -30,6 +30,8 @@ module lgh_mshr_alloc
     input  line_addr_t              sb_mshr_head_line_i,
     input  amo_hold_t               amo_mshr_hold_i,
     input  wb_lines_t               coh_mshr_wb_lines_i,
+    input  pf_mshr_req_t            up_mshr_pf_req_u2_i,
+    output logic                    mshr_up_pf_ready_o,
 
     // Entry updates
     output logic      [LP_N-1:0] lp_alloc_o,
@@ -40,7 +42,9 @@ module lgh_mshr_alloc
     output mshr_idx_t            amo_index_o,
     output logic                 sb_alloc_o,
     output logic                 sb_takeover_o,
-    output mshr_idx_t            sb_index_o
+    output mshr_idx_t            sb_index_o,
+    output logic                 pf_alloc_o,
+    output mshr_idx_t            pf_index_o
 );
 
   localparam int unsigned COUNT_W = MSHR_IDX_W + 2;
@@ -292,6 +296,48 @@ module lgh_mshr_alloc
     mshr_sb_req_ready_o = sb_alloc_o || sb_takeover_o;
   end
 
+  // --------------------------------------------------------------------------
+  // Prefetches and probes
+  // --------------------------------------------------------------------------
+
+  // Taken only when no atomic or SB request is presented, so the store-side
+  // entry is free for them. A GetS bars nothing and skips the way limit.
+  entry_vec_t               pf_hits;
+  logic                     pf_wb;
+  logic                     pf_lp_line;
+  logic                     pf_u1_set;
+  logic       [COUNT_W-1:0] pf_load;
+  logic                     pf_way_room;
+
+  always_comb begin
+    pf_hits = line_hits(up_mshr_pf_req_u2_i.line, entry_busy_i, entry_line_i);
+    pf_wb = wb_hit(up_mshr_pf_req_u2_i.line, coh_mshr_wb_lines_i);
+    pf_lp_line = 1'b0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      if (lp_alloc_o[pipe] && (lp_mshr_req_lw_i[pipe].line == up_mshr_pf_req_u2_i.line)) begin
+        pf_lp_line = 1'b1;
+      end
+    end
+    pf_u1_set = install_u1_valid_i &&
+        (up_mshr_pf_req_u2_i.line[SET_W-1:0] == install_u1_set_i);
+    pf_load = set_load(
+      up_mshr_pf_req_u2_i.line[SET_W-1:0],
+      entry_barred_i,
+      entry_line_i,
+      sb_mshr_head_valid_i,
+      sb_mshr_head_line_i[SET_W-1:0],
+      amo_mshr_hold_i.valid,
+      amo_mshr_hold_i.line[SET_W-1:0]
+    );
+    pf_way_room = (up_mshr_pf_req_u2_i.msg == REQ_GETS) || (pf_load < COUNT_W'(BARRED_LIMIT));
+
+    pf_alloc_o = up_mshr_pf_req_u2_i.valid && up_mshr_pf_req_u2_i.ask &&
+        !amo_mshr_req_valid_i && !sb_mshr_req_valid_i && !pf_wb && !(|pf_hits) &&
+        !pf_lp_line && !pf_u1_set && free_four && pf_way_room;
+    pf_index_o = encode(store_pick);
+    mshr_up_pf_ready_o = pf_alloc_o;
+  end
+
   // Only the set of the head and held lines counts, and the entry records
   // the Upgrade flag itself
   /* verilator lint_off UNUSEDSIGNAL */
@@ -301,7 +347,8 @@ module lgh_mshr_alloc
           amo_mshr_req_i.upgrade,
           sb_mshr_head_line_i[LINE_W-1:SET_W],
           amo_mshr_hold_i.line[LINE_W-1:SET_W],
-          amo_mshr_hold_i.lr
+          amo_mshr_hold_i.lr,
+          up_mshr_pf_req_u2_i.probe
       };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -944,7 +944,33 @@ package lgh_pkg;
   // Internal: prefetcher and ownership probes
   // --------------------------------------------------------------------------
 
-  // (reserved)
+  localparam int unsigned SB_PROBE_N       = 8;
+  localparam int unsigned PF_USEFUL_N      = 16;
+  localparam int unsigned PF_GET_CREDITS   = 2;
+  localparam int unsigned PF_ACCESS_N      = LP_N + 1;
+  localparam int unsigned PF_PAGE_LINES_W  = PAGE_OFF_W - LINE_OFF_W;
+
+  // Demand access that trains the prefetcher
+  typedef struct packed {
+    logic       valid;
+    logic       store;
+    line_addr_t line;
+  } pf_access_t;
+
+  // Prefetch or probe offered to the update pipe
+  typedef struct packed {
+    line_addr_t line;
+    logic       write;
+  } pf_req_t;
+
+  // Prefetch or probe in U2; ask is set when the lookup needs a transaction
+  typedef struct packed {
+    logic       valid;
+    logic       probe;
+    logic       ask;
+    req_msg_e   msg;
+    line_addr_t line;
+  } pf_mshr_req_t;
 
   // --------------------------------------------------------------------------
   // Helpers

@@ -37,7 +37,7 @@ module lgh_regs
 
   // An option counts as built only once its unit exists
   localparam bit STORE_SET_BUILT = 1'b0;
-  localparam bit PREFETCH_BUILT  = 1'b0;
+  localparam bit PREFETCH_BUILT  = 1'b1;
   localparam bit ECC_BUILT       = 1'b0;
   localparam bit MISALIGN_BUILT  = 1'b0;
 

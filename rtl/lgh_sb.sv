@@ -33,7 +33,12 @@ module lgh_sb
     output logic         sb_mshr_req_valid_o,
     output sb_mshr_req_t sb_mshr_req_o,
     input  logic         mshr_sb_req_ready_i,
-    input  mshr_event_t  mshr_sb_retire_i
+    input  mshr_event_t  mshr_sb_retire_i,
+
+    // Ownership probes
+    output logic         sb_up_probe_valid_o,
+    output line_addr_t   sb_up_probe_o,
+    input  logic         up_sb_probe_ready_i
 );
 
   localparam int unsigned PTR_W = SB_IDX_W + 1;
@@ -222,6 +227,50 @@ module lgh_sb
   logic unused_retire;
   assign unused_retire = ^mshr_sb_retire_i;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Ownership probes
+  // --------------------------------------------------------------------------
+
+  sb_vec_t probed_q;
+  logic    probe_found;
+  sb_idx_t probe_idx;
+  sb_idx_t probe_entry;
+  logic    probe_take;
+
+  // Oldest unprobed entry among those that follow the head
+  always_comb begin
+    probe_found = 1'b0;
+    probe_idx   = '0;
+    for (int offset = SB_PROBE_N; offset >= 1; offset--) begin
+      probe_entry = head_idx + sb_idx_t'(offset);
+      if (pending[probe_entry] && !probed_q[probe_entry]) begin
+        probe_found = 1'b1;
+        probe_idx   = probe_entry;
+      end
+    end
+  end
+
+  assign sb_up_probe_valid_o = own_state_q != OWN_IDLE && probe_found;
+  assign sb_up_probe_o       = line_q[probe_idx];
+  assign probe_take          = sb_up_probe_valid_o && up_sb_probe_ready_i;
+
+  // Every entry may probe again once the head advances
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probed_q <= '0;
+    end else if (done_live) begin
+      probed_q <= '0;
+    end else begin
+      for (int entry = 0; entry < SB_N; entry++) begin
+        if (alloc && tail_idx == sb_idx_t'(entry)) begin
+          probed_q[entry] <= 1'b0;
+        end else if (probe_take && probe_idx == sb_idx_t'(entry)) begin
+          probed_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Pointers and ownership state

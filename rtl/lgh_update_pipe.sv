@@ -40,6 +40,15 @@ module lgh_update_pipe
     input  logic        sb_up_head_valid_i,
     input  sb_drain_t   sb_up_head_i,
 
+    // Prefetches and probes
+    input  logic         sb_up_probe_valid_i,
+    input  line_addr_t   sb_up_probe_i,
+    output logic         up_sb_probe_ready_o,
+    input  logic         pf_up_req_valid_i,
+    input  pf_req_t      pf_up_req_i,
+    output logic         up_pf_req_ready_o,
+    output pf_mshr_req_t up_mshr_pf_req_u2_o,
+
     // Coherence controller
     output up_reserve_t  up_coh_reserve_u0_o,
     input  coh_reserve_t coh_up_reserve_u0_i,
@@ -60,20 +69,22 @@ module lgh_update_pipe
 );
 
   // verilog_format: off
-  localparam int unsigned SRC_N       = 4;
+  localparam int unsigned SRC_N       = 5;
   localparam int unsigned SRC_SNOOP   = 0;
   localparam int unsigned SRC_ATOM    = 1;
   localparam int unsigned SRC_INSTALL = 2;
   localparam int unsigned SRC_DRAIN   = 3;
+  localparam int unsigned SRC_PREFETCH = 4;
   localparam int unsigned BUSY_N      = 4;
   localparam int unsigned STARVE_W    = $clog2(DRAIN_STARVE + 1);
   // verilog_format: on
 
-  typedef enum logic [1:0] {
-    KIND_SNOOP   = 2'd0,
-    KIND_ATOM    = 2'd1,
-    KIND_INSTALL = 2'd2,
-    KIND_DRAIN   = 2'd3
+  typedef enum logic [2:0] {
+    KIND_SNOOP    = 3'd0,
+    KIND_ATOM     = 3'd1,
+    KIND_INSTALL  = 3'd2,
+    KIND_DRAIN    = 3'd3,
+    KIND_PREFETCH = 3'd5
   } up_kind_e;
 
   // Operation carried from U1 to U3
@@ -92,6 +103,8 @@ module lgh_update_pipe
     logic        head_store;
     logic        atom;
     logic        atom_answer;
+    logic        pf_probe;
+    logic        pf_write;
     amo_up_req_t req;
     sb_idx_t     sb_idx;
     line_mask_t  store_mask;
@@ -140,6 +153,8 @@ module lgh_update_pipe
   logic        [  BUSY_N-1:0] busy_valid;
   set_idx_t    [  BUSY_N-1:0] busy_set;
   logic                       drain_first;
+  logic                       pf_probe_pick;
+  line_addr_t                 pf_line;
   logic                       reserve_needed;
   logic                       install_writable;
   logic        [STARVE_W-1:0] starve_q;
@@ -233,11 +248,13 @@ module lgh_update_pipe
     src_valid[SRC_ATOM] = amo_up_req_valid_i;
     src_valid[SRC_INSTALL] = mshr_up_install_valid_i;
     src_valid[SRC_DRAIN] = sb_up_drain_valid_i && !drain_fail_u2;
+    src_valid[SRC_PREFETCH] = sb_up_probe_valid_i || pf_up_req_valid_i;
 
     src_set[SRC_SNOOP] = coh_up_snp_i.line[SET_W-1:0];
     src_set[SRC_ATOM] = amo_up_req_i.pa[LINE_OFF_W+:SET_W];
     src_set[SRC_INSTALL] = mshr_up_install_i.line[SET_W-1:0];
     src_set[SRC_DRAIN] = sb_up_drain_i.line[SET_W-1:0];
+    src_set[SRC_PREFETCH] = pf_line[SET_W-1:0];
 
     busy_valid = {u4_busy_q, u3_q.valid, u2_q.valid, u1_q.valid};
     busy_set = {u4_set_q, u3_q.line[SET_W-1:0], u2_q.line[SET_W-1:0], u1_q.line[SET_W-1:0]};
@@ -270,8 +287,14 @@ module lgh_update_pipe
       src_pick[SRC_INSTALL] = 1'b1;
     end else if (src_eligible[SRC_DRAIN]) begin
       src_pick[SRC_DRAIN] = 1'b1;
+    end else if (src_eligible[SRC_PREFETCH] && !(|src_valid[SRC_DRAIN:SRC_SNOOP])) begin
+      src_pick[SRC_PREFETCH] = 1'b1;
     end
   end
+
+  // Probes go ahead of prefetches
+  assign pf_probe_pick = sb_up_probe_valid_i;
+  assign pf_line = pf_probe_pick ? sb_up_probe_i : pf_up_req_i.line;
 
   // Resources
   always_comb begin
@@ -287,6 +310,8 @@ module lgh_update_pipe
   assign up_amo_req_ready_o      = src_accept[SRC_ATOM];
   assign up_mshr_install_ready_o = src_accept[SRC_INSTALL];
   assign up_sb_drain_ready_o     = src_accept[SRC_DRAIN];
+  assign up_sb_probe_ready_o     = src_accept[SRC_PREFETCH] && pf_probe_pick;
+  assign up_pf_req_ready_o       = src_accept[SRC_PREFETCH] && !pf_probe_pick;
 
   // Tag read for the picked source
   always_comb begin
@@ -360,6 +385,12 @@ module lgh_update_pipe
         u1_d.sb_idx     = sb_up_drain_i.idx;
         u1_d.store_mask = sb_up_drain_i.mask;
         u1_d.data       = sb_up_drain_i.data;
+      end
+      src_accept[SRC_PREFETCH]: begin
+        u1_d.kind     = KIND_PREFETCH;
+        u1_d.line     = pf_line;
+        u1_d.pf_probe = pf_probe_pick;
+        u1_d.pf_write = pf_probe_pick || pf_up_req_i.write;
       end
       default: ;
     endcase
@@ -475,6 +506,20 @@ module lgh_update_pipe
     up_coh_wb_release_o.valid = u2_q.valid && (u2_q.kind == KIND_INSTALL) && u2_q.wb_held &&
         !u2_look_q.evict;
     up_coh_wb_release_o.wb = u2_q.wb;
+  end
+
+  // Prefetch or probe request from the U1 lookup
+  always_comb begin
+    up_mshr_pf_req_u2_o.valid = u2_q.valid && (u2_q.kind == KIND_PREFETCH);
+    up_mshr_pf_req_u2_o.probe = u2_q.pf_probe;
+    up_mshr_pf_req_u2_o.line  = u2_q.line;
+    if (!u2_q.pf_write) begin
+      up_mshr_pf_req_u2_o.ask = !u2_look_q.hit;
+      up_mshr_pf_req_u2_o.msg = REQ_GETS;
+    end else begin
+      up_mshr_pf_req_u2_o.ask = !u2_look_q.hit || (u2_look_q.state == COH_S);
+      up_mshr_pf_req_u2_o.msg = u2_look_q.hit ? REQ_UPGRADE : REQ_GETM;
+    end
   end
 
   // Atomic word from the fill data or the array
@@ -613,6 +658,7 @@ module lgh_update_pipe
           u4_wr_d.state    = COH_M;
           u4_wr_d.data_we  = write_mask;
         end
+        KIND_PREFETCH: ;
         default: begin
           u4_wr_d.valid    = u3_look_q.hit && (snoop_kill || snoop_owner);
           u4_wr_d.state_we = 1'b1;
