@@ -821,8 +821,9 @@ The prefetcher holds 16 streams. A stream is keyed by the 4 KiB physical page
 of its accesses and records the last line index in the page, a stride in
 lines, a confirmation count, a write flag and the position of its prefetches.
 It is trained by the physical address of every demand load that leaves LW
-with a translation and of every store, AMO, LR and SC address written into the
-SQ without a fault. At most one access a cycle trains the table. When several
+with a translation and without a fault, and of every store, AMO and SC address
+that the store pipe writes into the SQ with a translation and without a
+fault. At most one access a cycle trains the table. When several
 are offered, the load pipes and the store pipe take turns, and the others are
 not used for training.
 
@@ -858,16 +859,17 @@ Bits     Field      Reset   Meaning
                             prefetching
 =======  =========  ======  ===================================================
 
-While CONTROL bit 0 is clear the prefetcher neither trains nor plans, and a
-prefetch already offered to the update pipe still completes. A write to
-PF_CONFIG applies from the next confirming access.
+While CONTROL bit 0 is clear the prefetcher neither trains nor offers
+prefetches, and a prefetch already offered to the update pipe still
+completes. A new distance applies at once, and a new degree from the next
+confirming access.
 
 15.3 Prefetch counters
 ----------------------
 
 Every prefetch that the prefetcher offers to the update pipe is counted once,
-in PF_ISSUED or in PF_DROPPED, in the cycle in which it reaches U2. Probes are
-not counted. The counters are listed below.
+in PF_ISSUED or in PF_DROPPED, when it reaches U2. An event reaches its
+counter two cycles after it occurs. Probes are not counted. The counters are listed below.
 
 ===========  ==================================================================
 Counter      Event
@@ -880,11 +882,11 @@ PF_USEFUL    A demand access reached a line that is still in the list of
 ===========  ==================================================================
 
 The list of useful candidates holds the lines of the last 16 issued
-prefetches. A demand access (a load leaving LW with a translation, or a store,
-AMO, LR or SC address written into the SQ) whose line is in the list counts
-once and removes the line from the list, also when the access merges into the
-prefetch's MSHR before the grant. A line that the update pipe invalidates or
-evicts leaves the list uncounted. Up to three accesses a cycle are compared.
+prefetches. Every access that could train a stream (section 15.2) is compared
+with the list, up to three a cycle, also while CONTROL bit 0 is clear. A
+match counts once and removes the line from the list, also when the access is
+a miss that merges into the prefetch's MSHR before the grant. A line that the
+update pipe invalidates or evicts leaves the list uncounted.
 
 15.4 Ownership probes
 ---------------------

@@ -95,6 +95,20 @@ module lgh_up_tb
     input  logic [ LINE_BYTES-1:0] head_mask_i,
     input  logic [LINE_DATA_W-1:0] head_data_i,
 
+    // Prefetches and probes
+    input  logic                   probe_valid_i,
+    input  logic [     LINE_W-1:0] probe_line_i,
+    output logic                   probe_ready_o,
+    input  logic                   pf_valid_i,
+    input  logic [     LINE_W-1:0] pf_line_i,
+    input  logic                   pf_write_i,
+    output logic                   pf_ready_o,
+    output logic                   pf_u2_valid_o,
+    output logic                   pf_u2_probe_o,
+    output logic                   pf_u2_ask_o,
+    output logic [            2:0] pf_u2_msg_o,
+    output logic [     LINE_W-1:0] pf_u2_line_o,
+
     // Coherence controller
     output logic                   reserve_wb_o,
     output logic                   reserve_compack_o,
@@ -155,6 +169,8 @@ module lgh_up_tb
   up_sb_fail_t                   up_sb_fail_u2;
   up_sb_done_t                   up_sb_done_u4;
   sb_drain_t                     sb_up_head;
+  pf_req_t                       pf_up_req;
+  pf_mshr_req_t                  up_mshr_pf_req_u2;
   up_reserve_t                   up_coh_reserve_u0;
   coh_reserve_t                  coh_up_reserve_u0;
   wb_release_t                   up_coh_wb_release;
@@ -223,6 +239,9 @@ module lgh_up_tb
     sb_up_head.mask           = head_mask_i;
     sb_up_head.data           = head_data_i;
 
+    pf_up_req.line            = pf_line_i;
+    pf_up_req.write           = pf_write_i;
+
     coh_up_reserve_u0.granted = reserve_granted_i;
     coh_up_reserve_u0.wb      = reserve_wb_i;
     coh_up_wb_match_u2.hit    = wb_hit_i;
@@ -269,6 +288,13 @@ module lgh_up_tb
       .up_sb_done_u4_o        (up_sb_done_u4),
       .sb_up_head_valid_i     (head_valid_i),
       .sb_up_head_i           (sb_up_head),
+      .sb_up_probe_valid_i    (probe_valid_i),
+      .sb_up_probe_i          (probe_line_i),
+      .up_sb_probe_ready_o    (probe_ready_o),
+      .pf_up_req_valid_i      (pf_valid_i),
+      .pf_up_req_i            (pf_up_req),
+      .up_pf_req_ready_o      (pf_ready_o),
+      .up_mshr_pf_req_u2_o    (up_mshr_pf_req_u2),
       .up_coh_reserve_u0_o    (up_coh_reserve_u0),
       .coh_up_reserve_u0_i    (coh_up_reserve_u0),
       .up_coh_wb_release_o    (up_coh_wb_release),
@@ -382,6 +408,12 @@ module lgh_up_tb
     fill_valid_o        = up_mshr_fill_upd_u4.valid;
     fill_line_o         = up_mshr_fill_upd_u4.line;
     fill_mask_o         = up_mshr_fill_upd_u4.mask;
+
+    pf_u2_valid_o       = up_mshr_pf_req_u2.valid;
+    pf_u2_probe_o       = up_mshr_pf_req_u2.probe;
+    pf_u2_ask_o         = up_mshr_pf_req_u2.ask;
+    pf_u2_msg_o         = up_mshr_pf_req_u2.msg;
+    pf_u2_line_o        = up_mshr_pf_req_u2.line;
   end
 
   // --------------------------------------------------------------------------

@@ -50,6 +50,11 @@ constexpr int kKindSnoop   = 0;
 constexpr int kKindAtom    = 1;
 constexpr int kKindInstall = 2;
 constexpr int kKindDrain   = 3;
+constexpr int kKindPrefetch = 5;
+
+constexpr int kReqGetS    = 0;
+constexpr int kReqGetM    = 1;
+constexpr int kReqUpgrade = 2;
 
 constexpr int kWays       = 8;
 constexpr int kWords      = 8;
@@ -101,6 +106,8 @@ struct Op {
   uint64_t mask = 0;
   Line sdata{};
   Line fill{};
+  bool pf_probe = false;
+  bool pf_write = false;
   // Predictions
   int state = kStateI;
   Line old{};
@@ -118,6 +125,8 @@ struct Op {
   int result_state = kStateI;
   bool wb_hit = false;
   int wb_idx = 0;
+  bool pf_ask = false;
+  int pf_msg = 0;
 };
 
 struct SbEntry {
@@ -249,10 +258,18 @@ class Test {
     std::printf("  holds expired   %8lu\n", count_expire_);
     std::printf("  SC success      %8lu\n", count_sc_[0]);
     std::printf("  SC failure      %8lu\n", count_sc_[1]);
+    std::printf("  prefetch GetS   %8lu\n", count_pf_gets_);
+    std::printf("  prefetch GetM   %8lu\n", count_pf_getm_);
+    std::printf("  prefetch held   %8lu\n", count_pf_held_);
+    std::printf("  probe GetM      %8lu\n", count_probe_getm_);
+    std::printf("  probe Upgrade   %8lu\n", count_probe_upgrade_);
+    std::printf("  probe held      %8lu\n", count_probe_held_);
     const uint64_t counts[] = {count_loads_, count_collide_, count_evict_, count_drain_,
                                count_fail_, count_cancel_, count_head_, count_atom_,
                                count_upgrade_, count_snoop_data_, count_wb_hit_,
-                               count_expire_, count_sc_[0], count_sc_[1]};
+                               count_expire_, count_sc_[0], count_sc_[1],
+                               count_pf_gets_, count_pf_getm_, count_pf_held_,
+                               count_probe_getm_, count_probe_upgrade_, count_probe_held_};
     for (uint64_t count : counts) {
       if (count == 0) error("coverage hole");
     }
@@ -450,6 +467,26 @@ class Test {
       protect_[cycle_].head = sb_.front().line;
     }
 
+    // Prefetches and probes, sometimes withdrawn before they are taken
+    if (!probe_valid_ && !quiet_ && chance(0.05)) {
+      probe_valid_ = true;
+      probe_line_ = chance(0.7) ? present_line() : pool_line();
+    } else if (probe_valid_ && chance(0.02)) {
+      probe_valid_ = false;
+    }
+    if (!pf_valid_ && !quiet_ && chance(0.05)) {
+      pf_valid_ = true;
+      pf_line_ = chance(0.7) ? present_line() : pool_line();
+      pf_write_ = chance(0.5);
+    } else if (pf_valid_ && chance(0.02)) {
+      pf_valid_ = false;
+    }
+    dut_.probe_valid_i = probe_valid_;
+    dut_.probe_line_i = probe_line_;
+    dut_.pf_valid_i = pf_valid_;
+    dut_.pf_line_i = pf_line_;
+    dut_.pf_write_i = pf_write_;
+
     // Writeback entries retire after their PutAck
     for (auto& entry : wb_) {
       if (entry.status == 2 && entry.free_at <= cycle_) entry.status = 0;
@@ -589,6 +626,29 @@ class Test {
       op.sdata = entry.data;
       sb_send_++;
     }
+    // Lowest priority, and a probe before a prefetch
+    bool others = dut_.snp_valid_i || dut_.amo_req_valid_o || dut_.inst_valid_i ||
+                  (dut_.drain_valid_i && !dut_.fail_valid_o);
+    if (dut_.probe_ready_o) {
+      accepted++;
+      check(probe_valid_, "probe taken while not offered");
+      check(!others, "probe taken while another source waits");
+      op.kind = kKindPrefetch;
+      op.line = probe_line_;
+      op.pf_probe = true;
+      op.pf_write = true;
+      probe_valid_ = false;
+    }
+    if (dut_.pf_ready_o) {
+      accepted++;
+      check(pf_valid_, "prefetch taken while not offered");
+      check(!others, "prefetch taken while another source waits");
+      check(!probe_valid_ && !dut_.probe_ready_o, "prefetch taken ahead of a probe");
+      op.kind = kKindPrefetch;
+      op.line = pf_line_;
+      op.pf_write = pf_write_;
+      pf_valid_ = false;
+    }
     check(accepted <= 1, "two sources accepted in one cycle");
     if (accepted == 0) return;
     predict(op);
@@ -654,6 +714,15 @@ class Test {
         }
         break;
       }
+      case kKindPrefetch:
+        if (op.pf_write) {
+          op.pf_ask = op.state == kStateI || op.state == kStateS;
+          op.pf_msg = op.state == kStateS ? kReqUpgrade : kReqGetM;
+        } else {
+          op.pf_ask = op.state == kStateI;
+          op.pf_msg = kReqGetS;
+        }
+        break;
       default:
         break;
     }
@@ -722,6 +791,25 @@ class Test {
       check(dut_.wb_lookup_line_o == op->line, "writeback lookup line");
       op->wb_hit = dut_.wb_hit_i;
       op->wb_idx = dut_.wb_idx_i;
+    }
+
+    // A prefetch or probe asks for a transaction only for a line not held well enough
+    bool prefetch = live && op->kind == kKindPrefetch;
+    check(dut_.pf_u2_valid_o == prefetch, "prefetch request at U2");
+    if (prefetch && dut_.pf_u2_valid_o) {
+      check(dut_.pf_u2_probe_o == op->pf_probe, "prefetch request probe flag");
+      check(dut_.pf_u2_line_o == op->line, "prefetch request line");
+      check(dut_.pf_u2_ask_o == op->pf_ask, "prefetch request asked for a line held");
+      if (op->pf_ask) check(dut_.pf_u2_msg_o == op->pf_msg, "prefetch request message");
+      if (op->pf_probe) {
+        if (!op->pf_ask) count_probe_held_++;
+        else if (op->pf_msg == kReqUpgrade) count_probe_upgrade_++;
+        else count_probe_getm_++;
+      } else {
+        if (!op->pf_ask) count_pf_held_++;
+        else if (op->pf_msg == kReqGetS) count_pf_gets_++;
+        else count_pf_getm_++;
+      }
     }
 
     bool release = live && op->kind == kKindInstall && op->wb_held && !op->evict;
@@ -1017,6 +1105,12 @@ class Test {
   bool inv_seen_ = false;
   uint64_t inv_line_ = 0;
 
+  bool probe_valid_ = false;
+  uint64_t probe_line_ = 0;
+  bool pf_valid_ = false;
+  uint64_t pf_line_ = 0;
+  bool pf_write_ = false;
+
   Load load_[2];
   Load last_load_[2];
   bool last_gnt_[2] = {false, false};
@@ -1034,6 +1128,12 @@ class Test {
   uint64_t count_wb_hit_ = 0;
   uint64_t count_expire_ = 0;
   uint64_t count_sc_[2] = {0, 0};
+  uint64_t count_pf_gets_ = 0;
+  uint64_t count_pf_getm_ = 0;
+  uint64_t count_pf_held_ = 0;
+  uint64_t count_probe_getm_ = 0;
+  uint64_t count_probe_upgrade_ = 0;
+  uint64_t count_probe_held_ = 0;
 };
 
 }  // namespace
