@@ -138,6 +138,11 @@ void Env::clear_inputs() {
   t.hold_valid_i = 0;
   t.hold_line_i = 0;
   t.hold_lr_i = 0;
+  t.pf_req_valid_i = 0;
+  t.pf_req_probe_i = 0;
+  t.pf_req_ask_i = 0;
+  t.pf_req_msg_i = 0;
+  t.pf_req_line_i = 0;
   t.inst_ready_i = 0;
   t.installed_valid_i = 0;
   t.installed_mshr_i = 0;
@@ -549,6 +554,8 @@ void Env::home_receive_request() {
     fail("%s request sent without a credit", cls == kClassGet ? "Get" : "Put");
     return;
   }
+  // The block counts a credit from the cycle after it arrives
+  int held = req_credits_[cls] - static_cast<int>((t.req_credit_i >> cls) & 1);
   req_credits_[cls]--;
   schedule_credit(0, cls, config_.credit_lat_min, config_.credit_lat_max);
   last_progress_ = now_;
@@ -590,8 +597,16 @@ void Env::home_receive_request() {
       stats_.get_after_put++;
       put_ack_cycle.erase(line);
     }
+    if (entry.nonbinding) {
+      stats_.pf_gets++;
+      if (held < 2) {
+        fail("non-binding Get for line %llx sent with %d Get credits held",
+             static_cast<unsigned long long>(line), held);
+        return;
+      }
+    }
     bool expect_ok = false;
-    if (entry.first == Requester::kLoad) {
+    if (entry.first == Requester::kLoad || entry.read) {
       expect_ok = msg == kGetS;
     } else if (entry.upgrade_req) {
       expect_ok = msg == kUpgrade || (msg == kGetM && entry.inv_seen);

@@ -114,6 +114,7 @@ struct Config {
   int evict_poison_rate = 3;
   int grant_poison_rate = 3;
   int sb_limit = 8;
+  int pf_rate = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -135,6 +136,8 @@ struct MshrEntry {
   bool upgrade_req = false;
   bool sb_head = false;
   bool amo = false;
+  bool read = false;
+  bool nonbinding = false;
   uint64_t alloc_cycle = 0;
   bool get_seen = false;
   int get_msg = -1;
@@ -322,6 +325,12 @@ struct Stats {
   uint64_t get_after_put = 0;
   uint64_t forced_requests = 0;
   uint64_t compack_full_refusals = 0;
+  uint64_t pf_offers = 0;
+  uint64_t pf_accepts = 0;
+  uint64_t pf_refusals = 0;
+  uint64_t pf_reserve_refusals = 0;
+  uint64_t pf_gets = 0;
+  uint64_t pf_low_credit_cycles = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -382,6 +391,11 @@ class Env {
   bool force_sb_head = true;
   int force_sb_left_ = 0;
 
+  // Prefetch or probe offered at U2 in the next cycle
+  void offer_prefetch(uint64_t line, int msg, bool ask, bool probe);
+  std::map<uint64_t, uint64_t> pf_accept_cycle;
+  std::map<uint64_t, uint64_t> pf_refuse_cycle;
+
  private:
   // Clocking
   void eval();
@@ -422,6 +436,8 @@ class Env {
   void requesters_sample();
   void lq_drive();
   void sb_drive();
+  void pf_drive();
+  void pf_sample();
   void atom_drive();
   bool hold_allowed(uint64_t line) const;
   int sm_a_in_set(uint64_t line, std::set<uint64_t>& lines) const;
@@ -516,6 +532,15 @@ class Env {
   int sb_req_store_ = -1;
   bool sb_req_driven_ = false;
   bool sb_req_forced_ = false;
+
+  // Prefetches and probes
+  bool pf_driven_ = false;
+  bool pf_forced_ = false;
+  bool pf_ask_ = false;
+  bool pf_probe_ = false;
+  int pf_msg_ = 0;
+  uint64_t pf_line_ = 0;
+  int entries_before_ = 0;
 
   // Atomics
   AtomState atom_ = AtomState::kIdle;

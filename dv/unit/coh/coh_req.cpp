@@ -21,6 +21,90 @@ void Env::requesters_drive() {
   lq_drive();
   sb_drive();
   atom_drive();
+  pf_drive();
+}
+
+// ----------------------------------------------------------------------------
+// Prefetches and probes
+// ----------------------------------------------------------------------------
+
+void Env::offer_prefetch(uint64_t line, int msg, bool ask, bool probe) {
+  pf_forced_ = true;
+  pf_line_ = line;
+  pf_msg_ = msg;
+  pf_ask_ = ask;
+  pf_probe_ = probe;
+}
+
+// The update pipe asks only for a line not held well enough, and never while
+// another operation on the set is in U1 to U4
+void Env::pf_drive() {
+  Vlgh_coh_tb& t = *top_;
+  pf_driven_ = false;
+  if (pf_forced_) {
+    pf_forced_ = false;
+    pf_driven_ = true;
+  } else if (random_stimulus && config_.pf_rate > 0 && chance(config_.pf_rate)) {
+    uint64_t line = random_line();
+    if (set_busy(line)) return;
+    int state = array_state(line);
+    int kind = rand_range(0, 2);
+    pf_line_ = line;
+    pf_probe_ = kind == 2;
+    if (kind == 0) {
+      pf_msg_ = kGetS;
+      pf_ask_ = state == kStateI;
+    } else {
+      pf_msg_ = state == kStateS ? kUpgrade : kGetM;
+      pf_ask_ = state == kStateI || state == kStateS;
+    }
+    pf_driven_ = true;
+  }
+  if (!pf_driven_) return;
+  stats_.pf_offers++;
+  t.pf_req_valid_i = 1;
+  t.pf_req_probe_i = pf_probe_;
+  t.pf_req_ask_i = pf_ask_;
+  t.pf_req_msg_i = pf_msg_;
+  t.pf_req_line_i = pf_line_;
+}
+
+void Env::pf_sample() {
+  const Vlgh_coh_tb& t = *top_;
+  if (!pf_driven_) return;
+  if (!t.pf_req_ready_o) {
+    if (pf_ask_) stats_.pf_refusals++;
+    if (pf_ask_ && kMshrs - entries_before_ < 4) stats_.pf_reserve_refusals++;
+    pf_refuse_cycle[pf_line_] = now_;
+    return;
+  }
+  if (!pf_ask_) {
+    fail("MSHR file accepted a prefetch of line %llx that asked for nothing",
+         static_cast<unsigned long long>(pf_line_));
+    return;
+  }
+  if (kMshrs - entries_before_ < 4) {
+    fail("prefetch of line %llx opened an MSHR with %d free", static_cast<unsigned long long>(pf_line_),
+         kMshrs - entries_before_);
+    return;
+  }
+  if (t.sb_req_valid_i || t.amo_req_valid_i) {
+    fail("prefetch of line %llx accepted while an SB or atomic request was presented",
+         static_cast<unsigned long long>(pf_line_));
+    return;
+  }
+  if (mshrs_.count(pf_line_)) {
+    fail("prefetch of line %llx accepted while a transaction for it is outstanding",
+         static_cast<unsigned long long>(pf_line_));
+    return;
+  }
+  accept_request(pf_line_, Requester::kPrefetch, pf_msg_ == kUpgrade);
+  if (failed_) return;
+  MshrEntry& entry = mshrs_[pf_line_];
+  entry.read = pf_msg_ == kGetS;
+  entry.nonbinding = true;
+  stats_.pf_accepts++;
+  pf_accept_cycle[pf_line_] = now_;
 }
 
 void Env::push_store(uint64_t line) {
@@ -304,7 +388,7 @@ void Env::accept_request(uint64_t line, Requester who, bool upgrade) {
   if (found != mshrs_.end()) {
     MshrEntry& entry = found->second;
     if (who == Requester::kPrefetch) return;
-    if (entry.first == Requester::kLoad) {
+    if (entry.first == Requester::kLoad || entry.read) {
       fail("%s request for line %llx accepted onto the GetS entry of MSHR %d",
            who == Requester::kAmo ? "AMO" : "SB head", static_cast<unsigned long long>(line), entry.index);
       return;
@@ -325,6 +409,7 @@ void Env::accept_request(uint64_t line, Requester who, bool upgrade) {
     } else {
       entry.sb_head = true;
     }
+    entry.nonbinding = false;
     trace("takeover of line %llx by %s", static_cast<unsigned long long>(line),
           who == Requester::kAmo ? "AMO" : "head");
     return;
@@ -413,6 +498,7 @@ void Env::requesters_sample() {
         return;
       }
       entry.merged++;
+      entry.nonbinding = false;
       entry.lq.insert(index);
       stats_.load_merges++;
       trace("load lq=%d merged onto mshr=%d (%zu merged)", index, mshr, entry.lq.size());
@@ -474,6 +560,8 @@ void Env::requesters_sample() {
     accept_request(atom_line_, Requester::kAmo, amo_req_upgrade_);
     atom_ = AtomState::kWait;
   }
+
+  pf_sample();
 }
 
 // ----------------------------------------------------------------------------
@@ -504,6 +592,7 @@ void Env::sample() {
   Vlgh_coh_tb& t = *top_;
   alloc_low_ = 0;
   alloc_high_ = 0;
+  entries_before_ = live_entries();
   uint64_t since_reset = now_ - reset_end_;
 
   // Credits returned by the block

@@ -367,6 +367,79 @@ bool test_amo_takeover(Env& env) {
   return true;
 }
 
+// Prefetches and probes with two to six MSHRs left by held load misses
+bool test_pf_reserve(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  const int kinds[3] = {coh::kGetS, coh::kGetM, coh::kGetM};
+  for (int free = 6; free >= 2; free--) {
+    int loads = coh::kMshrs - free;
+    for (int index = 0; index < loads; index++) env.issue_load(env.line_of(index % 8, 10 * free + index));
+    if (!run_until(env, [&] { return env.mshr_count() == loads; }, 200, "load misses accepted")) return false;
+    if (!env.run(4)) return false;
+
+    for (int kind = 0; kind < 3; kind++) {
+      uint64_t line = env.line_of(9 + kind, free);
+      int before = env.mshr_count();
+      env.offer_prefetch(line, kinds[kind], true, kind == 2);
+      if (!env.run(1)) return false;
+      bool accepted = env.pf_accept_cycle.count(line) != 0;
+      bool expected = coh::kMshrs - before >= 4;
+      if (!expect(env, accepted == expected,
+                  expected ? "prefetch refused with four MSHRs free" : "prefetch took a reserved MSHR"))
+        return false;
+    }
+    if (!env.drain_out(5000)) return false;
+  }
+  return true;
+}
+
+// No request for a line held well enough or with a transaction outstanding
+bool test_pf_held(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  for (int round = 0; round < 4; round++) {
+    uint64_t owned = env.line_of(round, 1);
+    uint64_t shared = env.line_of(round, 2);
+    uint64_t missing = env.line_of(round, 3);
+    if (!fetch_line(env, owned, false)) return false;
+    if (!fetch_line(env, shared, true)) return false;
+    int owned_state = env.array_state(owned);
+    if (!expect(env, owned_state == coh::kStateE || owned_state == coh::kStateM, "line not owned")) return false;
+    if (!expect(env, env.array_state(shared) == coh::kStateS, "line not shared")) return false;
+    uint64_t gets = env.stats().gets[0] + env.stats().gets[1] + env.stats().gets[2];
+
+    // The update pipe's lookup clears ask for these, and the MSHR file must not open an entry
+    env.offer_prefetch(owned, coh::kGetM, false, true);
+    env.run(1);
+    env.offer_prefetch(owned, coh::kGetS, false, false);
+    env.run(1);
+    env.offer_prefetch(shared, coh::kGetS, false, false);
+    env.run(1);
+    if (!expect(env, !env.has_mshr(owned) && !env.has_mshr(shared), "entry opened for a held line")) return false;
+
+    // A load miss outstanding on the line refuses the prefetch
+    env.issue_load(missing);
+    if (!run_until(env, [&] { return env.has_mshr(missing); }, 200, "load miss accepted")) return false;
+    env.offer_prefetch(missing, coh::kGetM, true, true);
+    env.run(1);
+    if (!expect(env, env.pf_accept_cycle.count(missing) == 0, "probe accepted onto a load miss")) return false;
+    if (!env.drain_out(5000)) return false;
+    uint64_t after = env.stats().gets[0] + env.stats().gets[1] + env.stats().gets[2];
+    if (!expect(env, after == gets + 1, "a Get was sent for a held line")) return false;
+
+    // The probe's Upgrade for the shared line is then accepted and installs M
+    env.offer_prefetch(shared, coh::kUpgrade, true, true);
+    env.run(1);
+    if (!expect(env, env.pf_accept_cycle.count(shared) != 0, "probe Upgrade refused")) return false;
+    if (!run_until(env, [&] { return !env.has_mshr(shared); }, 3000, "probe Upgrade done")) return false;
+    if (!expect(env, env.array_state(shared) == coh::kStateM, "probed line not installed in M")) return false;
+    env.pf_accept_cycle.clear();
+    if (!env.drain_out(5000)) return false;
+  }
+  return true;
+}
+
 // ----------------------------------------------------------------------------
 // Table
 // ----------------------------------------------------------------------------
@@ -461,6 +534,39 @@ std::vector<Test> tests() {
                      return config;
                    },
                    [](Env& env, const Config&) { return test_amo_takeover(env); }, nullptr});
+  table.push_back({"pf_random",
+                   [] {
+                     Config config = random_config();
+                     config.name = "pf_random";
+                     config.pf_rate = 30;
+                     config.load_rate = 12;
+                     config.depth_get = 2;
+                     config.get_lat_min = 20;
+                     config.get_lat_max = 120;
+                     return config;
+                   },
+                   run_random,
+                   [](Env& env) {
+                     const coh::Stats& stats = env.stats();
+                     printf("pf_random      offers=%llu accepted=%llu refused=%llu reserve=%llu gets=%llu\n",
+                            static_cast<unsigned long long>(stats.pf_offers),
+                            static_cast<unsigned long long>(stats.pf_accepts),
+                            static_cast<unsigned long long>(stats.pf_refusals),
+                            static_cast<unsigned long long>(stats.pf_reserve_refusals),
+                            static_cast<unsigned long long>(stats.pf_gets));
+                     return expect(env, stats.pf_accepts > 0 && stats.pf_gets > 0, "no prefetch reached the home") &&
+                            expect(env, stats.pf_reserve_refusals > 0, "no prefetch met the MSHR reserve");
+                   }});
+  table.push_back({"pf_reserve",
+                   [] {
+                     Config config = quiet_config("pf_reserve");
+                     config.get_lat_min = 300;
+                     config.get_lat_max = 400;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_pf_reserve(env); }, nullptr});
+  table.push_back({"pf_held", [] { return quiet_config("pf_held"); },
+                   [](Env& env, const Config&) { return test_pf_held(env); }, nullptr});
   table.push_back({"reset_mid",
                    [] {
                      Config config = random_config();

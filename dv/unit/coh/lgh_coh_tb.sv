@@ -78,6 +78,14 @@ module lgh_coh_tb
     output logic              snp_wait_valid_o,
     output logic [LINE_W-1:0] snp_wait_line_o,
 
+    // Prefetches and probes from U2
+    input  logic              pf_req_valid_i,
+    input  logic              pf_req_probe_i,
+    input  logic              pf_req_ask_i,
+    input  logic [       2:0] pf_req_msg_i,
+    input  logic [LINE_W-1:0] pf_req_line_i,
+    output logic              pf_req_ready_o,
+
     // Installs and update-pipe events for the MSHR file
     output logic                               inst_valid_o,
     output logic [ MSHR_IDX_W-1:0]             inst_mshr_o,
@@ -158,6 +166,7 @@ module lgh_coh_tb
   lp_fill_rd_t   [LP_N-1:0] lp_mshr_fill_rd_lm;
   sb_mshr_req_t             sb_mshr_req;
   sb_mshr_req_t             amo_mshr_req;
+  pf_mshr_req_t             up_mshr_pf_req_u2;
   amo_hold_t                amo_coh_hold;
   line_event_t              coh_amo_snp_wait;
   wb_lines_t                coh_wb_lines;
@@ -237,6 +246,13 @@ module lgh_coh_tb
           head: amo_req_head_i
       };
   assign amo_coh_hold = '{valid: hold_valid_i, line: hold_line_i, lr: hold_lr_i};
+  assign up_mshr_pf_req_u2 = '{
+          valid: pf_req_valid_i,
+          probe: pf_req_probe_i,
+          ask: pf_req_ask_i,
+          msg: req_msg_e'(pf_req_msg_i),
+          line: pf_req_line_i
+      };
   assign snp_wait_valid_o = coh_amo_snp_wait.valid;
   assign snp_wait_line_o = coh_amo_snp_wait.line;
 
@@ -329,6 +345,9 @@ module lgh_coh_tb
       .amo_mshr_req_i         (amo_mshr_req),
       .mshr_amo_req_ready_o   (amo_req_ready_o),
       .amo_mshr_hold_i        (amo_coh_hold),
+      .up_mshr_pf_req_u2_i    (up_mshr_pf_req_u2),
+      .mshr_up_pf_ready_o     (pf_req_ready_o),
+      .home_mshr_get_credit_i (req_credit_i[REQ_CLS_GET]),
       .coh_mshr_wb_lines_i    (coh_wb_lines),
       .mshr_coh_req_valid_o   (mshr_coh_req_valid),
       .mshr_coh_req_o         (mshr_coh_req),
