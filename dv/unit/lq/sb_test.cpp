@@ -150,6 +150,7 @@ class Bench {
 
   uint64_t drains_ = 0, fails_ = 0, installs_ = 0, forwards_ = 0, replays_ = 0;
   uint64_t refusals_ = 0, fails_behind_ = 0;
+  uint64_t probes_ = 0, probes_this_head_ = 0;
 
   // A refusal met by a retirement in its own cycle, with later retirements held off
   uint64_t wake_from_ = 0, wake_due_ = 0;
@@ -347,6 +348,8 @@ void Bench::Step() {
   dut_->up_sb_drain_ready_i = drain_ready;
   const bool mshr_ready  = Chance(0.5);
   dut_->mshr_sb_req_ready_i = mshr_ready;
+  const bool probe_ready = Chance(0.6);
+  dut_->up_sb_probe_ready_i = probe_ready;
   const bool retire      = Chance(0.1) && cycle_ >= wake_due_;
   // mshr_event_t: valid, MSHR index, line address
   dut_->mshr_sb_retire_i = (static_cast<uint64_t>(retire) << 54) |
@@ -466,6 +469,23 @@ void Bench::Step() {
     }
   }
 
+  // Probes go out only while the head waits, for lines the buffer holds,
+  // and at most one for each of the eight entries behind the head
+  if (dut_->sb_up_probe_valid_o) {
+    if (dut_->sb_up_drain_valid_o) Fail("probe while a drain is presented");
+    const uint64_t line = dut_->sb_up_probe_o;
+    bool held = false;
+    for (size_t index = performed_; index < stores_.size(); index++) {
+      if (stores_[index].accept_cycle < cycle_ && stores_[index].line == line) held = true;
+    }
+    if (!held) Fail("probe for a line with no store in the buffer");
+    if (probe_ready) {
+      probes_++;
+      if (++probes_this_head_ > 8) Fail("more than eight probes for one waiting head");
+    }
+  }
+  if (done_valid) probes_this_head_ = 0;
+
   // Lines come and go
   if (!draining_ && Chance(0.04)) present_[lines_[Pick(lines_.size())]] = false;
 
@@ -492,17 +512,18 @@ int Bench::Run() {
   std::printf(
       "sb_test: %llu cycles, %zu stores, %llu drains, %llu fails, %llu installs, "
       "%llu fails behind older drains, %llu refusals, %llu forwarded bytes, "
-      "%llu replays, %llu refusals with a retirement\n",
+      "%llu replays, %llu refusals with a retirement, %llu probes\n",
       static_cast<unsigned long long>(cycle_), stores_.size(),
       static_cast<unsigned long long>(drains_), static_cast<unsigned long long>(fails_),
       static_cast<unsigned long long>(installs_), static_cast<unsigned long long>(fails_behind_),
       static_cast<unsigned long long>(refusals_), static_cast<unsigned long long>(forwards_),
-      static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(retire_refusals_));
+      static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(retire_refusals_),
+      static_cast<unsigned long long>(probes_));
 
   // A run that never reaches these cases has checked little
   if (stores_.size() < 5000 || drains_ < 1000 || fails_ < 100 || installs_ < 50 ||
       fails_behind_ < 50 || refusals_ < 50 || forwards_ < 1000 ||
-      replays_ < 100 || retire_refusals_ < 3) {
+      replays_ < 100 || retire_refusals_ < 3 || probes_ < 100) {
     Fail("too little activity");
   }
   return 0;
