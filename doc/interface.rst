@@ -891,9 +891,10 @@ update pipe invalidates or evicts leaves the list uncounted.
 15.4 Ownership probes
 ---------------------
 
-The SB head waits for ownership from the cycle after its drain fails in U2
-until its store is written or it is presented for drain again. While it
-waits, each of up to eight entries that follow it sends one probe. Probes go
+The store buffer waits for ownership from the cycle after a drain fails in
+U2 until the failed entry's store is written or the entry is presented for
+drain again. While it waits, each of up to eight entries that follow the
+head sends one probe. Probes go
 out oldest first, at most one a cycle. When the head advances, every entry
 may send a probe again the next time a head waits. A probe asks
 for its line as section 15.1 gives, so a line already held in M or E is never
@@ -919,7 +920,8 @@ MSHRs                    A prefetch or probe opens an MSHR only while at least
                          the SB head or an atomic
 Get credits              A non-binding Get is sent only while no demand Get
                          waits and the block holds at least two Get credits,
-                         so one credit stays for a demand miss
+                         so one credit stays for a demand miss. No credit is
+                         kept back until the block has first held two
 Evictable ways           A probe's or write stream's GetM or Upgrade bars its
                          line from eviction until its install, and is refused
                          when the set would reach the limit of section 6.4
@@ -928,7 +930,8 @@ Snoops                   A prefetch or probe never holds a line, and a snoop
 =======================  ======================================================
 
 A Get counts as non-binding while its MSHR was opened by a prefetch or probe
-and no load has merged into it and no SB head or atomic has taken it over.
+and no load has merged into it and no SB head or atomic has asked for its
+line.
 The install of a prefetched or probed line reserves its CompAck credit,
 writeback entry and Put credit in U0 as any install does. A prefetch or probe
 in U1 to U4 holds off a later operation on the same set for at most 4 cycles,

@@ -199,7 +199,7 @@ module lgh_mshr
   entry_vec_t                           alloc_sb;
   entry_vec_t                           alloc_pf;
   entry_vec_t                           alloc_read;
-  entry_vec_t                           joined;
+  entry_vec_t                           demanded;
   entry_vec_t                           take_amo;
   entry_vec_t                           take_sb;
   line_addr_t [MSHR_N-1:0]              alloc_line;
@@ -249,7 +249,11 @@ module lgh_mshr
 
       alloc_read[entry] = alloc_load[entry] ||
           (alloc_pf[entry] && (up_mshr_pf_req_u2_i.msg == REQ_GETS));
-      joined[entry] = |join_mask[entry];
+
+      // An SB head or atomic that asks for the line makes its Get a demand
+      demanded[entry] = (|join_mask[entry]) || (busy[entry] &&
+          ((sb_mshr_req_valid_i && sb_mshr_req_i.head && (sb_mshr_req_i.line == line_q[entry])) ||
+           (amo_mshr_req_valid_i && amo_mshr_req_i.head && (amo_mshr_req_i.line == line_q[entry]))));
       alloc[entry] = alloc_load[entry] || alloc_amo[entry] || alloc_sb[entry] || alloc_pf[entry];
     end
   end
@@ -263,16 +267,20 @@ module lgh_mshr
   mshr_idx_t           get_idx;
   logic                get_accept;
   logic [CREDIT_W-1:0] get_credit_q;
+  logic                get_credit_two_q;
+  logic                spec_credit_ok;
   entry_vec_t          demand_pending;
   entry_vec_t          spec_pending;
   entry_vec_t          send_pending;
 
   // Non-binding Gets wait behind every demand Get and leave one Get credit
   // for a demand miss. The count mirrors the coherence controller's, which
-  // spends a credit exactly on each accepted Get.
+  // spends a credit exactly on each accepted Get. A home that returns a
+  // single credit gets no reserve, or a non-binding Get would never leave.
+  assign spec_credit_ok = get_credit_two_q ? (get_credit_q >= CREDIT_W'(PF_GET_CREDITS)) :
+      (get_credit_q != '0);
   assign demand_pending = get_pending & ~spec_q;
-  assign spec_pending = (get_credit_q >= CREDIT_W'(PF_GET_CREDITS)) ?
-      (get_pending & spec_q) : '0;
+  assign spec_pending = spec_credit_ok ? (get_pending & spec_q) : '0;
   assign send_pending = (|demand_pending) ? demand_pending : spec_pending;
 
   // A request left waiting keeps its entry, so the handshake stays stable.
@@ -297,9 +305,13 @@ module lgh_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      get_credit_q <= '0;
-    end else if (home_mshr_get_credit_i || get_accept) begin
-      get_credit_q <= get_credit_q + CREDIT_W'(home_mshr_get_credit_i) - CREDIT_W'(get_accept);
+      get_credit_q     <= '0;
+      get_credit_two_q <= 1'b0;
+    end else begin
+      if (home_mshr_get_credit_i || get_accept) begin
+        get_credit_q <= get_credit_q + CREDIT_W'(home_mshr_get_credit_i) - CREDIT_W'(get_accept);
+      end
+      if (get_credit_q >= CREDIT_W'(PF_GET_CREDITS)) get_credit_two_q <= 1'b1;
     end
   end
 
@@ -469,7 +481,7 @@ module lgh_mshr
           amo_q[entry] <= alloc_amo[entry];
           spec_q[entry] <= alloc_pf[entry];
         end else begin
-          if (joined[entry] || take_sb[entry] || take_amo[entry]) spec_q[entry] <= 1'b0;
+          if (demanded[entry] || take_sb[entry] || take_amo[entry]) spec_q[entry] <= 1'b0;
 
           if (get_accept && (get_idx == mshr_idx_t'(entry))) sent_q[entry] <= 1'b1;
 

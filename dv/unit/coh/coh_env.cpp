@@ -210,6 +210,9 @@ void Env::reset_models() {
   snp_returns_ = 0;
   snp_rsp_post_init_ = 0;
   for (int cls = 0; cls < 2; cls++) req_credits_[cls] = 0;
+  get_two_seen_ = false;
+  get_two_prev_ = false;
+  get_count_prev_ = 0;
   for (int cls = 0; cls < 3; cls++) {
     rspo_credits_[cls] = 0;
     rspo_progress_[cls] = RspoProgress{};
@@ -541,6 +544,16 @@ void Env::home_drive() {
 
 void Env::home_receive_request() {
   Vlgh_coh_tb& t = *top_;
+  // The block's Get credit count in the cycle its MSHR file sent the request
+  // seen now, which the request register delays by one cycle. Once the
+  // count has reached two, a non-binding Get keeps one credit back.
+  const int  sent_count = get_count_prev_;
+  const bool sent_two   = get_two_prev_;
+  const bool get_seen   = t.req_valid_o && req_class(t.req_msg_o) == kClassGet;
+  get_count_prev_ = req_credits_[kClassGet] - static_cast<int>((t.req_credit_i >> kClassGet) & 1) -
+                    static_cast<int>(get_seen);
+  get_two_prev_ = get_two_seen_;
+  if (get_count_prev_ >= 2) get_two_seen_ = true;
   if (!t.req_valid_o) return;
   int msg = t.req_msg_o;
   uint64_t line = t.req_line_o;
@@ -554,8 +567,6 @@ void Env::home_receive_request() {
     fail("%s request sent without a credit", cls == kClassGet ? "Get" : "Put");
     return;
   }
-  // The block counts a credit from the cycle after it arrives
-  int held = req_credits_[cls] - static_cast<int>((t.req_credit_i >> cls) & 1);
   req_credits_[cls]--;
   schedule_credit(0, cls, config_.credit_lat_min, config_.credit_lat_max);
   last_progress_ = now_;
@@ -599,9 +610,9 @@ void Env::home_receive_request() {
     }
     if (entry.nonbinding) {
       stats_.pf_gets++;
-      if (held < 2) {
+      if (sent_count < (sent_two ? 2 : 1)) {
         fail("non-binding Get for line %llx sent with %d Get credits held",
-             static_cast<unsigned long long>(line), held);
+             static_cast<unsigned long long>(line), sent_count);
         return;
       }
     }

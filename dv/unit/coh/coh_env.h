@@ -541,6 +541,9 @@ class Env {
   int pf_msg_ = 0;
   uint64_t pf_line_ = 0;
   int entries_before_ = 0;
+  bool get_two_seen_ = false;
+  bool get_two_prev_ = false;
+  int get_count_prev_ = 0;
 
   // Atomics
   AtomState atom_ = AtomState::kIdle;

@@ -535,6 +535,14 @@ void Env::requesters_sample() {
   }
 
   // Store buffer
+  // A head or atomic request for the line makes a non-binding Get a demand
+  for (auto& item : mshrs_) {
+    MshrEntry& entry = item.second;
+    if ((t.sb_req_valid_i && t.sb_req_head_i && t.sb_req_line_i == entry.line) ||
+        (t.amo_req_valid_i && t.amo_req_head_i && t.amo_req_line_i == entry.line))
+      entry.nonbinding = false;
+  }
+
   if (sb_req_driven_) {
     bool accepted = t.sb_req_ready_o;
     bool forced = sb_req_forced_;

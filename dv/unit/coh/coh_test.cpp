@@ -557,6 +557,18 @@ std::vector<Test> tests() {
                      return expect(env, stats.pf_accepts > 0 && stats.pf_gets > 0, "no prefetch reached the home") &&
                             expect(env, stats.pf_reserve_refusals > 0, "no prefetch met the MSHR reserve");
                    }});
+  table.push_back({"pf_one_credit",
+                   [] {
+                     Config config = random_config();
+                     config.name = "pf_one_credit";
+                     config.cycles = 15000;
+                     config.pf_rate = 30;
+                     config.load_rate = 12;
+                     config.depth_get = 1;
+                     return config;
+                   },
+                   run_random,
+                   [](Env& env) { return expect(env, env.stats().pf_gets > 0, "no prefetch reached the home"); }});
   table.push_back({"pf_reserve",
                    [] {
                      Config config = quiet_config("pf_reserve");
