@@ -737,7 +737,7 @@ FEATURE register reads 0 in bits 3:0, and only CONTROL bit 3 is writable.
 Parameter          Effect when clear                           Unit built
 =================  ==========================================  =============
 STORE_SET_EN       No memory-dependence predictor              No
-PREFETCH_EN        No stride prefetcher                        No
+PREFETCH_EN        No stride prefetcher                        Yes
 ECC_EN             No check bits and no ECC registers          No
 MISALIGN_EN        Misaligned accesses fault                   No
 =================  ==========================================  =============
@@ -819,13 +819,13 @@ later by the ordinary drain of its store-buffer entry.
 
 The prefetcher holds 16 streams. A stream is keyed by the 4 KiB physical page
 of its accesses and records the last line index in the page, a stride in
-lines, a confirmation count, a write flag and the position of its prefetches.
+lines, a confirmation flag, a write flag and the position of its prefetches.
 It is trained by the physical address of every demand load that leaves LW
 with a translation and without a fault, and of every store, AMO and SC address
 that the store pipe writes into the SQ with a translation and without a
-fault. At most one access a cycle trains the table. When several
-are offered, the load pipes and the store pipe take turns, and the others are
-not used for training.
+fault. At most one access a cycle trains the table. When several are
+offered, the load pipes and the store pipe take turns, and the others are not
+used for training.
 
 An access to a page that no stream holds takes a stream, replacing the streams
 in round-robin order, with its stride cleared. An access to the line last
@@ -869,7 +869,8 @@ confirming access.
 
 Every prefetch that the prefetcher offers to the update pipe is counted once,
 in PF_ISSUED or in PF_DROPPED, when it reaches U2. An event reaches its
-counter two cycles after it occurs. Probes are not counted. The counters are listed below.
+counter two cycles after it occurs. Probes are not counted. The counters are
+listed below.
 
 ===========  ==================================================================
 Counter      Event
@@ -894,12 +895,11 @@ update pipe invalidates or evicts leaves the list uncounted.
 The store buffer waits for ownership from the cycle after a drain fails in
 U2 until the failed entry's store is written or the entry is presented for
 drain again. While it waits, each of up to eight entries that follow the
-head sends one probe. Probes go
-out oldest first, at most one a cycle. When the head advances, every entry
-may send a probe again the next time a head waits. A probe asks
-for its line as section 15.1 gives, so a line already held in M or E is never
-requested. The head itself never probes, because it sends its own ownership
-request.
+head sends one probe. Probes go out oldest first, at most one a cycle. When
+the head advances, every entry may send a probe again the next time the
+store buffer waits. A probe asks for its line as section 15.1 gives, so a
+line already held in M or E is never requested. The head itself never
+probes, because it sends its own ownership request.
 
 When a younger entry reaches the head while its probe's GetM is outstanding,
 the head's ownership request takes the MSHR over, and the install performs
@@ -931,8 +931,7 @@ Snoops                   A prefetch or probe never holds a line, and a snoop
 
 A Get counts as non-binding while its MSHR was opened by a prefetch or probe
 and no load has merged into it and no SB head or atomic has asked for its
-line.
-The install of a prefetched or probed line reserves its CompAck credit,
+line. The install of a prefetched or probed line reserves its CompAck credit,
 writeback entry and Put credit in U0 as any install does. A prefetch or probe
 in U1 to U4 holds off a later operation on the same set for at most 4 cycles,
 which is the same-set interlock of the snoop budget (section 6.6).
