@@ -262,16 +262,16 @@ module lgh_mshr
   // Get requests
   // --------------------------------------------------------------------------
 
-  logic                get_hold_q;
-  mshr_idx_t           get_hold_idx_q;
-  mshr_idx_t           get_idx;
-  logic                get_accept;
-  logic [CREDIT_W-1:0] get_credit_q;
-  logic                get_credit_two_q;
-  logic                spec_credit_ok;
-  entry_vec_t          demand_pending;
-  entry_vec_t          spec_pending;
-  entry_vec_t          send_pending;
+  logic                      get_hold_q;
+  mshr_idx_t                 get_hold_idx_q;
+  mshr_idx_t                 get_idx;
+  logic                      get_accept;
+  logic       [CREDIT_W-1:0] get_credit_q;
+  logic                      get_credit_two_q;
+  logic                      spec_credit_ok;
+  entry_vec_t                demand_pending;
+  entry_vec_t                spec_pending;
+  entry_vec_t                send_pending;
 
   // Non-binding Gets wait behind every demand Get and leave one Get credit
   // for a demand miss. The count mirrors the coherence controller's, which

@@ -318,8 +318,7 @@ module lgh_mshr_alloc
         pf_lp_line = 1'b1;
       end
     end
-    pf_u1_set = install_u1_valid_i &&
-        (up_mshr_pf_req_u2_i.line[SET_W-1:0] == install_u1_set_i);
+    pf_u1_set = install_u1_valid_i && (up_mshr_pf_req_u2_i.line[SET_W-1:0] == install_u1_set_i);
     pf_load = set_load(
       up_mshr_pf_req_u2_i.line[SET_W-1:0],
       entry_barred_i,

@@ -90,7 +90,7 @@ module lgh_prefetch
     for (int rank = PF_ACCESS_N - 1; rank >= 0; rank--) begin
       logic        [ACCESS_W:0] position;
       access_idx_t              candidate;
-      position  = {1'b0, turn_q} + (ACCESS_W + 1)'(rank);
+      position = {1'b0, turn_q} + (ACCESS_W + 1)'(rank);
       candidate = (position >= (ACCESS_W + 1)'(PF_ACCESS_N)) ?
           access_idx_t'(position - (ACCESS_W + 1)'(PF_ACCESS_N)) : access_idx_t'(position);
       if (access_q[candidate].valid) begin
@@ -162,11 +162,11 @@ module lgh_prefetch
       entry = stream_q[stream];
 
       if (issue_take && (issue_idx == stream_idx_t'(stream))) begin
-        sum          = step(entry.next, entry.stride);
-        entry.next   = sum[INDEX_W-1:0];
+        sum           = step(entry.next, entry.stride);
+        entry.next    = sum[INDEX_W-1:0];
         entry.next_ok = sum[SUM_W-1:INDEX_W] == '0;
-        entry.lead   = entry.lead + 1'b1;
-        entry.plan   = entry.plan - 1'b1;
+        entry.lead    = entry.lead + 1'b1;
+        entry.plan    = entry.plan - 1'b1;
       end
 
       delta = stride_t'({1'b0, train_index}) - stride_t'({1'b0, entry.last});

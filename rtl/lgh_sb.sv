@@ -36,9 +36,9 @@ module lgh_sb
     input  mshr_event_t  mshr_sb_retire_i,
 
     // Ownership probes
-    output logic         sb_up_probe_valid_o,
-    output line_addr_t   sb_up_probe_o,
-    input  logic         up_sb_probe_ready_i
+    output logic       sb_up_probe_valid_o,
+    output line_addr_t sb_up_probe_o,
+    input  logic       up_sb_probe_ready_i
 );
 
   localparam int unsigned PTR_W = SB_IDX_W + 1;

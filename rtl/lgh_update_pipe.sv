@@ -69,14 +69,14 @@ module lgh_update_pipe
 );
 
   // verilog_format: off
-  localparam int unsigned SRC_N       = 5;
-  localparam int unsigned SRC_SNOOP   = 0;
-  localparam int unsigned SRC_ATOM    = 1;
-  localparam int unsigned SRC_INSTALL = 2;
-  localparam int unsigned SRC_DRAIN   = 3;
+  localparam int unsigned SRC_N        = 5;
+  localparam int unsigned SRC_SNOOP    = 0;
+  localparam int unsigned SRC_ATOM     = 1;
+  localparam int unsigned SRC_INSTALL  = 2;
+  localparam int unsigned SRC_DRAIN    = 3;
   localparam int unsigned SRC_PREFETCH = 4;
-  localparam int unsigned BUSY_N      = 4;
-  localparam int unsigned STARVE_W    = $clog2(DRAIN_STARVE + 1);
+  localparam int unsigned BUSY_N       = 4;
+  localparam int unsigned STARVE_W     = $clog2(DRAIN_STARVE + 1);
   // verilog_format: on
 
   typedef enum logic [2:0] {

@@ -10,21 +10,21 @@
 module lgh_prefetch_chk
   import lgh_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         regs_pf_enable_i,
-    input pf_cfg_t      regs_pf_cfg_i,
-    input pf_stat_t     pf_regs_stat_o,
-    input logic         pf_up_req_valid_o,
-    input pf_req_t      pf_up_req_o,
-    input logic         up_pf_req_ready_i,
-    input pf_mshr_req_t up_mshr_pf_req_u2_i,
-    input logic         mshr_up_pf_ready_i,
-    input logic         issue_take,
-    input logic [3:0]   issue_lead,
-    input logic         issue_next_ok,
-    input logic         issue_confirmed,
-    input logic         issue_stride_zero
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               regs_pf_enable_i,
+    input pf_cfg_t            regs_pf_cfg_i,
+    input pf_stat_t           pf_regs_stat_o,
+    input logic               pf_up_req_valid_o,
+    input pf_req_t            pf_up_req_o,
+    input logic               up_pf_req_ready_i,
+    input pf_mshr_req_t       up_mshr_pf_req_u2_i,
+    input logic               mshr_up_pf_ready_i,
+    input logic               issue_take,
+    input logic         [3:0] issue_lead,
+    input logic               issue_next_ok,
+    input logic               issue_confirmed,
+    input logic               issue_stride_zero
 );
 
   // --------------------------------------------------------------------------
@@ -69,9 +69,9 @@ module lgh_prefetch_chk
                    (pf_regs_stat_o.issued == '0) && (pf_regs_stat_o.dropped == '0));
 
   a_issued_asked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pf_regs_stat_o.issued != '0 |->
-                   $past(up_mshr_pf_req_u2_i.ask && mshr_up_pf_ready_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_regs_stat_o.issued != '0 |-> $past(
+      up_mshr_pf_req_u2_i.ask && mshr_up_pf_ready_i
+  ));
 
   c_issue :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue_take);
