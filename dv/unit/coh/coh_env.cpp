@@ -138,6 +138,11 @@ void Env::clear_inputs() {
   t.hold_valid_i = 0;
   t.hold_line_i = 0;
   t.hold_lr_i = 0;
+  t.pf_req_valid_i = 0;
+  t.pf_req_probe_i = 0;
+  t.pf_req_ask_i = 0;
+  t.pf_req_msg_i = 0;
+  t.pf_req_line_i = 0;
   t.inst_ready_i = 0;
   t.installed_valid_i = 0;
   t.installed_mshr_i = 0;
@@ -205,6 +210,9 @@ void Env::reset_models() {
   snp_returns_ = 0;
   snp_rsp_post_init_ = 0;
   for (int cls = 0; cls < 2; cls++) req_credits_[cls] = 0;
+  get_two_seen_ = false;
+  get_two_prev_ = false;
+  get_count_prev_ = 0;
   for (int cls = 0; cls < 3; cls++) {
     rspo_credits_[cls] = 0;
     rspo_progress_[cls] = RspoProgress{};
@@ -536,6 +544,16 @@ void Env::home_drive() {
 
 void Env::home_receive_request() {
   Vlgh_coh_tb& t = *top_;
+  // The block's Get credit count in the cycle its MSHR file sent the request
+  // seen now, which the request register delays by one cycle. Once the
+  // count has reached two, a non-binding Get keeps one credit back.
+  const int  sent_count = get_count_prev_;
+  const bool sent_two   = get_two_prev_;
+  const bool get_seen   = t.req_valid_o && req_class(t.req_msg_o) == kClassGet;
+  get_count_prev_ = req_credits_[kClassGet] - static_cast<int>((t.req_credit_i >> kClassGet) & 1) -
+                    static_cast<int>(get_seen);
+  get_two_prev_ = get_two_seen_;
+  if (get_count_prev_ >= 2) get_two_seen_ = true;
   if (!t.req_valid_o) return;
   int msg = t.req_msg_o;
   uint64_t line = t.req_line_o;
@@ -590,8 +608,16 @@ void Env::home_receive_request() {
       stats_.get_after_put++;
       put_ack_cycle.erase(line);
     }
+    if (entry.nonbinding) {
+      stats_.pf_gets++;
+      if (sent_count < (sent_two ? 2 : 1)) {
+        fail("non-binding Get for line %llx sent with %d Get credits held",
+             static_cast<unsigned long long>(line), sent_count);
+        return;
+      }
+    }
     bool expect_ok = false;
-    if (entry.first == Requester::kLoad) {
+    if (entry.first == Requester::kLoad || entry.read) {
       expect_ok = msg == kGetS;
     } else if (entry.upgrade_req) {
       expect_ok = msg == kUpgrade || (msg == kGetM && entry.inv_seen);
