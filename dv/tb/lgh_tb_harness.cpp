@@ -431,7 +431,9 @@ void Harness::Tick() {
   first_cycle_ = false;
 
   std::vector<HomeInputs> home_in(harts);
+  irq_.resize(harts);
   for (unsigned hart = 0; hart < harts; hart++) {
+    irq_[hart] = out[hart].irq;
     cores_[hart]->Sample(cycle_, out[hart].view);
     walkers_[hart]->Sample(cycle_, out[hart].ptw_req_valid, out[hart].ptw_req,
                            instances_[hart]->ptw_ready);
@@ -448,6 +450,7 @@ void Harness::Tick() {
       reg_waiting_.pop_front();
       reg_accepted_.erase(reg_accepted_.begin());
       const RegRsp& rsp = out[0].reg_rsp;
+      if (access.capture) *access.capture = rsp.rdata;
       if (rsp.error != access.expect_error ||
           (access.check_data && (rsp.rdata & access.mask) != access.expect))
         Fail("register " + std::string(access.req.write ? "write" : "read") + " at " +

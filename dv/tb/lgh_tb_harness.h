@@ -48,6 +48,7 @@ struct RegAccess {
   uint64_t expect     = 0;
   bool     expect_error = false;
   uint64_t mask         = ~0ull;
+  uint64_t* capture     = nullptr;  // read data, when set
 };
 
 // Image of every block output, with payloads masked where undefined
@@ -94,6 +95,8 @@ class Harness {
   uint64_t ReadRegister(uint8_t address);
   void RunIdle(uint64_t cycles);
   unsigned FirstCycleChecks() const { return first_cycle_checks_; }
+  // Error interrupt of a hart as sampled in the last cycle
+  bool Irq(unsigned hart) const { return hart < irq_.size() && irq_[hart]; }
 
  private:
   struct Instance;
@@ -131,6 +134,7 @@ class Harness {
   std::vector<size_t>                  release_for_;
   std::vector<uint64_t>                reg_accepted_;
   uint64_t                             last_phase_change_ = 0;
+  std::vector<bool>                    irq_;
 };
 
 }  // namespace lgh

@@ -218,6 +218,7 @@ void Home::Drive(uint64_t cycle, std::vector<HomeOutputs>* outputs) {
       }
       HomeRspi beat = message.head;
       beat.beat     = message.next_beat == 1;
+      beat.poison   = (message.poison >> message.next_beat & 1) != 0;
       if (message.beats == 2) {
         for (unsigned word = 0; word < 4; word++) {
           uint64_t value = 0;
@@ -290,6 +291,7 @@ void Home::AcceptRequest(unsigned hart, const HomeReq& req) {
     Fail(who + ": undefined request encoding");
     return;
   }
+  requests_.push_back({cycle_, hart, req.msg, req.line, req.txn, 0});
   unsigned& held = put ? port.put_credits_held : port.get_credits_held;
   if (held == 0) Fail(who + ": sent without a credit");
   else held--;
@@ -376,7 +378,22 @@ void Home::AcceptResponse(unsigned hart, const HomeRspo& beat) {
       data[word * 8 + byte]      = static_cast<uint8_t>(partial.first.data[word] >> (8 * byte));
       data[32 + word * 8 + byte] = static_cast<uint8_t>(beat.data[word] >> (8 * byte));
     }
-  if (partial.first.poison || beat.poison) Fail(who + ": poisoned data");
+
+  // Poison record and checks
+  DataAnswer answer;
+  answer.cycle  = cycle_;
+  answer.hart   = hart;
+  answer.msg    = beat.msg;
+  answer.line   = beat.line;
+  answer.dirty  = beat.dirty;
+  answer.poison = {partial.first.poison, beat.poison};
+  answer.data   = data;
+  data_answers_.push_back(answer);
+  const bool poisoned = partial.first.poison || beat.poison;
+  if (partial.first.poison != beat.poison) Fail(who + ": poison set on one beat only");
+  if (poisoned && !poison_allowed_.count(beat.line) && LineAt(beat.line).poison == 0)
+    Fail(who + ": poisoned data for a line that was never poisoned");
+  if (poisoned && beat.dirty) LineAt(beat.line).poison = 3;
   HandleResponse(hart, partial.first, data);
 }
 
@@ -427,14 +444,15 @@ void Home::HandleSnoopAnswer(unsigned hart, const HomeRspo& first, const LineDat
   if (!inv && first.msg == kInvAck) Fail(who + ": forward answered with InvAck");
 
   if (!snoop.stray && !inv) {
-    // The recorded owner must hand over its data
+    // The recorded owner must hand over its data. Clean poisoned data stands
+    // for a bad copy in the block, so memory keeps its own.
     if (first.msg != kSnoopData) {
       Fail(who + ": owner did not answer " + SnpName(snoop.msg) + " with data");
     } else {
-      if (!first.dirty && data != line.data)
+      if (!first.dirty && !first.poison && data != line.data)
         Fail(who + ": clean SnoopData differs from memory");
-      line.data         = data;
-      txn.forward_data  = true;
+      if (first.dirty) line.data = data;
+      txn.forward_data = true;
     }
   }
 
@@ -458,6 +476,7 @@ void Home::HandleCompAck(unsigned hart, const HomeRspo& first) {
     return;
   }
   if (!txn.grant_done) Fail(who + ": CompAck before the whole grant was sent");
+  CloseRequest(hart, first.line, first.tag, false);
   for (auto it = port.open_gets.begin(); it != port.open_gets.end(); ++it)
     if (it->first == first.tag && it->second == first.line) {
       port.open_gets.erase(it);
@@ -602,6 +621,7 @@ void Home::Grant(uint64_t address, Line& line) {
   txn.granted = true;
   SendResponse(hart, msg, txn.mshr, grant, address, msg == kLineData ? &line.data : nullptr,
                config_.latency_min, config_.latency_max);
+  if (msg == kLineData) ports_[hart].responses.back().poison = line.poison;
 }
 
 bool Home::GrantSent(unsigned hart, uint64_t address) const {
@@ -653,6 +673,7 @@ bool Home::TryPut(const Put& put) {
   SendResponse(put.hart, kPutAck, put.txn, kCohI, put.line, nullptr,
                config_.latency_min + config_.putack_delay_min,
                config_.latency_max + config_.putack_delay_max);
+  CloseRequest(put.hart, put.line, put.txn, true);
   port.open_puts.erase(put.txn);
   return true;
 }
@@ -771,6 +792,20 @@ void Home::InjectRecalls() {
 // ----------------------------------------------------------------------------
 // State queries
 // ----------------------------------------------------------------------------
+
+uint8_t Home::LinePoison(uint64_t line) const {
+  const auto found = lines_.find(line);
+  return found == lines_.end() ? 0 : found->second.poison;
+}
+
+void Home::CloseRequest(unsigned hart, uint64_t line, uint8_t txn, bool put) {
+  for (auto& record : requests_)
+    if (record.closed == 0 && record.hart == hart && record.line == line && record.txn == txn &&
+        ((record.msg & 4) != 0) == put) {
+      record.closed = cycle_;
+      return;
+    }
+}
 
 bool Home::LineOwned(uint64_t line) const {
   const auto found = lines_.find(line);

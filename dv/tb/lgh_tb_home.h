@@ -56,6 +56,27 @@ struct HomeOutputs {
 
 enum class RecallKind { InvSharers, FwdGetS, FwdGetM, Stray };
 
+// SnoopData or WbData as it arrived, with the poison bit of each beat
+struct DataAnswer {
+  uint64_t                cycle = 0;
+  unsigned                hart  = 0;
+  uint8_t                 msg   = 0;
+  uint64_t                line  = 0;
+  bool                    dirty = false;
+  std::array<bool, 2>     poison{};
+  std::array<uint8_t, 64> data{};
+};
+
+// A request of a block, with the cycle its transaction closed (0 while open)
+struct RequestRecord {
+  uint64_t cycle  = 0;
+  unsigned hart   = 0;
+  uint8_t  msg    = 0;
+  uint64_t line   = 0;
+  uint8_t  txn    = 0;
+  uint64_t closed = 0;
+};
+
 class Home {
  public:
   using LineData = std::array<uint8_t, 64>;
@@ -79,6 +100,15 @@ class Home {
   void SetLineLostHook(std::function<void(unsigned, uint64_t, uint64_t)> hook) {
     line_lost_ = std::move(hook);
   }
+
+  // Poison of the Data grants of a line: bit 0 beat 0, bit 1 beat 1, kept
+  // until set again. A poisoned answer of a block poisons the line as well.
+  void PoisonLine(uint64_t line, uint8_t beats) { LineAt(line).poison = beats; }
+  uint8_t LinePoison(uint64_t line) const;
+  // Lines whose SnoopData or WbData may carry poison without failing
+  void AllowPoison(uint64_t line) { poison_allowed_.insert(line); }
+  const std::vector<DataAnswer>& DataAnswers() const { return data_answers_; }
+  const std::vector<RequestRecord>& Requests() const { return requests_; }
 
   bool Idle() const;
   void SetTrace(bool trace) { trace_ = trace; }
@@ -121,6 +151,7 @@ class Home {
     Txn               txn;
     std::deque<Get>   waiting;
     std::vector<OwnershipEpoch> epochs;
+    uint8_t           poison = 0;  // by beat
   };
 
   struct Put {
@@ -147,6 +178,7 @@ class Home {
     unsigned next_beat = 0;
     LineData data{};
     bool     is_grant  = false;
+    uint8_t  poison    = 0;  // by beat
   };
 
   struct Queued {
@@ -204,6 +236,7 @@ class Home {
   void SendResponse(unsigned hart, uint8_t msg, uint8_t txn, uint8_t grant, uint64_t line,
                     const LineData* data, unsigned delay_min, unsigned delay_max);
   void CloseEpoch(Line& line, unsigned hart);
+  void CloseRequest(unsigned hart, uint64_t line, uint8_t txn, bool put);
   bool Owes(unsigned hart, uint64_t address) const;
   bool GrantSent(unsigned hart, uint64_t address) const;
   void InjectRecalls();
@@ -224,6 +257,9 @@ class Home {
   unsigned                  max_snoop_latency_ = 0;
   uint64_t                  snoops_answered_   = 0;
   uint64_t                  recalls_           = 0;
+  std::set<uint64_t>        poison_allowed_;
+  std::vector<DataAnswer>   data_answers_;
+  std::vector<RequestRecord> requests_;
 };
 
 }  // namespace lgh

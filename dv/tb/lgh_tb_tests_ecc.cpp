@@ -1,0 +1,580 @@
+// ----------------------------------------------------------------------------
+// lgh_tb_tests_ecc.cpp
+// Error correction, poison and error interrupt tests
+// ----------------------------------------------------------------------------
+
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+
+#include "lgh_tb_harness.h"
+#include "lgh_tb_testlib.h"
+
+namespace lgh {
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Registers and codes
+// ----------------------------------------------------------------------------
+
+constexpr uint8_t kRegControl   = 0x08;
+constexpr uint8_t kRegEccStatus = 0x10;
+constexpr uint8_t kRegEccAddr   = 0x18;
+constexpr uint8_t kRegEccInject = 0x20;
+constexpr uint8_t kRegEccCount  = 0x28;
+constexpr uint8_t kRegEccUcount = 0x30;
+constexpr uint8_t kRegEccInfo   = 0x38;
+constexpr uint8_t kRegEccFlip   = 0x40;
+
+constexpr uint64_t kInfoMask    = 0xff03;  // array and syndrome, not the way
+constexpr unsigned kTagBits     = 44;
+constexpr uint64_t kStatusFixed = 0x1;
+constexpr uint64_t kStatusUnfix = 0x2;
+constexpr uint64_t kStatusTag   = 0x4;
+constexpr uint64_t kStatusPoison = 0x8;
+
+enum Array : uint64_t { kArrayData = 0, kArrayTagUpdate = 1, kArrayTagLoad0 = 2, kArrayTagLoad1 = 3 };
+
+bool EccBuilt() { return (kFeatureBits & 4) != 0; }
+
+// Codeword position of a data bit, counted past the Hamming check positions
+unsigned CodePosition(unsigned bit) {
+  for (unsigned position = 3;; position++)
+    if (position & (position - 1))
+      if (bit-- == 0) return position;
+}
+
+uint64_t DataSyndrome(unsigned bit) { return 0x80 | CodePosition(bit); }
+
+uint64_t CheckSyndrome(unsigned check, unsigned overall) {
+  return check == overall ? 0x80 : 0x80 | (1u << check);
+}
+
+uint64_t Info(uint64_t array, uint64_t syndrome) { return array | syndrome << 8; }
+
+// Control with the prefetcher off, so that no install takes an injection
+// meant for a directed write
+uint64_t QuietControl() { return ControlReset() & ~1ull; }
+
+RegAccess Capture(uint8_t address, uint64_t* value) {
+  RegAccess access{{false, address, 0}, false, 0, false};
+  access.capture = value;
+  return access;
+}
+
+RegAccess Arm(uint64_t array, uint64_t check_flips) {
+  return Write(kRegEccInject, 1 | array << 1 | check_flips << 8);
+}
+
+// ----------------------------------------------------------------------------
+// Phases
+// ----------------------------------------------------------------------------
+
+// A FENCE that commits late enough for queued register accesses to finish
+ProgOp Settle(size_t accesses) {
+  ProgOp fence       = FenceOp();
+  fence.commit_delay = static_cast<int>(30 + 6 * accesses);
+  return fence;
+}
+
+Phase Registers(Harness* harness, std::vector<RegAccess> accesses,
+                std::function<void()> also = nullptr) {
+  Phase phase  = MakePhase(Bare(), {Settle(accesses.size())}, harness->Tables());
+  phase.before = [harness, accesses, also]() {
+    if (also) also();
+    for (const auto& access : accesses) harness->QueueRegister(access);
+  };
+  return phase;
+}
+
+// Register accesses ahead of the operations, which start only after them
+Phase After(Harness* harness, std::vector<RegAccess> accesses, std::vector<ProgOp> ops) {
+  ops.insert(ops.begin(), Settle(accesses.size()));
+  Phase phase  = MakePhase(Bare(), ops, harness->Tables());
+  phase.before = [harness, accesses]() {
+    for (const auto& access : accesses) harness->QueueRegister(access);
+  };
+  return phase;
+}
+
+// Loads of the given lines expect a load access fault
+Phase Poisoned(Harness* harness, std::vector<ProgOp> ops, const std::set<uint64_t>& lines) {
+  Phase phase = MakePhase(Bare(), ops, harness->Tables());
+  for (auto& op : phase.ops)
+    if (op.kind == Kind::Load && lines.count(op.pa >> 6)) op.expect = {true, kCauseLdAccess, op.va};
+  return phase;
+}
+
+// Values of the committed loads of one hart at one address
+std::vector<uint64_t> LoadValues(Harness& harness, unsigned hart, uint64_t pa) {
+  std::vector<uint64_t> values;
+  for (const auto& op : harness.CoreOf(hart).Committed())
+    if (op.kind == OpKind::Load && op.address == pa) values.push_back(op.read_value);
+  return values;
+}
+
+void ExpectLoads(Report* report, Harness& harness, unsigned hart, uint64_t pa, size_t count,
+                 uint64_t value) {
+  const auto values = LoadValues(harness, hart, pa);
+  if (values.size() != count)
+    report->Fail(harness.Cycle(), "hart " + std::to_string(hart) + " committed " +
+                                      std::to_string(values.size()) + " loads of " + Hex(pa) +
+                                      ", expected " + std::to_string(count));
+  for (uint64_t seen : values)
+    if (seen != value)
+      report->Fail(harness.Cycle(), "load of " + Hex(pa) + " returned " + Hex(seen) +
+                                        ", expected " + Hex(value));
+}
+
+unsigned CountRequests(Harness& harness, unsigned hart, uint64_t line, uint8_t msg) {
+  unsigned count = 0;
+  for (const auto& record : harness.HomeNode().Requests())
+    if (record.hart == hart && record.line == line && record.msg == msg) count++;
+  return count;
+}
+
+const DataAnswer* FindAnswer(Harness& harness, uint64_t line, uint8_t msg) {
+  for (const auto& answer : harness.HomeNode().DataAnswers())
+    if (answer.line == line && answer.msg == msg) return &answer;
+  return nullptr;
+}
+
+uint64_t AnswerWord(const DataAnswer& answer, uint64_t pa) {
+  uint64_t value = 0;
+  for (unsigned byte = 0; byte < 8; byte++)
+    value |= static_cast<uint64_t>(answer.data[(pa & 56) + byte]) << (8 * byte);
+  return value;
+}
+
+void ExpectPoisoned(Report* report, Harness& harness, uint64_t line, uint8_t msg,
+                    const std::string& name) {
+  const DataAnswer* answer = FindAnswer(harness, line, msg);
+  if (!answer) report->Fail(harness.Cycle(), "no " + name + " for " + Hex(line << 6));
+  else if (!answer->poison[0] || !answer->poison[1])
+    report->Fail(harness.Cycle(), name + " for " + Hex(line << 6) + " without poison on both beats");
+}
+
+// ----------------------------------------------------------------------------
+// Option not built
+// ----------------------------------------------------------------------------
+
+// Every ECC register reads 0 and ignores writes, and the interrupt stays low
+bool RunNotBuilt(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  std::vector<RegAccess> accesses;
+  for (uint8_t address = kRegEccStatus; address <= kRegEccFlip; address += 8)
+    accesses.push_back(Write(address, ~0ull));
+  for (uint8_t address = kRegEccStatus; address <= kRegEccFlip; address += 8)
+    accesses.push_back(Read(address, 0));
+  accesses.push_back(Read(kRegControl, ControlReset()));
+  harness.SetCycleHook([&](uint64_t cycle) {
+    if (harness.Irq(0)) report.Fail(cycle, "error interrupt raised without ECC");
+  });
+  harness.CoreOf(0).SetProgram({Registers(&harness, accesses),
+                                MakePhase(Bare(), {StoreOp(kData, 8, 1), LoadOp(kData, 8), FenceOp()},
+                                          harness.Tables())});
+  std::printf("  ECC is not built: checking that its registers read 0\n");
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// ----------------------------------------------------------------------------
+// Data errors
+// ----------------------------------------------------------------------------
+
+// A single-bit error under a load is corrected, logged once and scrubbed
+bool TestSingleData(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+
+  std::vector<Phase> phases = {Registers(&harness, {Write(kRegControl, QuietControl())})};
+  for (unsigned round = 0; round < 4; round++) {
+    const uint64_t line  = kData + 64 * (3 * round + random.Range(0, 2));
+    const uint64_t va    = line + 8 * random.Range(0, 7);
+    const bool     check = random.Chance(0.25);
+    const unsigned bit   = static_cast<unsigned>(random.Range(0, check ? 7 : 63));
+    const uint64_t syndrome = check ? CheckSyndrome(bit, 7) : DataSyndrome(bit);
+
+    // Own the line, then place the error with a store hit
+    phases.push_back(MakePhase(Bare(), {StoreOp(va, 8, random.Next()), FenceOp()}, harness.Tables()));
+    phases.push_back(After(&harness,
+                           {Write(kRegEccFlip, check ? 0 : 1ull << bit),
+                            Arm(kArrayData, check ? 1ull << bit : 0)},
+                           {StoreOp(va, 8, random.Next()), FenceOp()}));
+    phases.push_back(Registers(&harness, {Read(kRegEccInject, 0, 1), Read(kRegEccCount, 0)}));
+
+    // First read corrects, second read finds the word clean
+    phases.push_back(MakePhase(Bare(), {LoadOp(va, 8), LoadOp(va, 4, true), FenceOp()}, harness.Tables()));
+    phases.push_back(Registers(&harness, {Read(kRegEccStatus, kStatusFixed, 0xf),
+                                          Read(kRegEccCount, 1),
+                                          Read(kRegEccUcount, 0),
+                                          Read(kRegEccAddr, va & ~7ull),
+                                          Read(kRegEccInfo, Info(kArrayData, syndrome), kInfoMask)}));
+    phases.push_back(MakePhase(Bare(), {LoadOp(va, 8), LoadOp(va + 4, 4), FenceOp()}, harness.Tables()));
+    phases.push_back(Registers(&harness, {Read(kRegEccCount, 1),
+                                          Read(kRegEccStatus, kStatusFixed, 0xf),
+                                          Write(kRegEccStatus, 0xf),
+                                          Write(kRegEccCount, ~0ull),
+                                          Read(kRegEccStatus, 0),
+                                          Read(kRegEccCount, 0)}));
+  }
+  harness.CoreOf(0).SetProgram(phases);
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// A double-bit error in a clean line drops the line and refetches it, in E
+// on hart 0 alone and in S shared with hart 1
+bool TestDoubleClean(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config       = BaseConfig(run, 2);
+  config.single_reference = false;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t exclusive = kData + 0x400;
+  const uint64_t shared    = kData + 0x800;
+  const unsigned low       = static_cast<unsigned>(random.Range(0, 31));
+  const uint64_t flips     = 1ull << low | 1ull << (low + random.Range(1, 32));
+
+  ProgOp wait       = FenceOp();
+  wait.commit_delay = 400;
+  harness.CoreOf(1).SetProgram(
+      {MakePhase(Bare(), {LoadOp(shared, 8), FenceOp()}, harness.Tables())});
+  harness.CoreOf(0).SetProgram(
+      {Registers(&harness, {Write(kRegControl, QuietControl())}),
+       MakePhase(Bare(), {wait}, harness.Tables()),
+       After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
+             {LoadOp(exclusive, 8), FenceOp()}),
+       Registers(&harness, {Read(kRegEccStatus, kStatusUnfix, kStatusUnfix | kStatusFixed),
+                            Read(kRegEccUcount, 1), Read(kRegEccAddr, exclusive)}),
+       After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
+             {LoadOp(shared, 8), FenceOp()}),
+       Registers(&harness, {Read(kRegEccUcount, 2), Read(kRegEccCount, 0),
+                            Read(kRegEccAddr, exclusive)})});
+  bool ok = harness.Run();
+
+  Home& home = harness.HomeNode();
+  ExpectLoads(&report, harness, 0, exclusive, 1, home.ReadMemory(exclusive, 8));
+  ExpectLoads(&report, harness, 0, shared, 1, home.ReadMemory(shared, 8));
+  ExpectLoads(&report, harness, 1, shared, 1, home.ReadMemory(shared, 8));
+  const struct {
+    uint64_t    line;
+    uint8_t     put;
+    const char* name;
+  } cases[] = {{exclusive >> 6, kPutE, "E"}, {shared >> 6, kPutS, "S"}};
+  for (const auto& item : cases) {
+    const unsigned gets = CountRequests(harness, 0, item.line, kGetS);
+    const unsigned puts = CountRequests(harness, 0, item.line, item.put);
+    std::printf("  %s line %s: %u GetS, %u Put\n", item.name, Hex(item.line << 6).c_str(), gets, puts);
+    if (gets != 2 || puts != 1)
+      report.Fail(harness.Cycle(), std::string("line in ") + item.name + " was not dropped with " +
+                                       "its Put and fetched again (" + std::to_string(gets) +
+                                       " GetS, " + std::to_string(puts) + " Put)");
+  }
+  return Finish(run, &harness, &report, ok);
+}
+
+// A double-bit error in a dirty line poisons it: loads fault, and the snoop
+// answer and the writeback carry the poison
+bool TestDoubleDirty(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config       = BaseConfig(run, 1);
+  config.single_reference = false;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  for (unsigned way = 1; way <= 12; way++) FillLines(&harness, &random, kData + 0x200 + way * kSetStride, 1);
+  const uint64_t snooped  = kData + 0x100 + 8 * random.Range(0, 7);
+  const uint64_t evicted  = kData + 0x200 + 8 * random.Range(0, 7);
+  const uint64_t neighbor = (snooped & ~63ull) + ((snooped + 8) & 63);
+  const uint64_t flips    = 3ull << random.Range(0, 62);
+  Home&          home     = harness.HomeNode();
+  home.AllowPoison(snooped >> 6);
+  home.AllowPoison(evicted >> 6);
+
+  std::vector<ProgOp> fill;
+  for (unsigned way = 1; way <= 12; way++) fill.push_back(LoadOp(kData + 0x200 + way * kSetStride, 8));
+  fill.push_back(FenceOp());
+  bool recalled = false;
+  harness.CoreOf(0).SetProgram(
+      {Registers(&harness, {Write(kRegControl, QuietControl())}),
+       MakePhase(Bare(), {StoreOp(snooped, 8, 0x1111), StoreOp(evicted, 8, 0x2222), FenceOp()},
+                 harness.Tables()),
+       After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
+             {StoreOp(snooped, 8, 0x3333), FenceOp()}),
+       Poisoned(&harness, {LoadOp(snooped, 8), LoadOp(neighbor, 8), FenceOp()}, {snooped >> 6}),
+       Registers(&harness, {Read(kRegEccStatus, kStatusUnfix | kStatusPoison, 0xf),
+                            Read(kRegEccUcount, 1), Read(kRegEccAddr, snooped & ~7ull)}),
+       Registers(&harness, {},
+                 [&]() { recalled = home.Recall(snooped >> 6, RecallKind::FwdGetM, harness.Cycle()); }),
+       After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
+             {StoreOp(evicted, 8, 0x4444), FenceOp()}),
+       MakePhase(Bare(), fill, harness.Tables()),
+       Registers(&harness, {Read(kRegEccUcount, 3), Read(kRegEccAddr, snooped & ~7ull)})});
+  bool ok = harness.Run();
+
+  if (!recalled) report.Fail(harness.Cycle(), "the home refused the FwdGetM of the poisoned line");
+  ExpectPoisoned(&report, harness, snooped >> 6, kSnoopData, "SnoopData");
+  ExpectPoisoned(&report, harness, evicted >> 6, kWbData, "WbData");
+  for (unsigned way = 1; way <= 12; way++) {
+    const uint64_t pa = kData + 0x200 + way * kSetStride;
+    ExpectLoads(&report, harness, 0, pa, 1, home.ReadMemory(pa, 8));
+  }
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Tag errors
+// ----------------------------------------------------------------------------
+
+// A flipped tag bit in the update pipe's copy of an M line: FwdGetM still
+// finds the line and answers with the dirty data (review case S4)
+bool TestTagUpdate(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t va    = kData + 0x140 + 8 * random.Range(0, 7);
+  const uint64_t value = random.Next();
+  const unsigned bit   = static_cast<unsigned>(random.Range(0, kTagBits - 1));
+  Home&          home  = harness.HomeNode();
+  bool           recalled = false;
+
+  harness.CoreOf(0).SetProgram(
+      {Registers(&harness, {Write(kRegControl, QuietControl())}),
+       After(&harness, {Write(kRegEccFlip, 1ull << bit), Arm(kArrayTagUpdate, 0)},
+             {StoreOp(va, 8, value), FenceOp()}),
+       Registers(&harness, {Read(kRegEccInject, 0, 1)},
+                 [&]() { recalled = home.Recall(va >> 6, RecallKind::FwdGetM, harness.Cycle()); }),
+       Registers(&harness, {Read(kRegEccStatus, kStatusFixed, 0xf), Read(kRegEccCount, 1),
+                            Read(kRegEccUcount, 0), Read(kRegEccAddr, va & ~63ull),
+                            Read(kRegEccInfo, Info(kArrayTagUpdate, DataSyndrome(bit)), kInfoMask)}),
+       MakePhase(Bare(), {LoadOp(va, 8), FenceOp()}, harness.Tables())});
+  bool ok = harness.Run();
+
+  if (!recalled) report.Fail(harness.Cycle(), "the home refused the FwdGetM");
+  const DataAnswer* answer = FindAnswer(harness, va >> 6, kSnoopData);
+  if (!answer) {
+    report.Fail(harness.Cycle(), "FwdGetM of the M line was not answered with SnoopData");
+  } else {
+    if (!answer->dirty) report.Fail(harness.Cycle(), "SnoopData of the M line is not dirty");
+    if (AnswerWord(*answer, va) != value)
+      report.Fail(harness.Cycle(), "SnoopData carries " + Hex(AnswerWord(*answer, va)) +
+                                       " at " + Hex(va) + ", expected the store " + Hex(value));
+  }
+  return Finish(run, &harness, &report, ok);
+}
+
+// A flipped tag bit in a load pipe's copy: loads in both pipes still hit
+// and send no Get for the line
+bool TestTagLoad(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config        = BaseConfig(run, 1);
+  config.core.issue_chance = 1.0;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t lines[2] = {kData + 0x240, kData + 0x380};
+
+  std::vector<Phase> phases = {Registers(&harness, {Write(kRegControl, QuietControl())})};
+  for (unsigned copy = 0; copy < 2; copy++) {
+    const unsigned bit = static_cast<unsigned>(random.Range(0, kTagBits - 1));
+    phases.push_back(After(&harness,
+                           {Write(kRegEccFlip, 1ull << bit), Arm(kArrayTagLoad0 + copy, 0)},
+                           {LoadOp(lines[copy], 8), FenceOp()}));
+    std::vector<ProgOp> hits;
+    for (unsigned i = 0; i < 24; i++) hits.push_back(LoadOp(lines[copy] + 8 * (i % 8), 8));
+    hits.push_back(FenceOp());
+    phases.push_back(MakePhase(Bare(), hits, harness.Tables()));
+    phases.push_back(Registers(&harness, {Read(kRegEccInject, 0, 1),
+                                          Read(kRegEccCount, copy + 1),
+                                          Read(kRegEccUcount, 0)}));
+  }
+  harness.CoreOf(0).SetProgram(phases);
+  bool ok = harness.Run();
+
+  for (uint64_t line : lines) {
+    const unsigned gets = CountRequests(harness, 0, line >> 6, kGetS);
+    if (gets != 1)
+      report.Fail(harness.Cycle(), std::to_string(gets) + " GetS sent for " + Hex(line) +
+                                       ", which was held after the first");
+  }
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Poison from the home
+// ----------------------------------------------------------------------------
+
+// A poisoned fill, on either beat, faults every load that reads the array and
+// is passed on with the snoop answer; a clean refetch clears it
+bool TestPoisonFill(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t both = kData + 0x400;
+  const uint64_t high = kData + 0x600;
+  Home&          home = harness.HomeNode();
+  home.PoisonLine(both >> 6, 3);
+  home.PoisonLine(high >> 6, 2);
+  bool recalled[3] = {};
+
+  std::vector<ProgOp> poisoned;
+  for (unsigned word = 0; word < 8; word += 3) {
+    poisoned.push_back(LoadOp(both + 8 * word, 8));
+    poisoned.push_back(LoadOp(high + 8 * word, 4));
+  }
+  poisoned.push_back(FenceOp());
+  const std::vector<RegAccess> logged =
+      EccBuilt() ? std::vector<RegAccess>{Read(kRegEccStatus, kStatusPoison, 0xf),
+                                          Read(kRegEccAddr, both),
+                                          Read(kRegEccCount, 0), Read(kRegEccUcount, 0)}
+                 : std::vector<RegAccess>{Read(kRegEccStatus, 0), Read(kRegEccAddr, 0)};
+  harness.CoreOf(0).SetProgram(
+      {Registers(&harness, {Write(kRegControl, QuietControl())}),
+       Poisoned(&harness, {LoadOp(both, 8), FenceOp()}, {both >> 6}),
+       Poisoned(&harness, poisoned, {both >> 6, high >> 6}),
+       Registers(&harness, logged,
+                 [&]() {
+                   recalled[0] = home.Recall(both >> 6, RecallKind::FwdGetS, harness.Cycle());
+                   recalled[1] = home.Recall(high >> 6, RecallKind::FwdGetM, harness.Cycle());
+                 }),
+       Registers(&harness, {},
+                 [&]() {
+                   home.PoisonLine(both >> 6, 0);
+                   home.PoisonLine(high >> 6, 0);
+                   recalled[2] = home.Recall(both >> 6, RecallKind::InvSharers, harness.Cycle());
+                 }),
+       MakePhase(Bare(), {LoadOp(both, 8), LoadOp(high + 8, 8), LoadOp(high + 40, 2), FenceOp()},
+                 harness.Tables())});
+  bool ok = harness.Run();
+
+  for (bool done : recalled)
+    if (!done) report.Fail(harness.Cycle(), "the home refused a recall of a poisoned line");
+  ExpectPoisoned(&report, harness, both >> 6, kSnoopData, "SnoopData after FwdGetS");
+  ExpectPoisoned(&report, harness, high >> 6, kSnoopData, "SnoopData after FwdGetM");
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Interrupt
+// ----------------------------------------------------------------------------
+
+bool TestIrq(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t line    = kData + 0x500;
+  const uint64_t control = QuietControl();
+  unsigned       checks  = 0;
+  auto expect = [&](bool level, const char* when) {
+    return [&harness, &report, &checks, level, when]() {
+      checks++;
+      if (harness.Irq(0) != level)
+        report.Fail(harness.Cycle(), std::string("error interrupt ") + (level ? "low" : "high") +
+                                         " " + when);
+    };
+  };
+
+  harness.CoreOf(0).SetProgram(
+      {Registers(&harness, {Write(kRegControl, control)}),
+       After(&harness, {Write(kRegEccFlip, 0x81), Arm(kArrayData, 0)}, {LoadOp(line, 8), FenceOp()}),
+       Registers(&harness, {Read(kRegEccStatus, kStatusUnfix, kStatusUnfix),
+                            Write(kRegControl, control & ~8ull)},
+                 expect(true, "after an uncorrectable error")),
+       Registers(&harness, {Write(kRegControl, control)}, expect(false, "while masked")),
+       Registers(&harness, {Write(kRegEccStatus, kStatusUnfix | kStatusTag),
+                            Read(kRegEccStatus, 0, kStatusUnfix | kStatusTag)},
+                 expect(true, "after unmasking")),
+       Registers(&harness, {Read(kRegEccUcount, 1)}, expect(false, "after the clear"))});
+  bool ok = harness.Run();
+  if (checks != 4) report.Fail(harness.Cycle(), "interrupt checked " + std::to_string(checks) + " times");
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Random injections
+// ----------------------------------------------------------------------------
+
+// Single-bit errors in every array under multi-hart TSO traffic
+bool TestRandomInjections(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config       = BaseConfig(run, 3);
+  config.single_reference = false;
+  config.tso_check        = true;
+  config.home             = RecallingHome();
+  config.max_cycles       = 400000;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  Footprint  footprint = SameSetFootprint(&random, 10);
+  harness.HomeNode().AddRecallLines(footprint.lines);
+
+  std::map<uint64_t, uint64_t> counters;
+  uint64_t corrected = 0, injections = 0;
+  bool     stopped   = false;
+  for (unsigned hart = 0; hart < 3; hart++) {
+    std::vector<Phase> phases = {
+        MakePhase(Bare(), TsoOps(&random, static_cast<unsigned>(900 * run->scale), footprint,
+                                 &counters, false),
+                  harness.Tables())};
+    if (hart == 0)
+      phases.push_back(Registers(&harness, {Write(kRegEccInject, 0),
+                                            Read(kRegEccUcount, 0),
+                                            Read(kRegEccStatus, 0, kStatusUnfix | kStatusTag),
+                                            Capture(kRegEccCount, &corrected)},
+                                 [&]() { stopped = true; }));
+    harness.CoreOf(hart).SetProgram(phases);
+  }
+  harness.SetCycleHook([&](uint64_t cycle) {
+    for (unsigned hart = 0; hart < 3; hart++)
+      if (harness.Irq(hart)) report.Fail(cycle, "error interrupt after a single-bit error");
+    if (stopped || cycle % 97 != 0) return;
+    const uint64_t array = random.Range(0, 3);
+    const bool     check = random.Chance(0.2);
+    uint64_t       flip  = 0, check_flip = 0;
+    if (check) check_flip = 1ull << random.Range(0, array == kArrayData ? 7 : 6);
+    else flip = 1ull << random.Range(0, array == kArrayData ? 63 : kTagBits - 1);
+    harness.QueueRegister(Write(kRegEccFlip, flip));
+    harness.QueueRegister(Arm(array, check_flip));
+    injections++;
+  });
+  bool ok = harness.Run();
+  std::printf("  %llu injections armed, %llu errors corrected\n",
+              static_cast<unsigned long long>(injections), static_cast<unsigned long long>(corrected));
+  if (corrected == 0) report.Fail(harness.Cycle(), "no injected error was ever found and corrected");
+  run->measures.push_back("ecc_random_corrected " + std::to_string(corrected));
+  return Finish(run, &harness, &report, ok);
+}
+
+const TestTable kTable({
+    {"ecc_single_data", TestSingleData},
+    {"ecc_double_clean", TestDoubleClean},
+    {"ecc_double_dirty", TestDoubleDirty},
+    {"ecc_tag_update", TestTagUpdate},
+    {"ecc_tag_load", TestTagLoad},
+    {"ecc_poison_fill", TestPoisonFill},
+    {"ecc_irq", TestIrq},
+    {"ecc_random_tso", TestRandomInjections},
+});
+
+}  // namespace
+
+}  // namespace lgh

@@ -1,0 +1,417 @@
+// ----------------------------------------------------------------------------
+// lgh_tb_tests_prefetch.cpp
+// Stride prefetcher and store-buffer ownership probe tests
+// ----------------------------------------------------------------------------
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+
+#include "lgh_tb_harness.h"
+#include "lgh_tb_testlib.h"
+
+namespace lgh {
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Registers and helpers
+// ----------------------------------------------------------------------------
+
+constexpr uint8_t kRegControl   = 0x08;
+constexpr uint8_t kRegPfConfig  = 0x60;
+constexpr uint8_t kRegPfIssued  = 0x68;
+constexpr uint8_t kRegPfDropped = 0x70;
+constexpr uint8_t kRegPfUseful  = 0x78;
+
+constexpr uint64_t kPfConfigReset = 0x204;  // distance 4, degree 2
+constexpr uint64_t kPage          = 4096;
+
+bool PrefetchBuilt() { return (kFeatureBits & 2) != 0; }
+
+RegAccess Capture(uint8_t address, uint64_t* value) {
+  RegAccess access{{false, address, 0}, false, 0, false};
+  access.capture = value;
+  return access;
+}
+
+ProgOp Settle(size_t accesses) {
+  ProgOp fence       = FenceOp();
+  fence.commit_delay = static_cast<int>(30 + 6 * accesses);
+  return fence;
+}
+
+Phase Registers(Harness* harness, std::vector<RegAccess> accesses,
+                std::function<void()> also = nullptr) {
+  Phase phase  = MakePhase(Bare(), {Settle(accesses.size())}, harness->Tables());
+  phase.before = [harness, accesses, also]() {
+    if (also) also();
+    for (const auto& access : accesses) harness->QueueRegister(access);
+  };
+  return phase;
+}
+
+bool Ownership(uint8_t msg) { return msg == kGetM || msg == kUpgrade; }
+bool IsGet(uint8_t msg) { return msg == kGetS || msg == kGetM || msg == kUpgrade; }
+
+// Most ownership requests of one hart open at the home at once
+unsigned MaxOwnershipOpen(Harness& harness, unsigned hart, uint64_t from) {
+  std::vector<std::pair<uint64_t, int>> events;
+  for (const auto& record : harness.HomeNode().Requests()) {
+    if (record.hart != hart || !Ownership(record.msg) || record.cycle < from) continue;
+    events.push_back({record.cycle, 1});
+    events.push_back({record.closed ? record.closed : harness.Cycle(), -1});
+  }
+  std::sort(events.begin(), events.end());
+  int open = 0, most = 0;
+  for (const auto& [cycle, step] : events) most = std::max(most, open += step);
+  return static_cast<unsigned>(most);
+}
+
+// ----------------------------------------------------------------------------
+// Option not built
+// ----------------------------------------------------------------------------
+
+bool RunNotBuilt(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  std::vector<RegAccess> accesses;
+  for (uint8_t address = kRegPfConfig; address <= kRegPfUseful; address += 8)
+    accesses.push_back(Write(address, ~0ull));
+  for (uint8_t address = kRegPfConfig; address <= kRegPfUseful; address += 8)
+    accesses.push_back(Read(address, 0));
+  accesses.push_back(Write(kRegControl, ~0ull));
+  accesses.push_back(Read(kRegControl, 0, 1));
+  harness.CoreOf(0).SetProgram({Registers(&harness, accesses)});
+  std::printf("  prefetcher is not built: checking that its registers read 0\n");
+  return Finish(run, &harness, &report, harness.Run());
+}
+
+// ----------------------------------------------------------------------------
+// Strided streams
+// ----------------------------------------------------------------------------
+
+struct StreamResult {
+  bool     ok      = false;
+  uint64_t cycles  = 0;
+  uint64_t gets    = 0;
+  uint64_t issued  = 0;
+  uint64_t dropped = 0;
+  uint64_t useful  = 0;
+  uint64_t demand  = 0;
+};
+
+// Four interleaved load streams of strides 1, 2, 3 and 5 lines, each walking
+// its own pages once, so that every line is cold
+std::vector<ProgOp> StreamOps(Random* random, unsigned steps) {
+  const unsigned strides[4] = {1, 2, 3, 5};
+  std::vector<ProgOp> ops;
+  for (unsigned step = 0; step < steps; step++)
+    for (unsigned stream = 0; stream < 4; stream++) {
+      const uint64_t base = kData + 0x10'0000 * (stream + 1);
+      ops.push_back(LoadOp(base + step * strides[stream] * 64 + 8 * random->Range(0, 7), 8));
+    }
+  ops.push_back(FenceOp());
+  return ops;
+}
+
+StreamResult RunStreams(TestRun* run, bool enable, Report* report) {
+  TestConfig config       = BaseConfig(run, 1);
+  config.home.latency_min = 20;
+  config.home.latency_max = 40;
+  config.core.rob_limit   = 32;
+  Harness    harness(config, run->context, report);
+  Random     random(run->seed);
+  const unsigned steps = static_cast<unsigned>(160 * run->scale);
+  for (unsigned stream = 0; stream < 4; stream++)
+    FillLines(&harness, &random, kData + 0x10'0000 * (stream + 1), 5 * steps + 8);
+
+  StreamResult result;
+  uint64_t     start = 0, end = 0;
+  const uint64_t control = enable ? ControlReset() : ControlReset() & ~1ull;
+  Phase streams  = MakePhase(Bare(), StreamOps(&random, steps), harness.Tables());
+  streams.before = [&]() { start = harness.Cycle(); };
+  Phase counters = Registers(&harness, {Capture(kRegPfIssued, &result.issued),
+                                        Capture(kRegPfDropped, &result.dropped),
+                                        Capture(kRegPfUseful, &result.useful)},
+                             [&]() { end = harness.Cycle(); });
+  harness.CoreOf(0).SetProgram({Registers(&harness, {Write(kRegControl, control),
+                                                     Read(kRegPfConfig, kPfConfigReset)}),
+                                streams, counters});
+  result.ok     = harness.Run();
+  result.cycles = end - start;
+  for (const auto& record : harness.HomeNode().Requests())
+    if (IsGet(record.msg) && record.cycle >= start && record.cycle <= end) result.gets++;
+  result.demand = result.gets - std::min(result.gets, result.issued);
+  Finish(run, &harness, report, result.ok);
+  return result;
+}
+
+bool TestStreams(TestRun* run) {
+  if (!PrefetchBuilt()) return RunNotBuilt(run);
+  Report       report;
+  StreamResult off = RunStreams(run, false, &report);
+  StreamResult on  = RunStreams(run, true, &report);
+  for (const auto& [name, result] : {std::make_pair("off", off), std::make_pair("on", on)}) {
+    std::printf("  prefetcher %s: %llu cycles, %llu Gets, %llu demand, issued %llu, dropped %llu, "
+                "useful %llu\n", name, static_cast<unsigned long long>(result.cycles),
+                static_cast<unsigned long long>(result.gets),
+                static_cast<unsigned long long>(result.demand),
+                static_cast<unsigned long long>(result.issued),
+                static_cast<unsigned long long>(result.dropped),
+                static_cast<unsigned long long>(result.useful));
+    run->measures.push_back(std::string("pf_") + name + "_demand_misses " + std::to_string(result.demand));
+    run->measures.push_back(std::string("pf_") + name + "_cycles " + std::to_string(result.cycles));
+  }
+  if (off.issued || off.useful) report.Fail(0, "prefetches counted with the prefetcher off");
+  if (on.issued == 0 || on.useful == 0) report.Fail(0, "no useful prefetch with the prefetcher on");
+  if (on.demand * 4 > off.demand * 3)
+    report.Fail(0, "demand misses fell only from " + std::to_string(off.demand) + " to " +
+                       std::to_string(on.demand) + ", expected at least a quarter fewer");
+  return off.ok && on.ok && report.Ok();
+}
+
+// ----------------------------------------------------------------------------
+// FENCE behind a full store buffer
+// ----------------------------------------------------------------------------
+
+// Sixteen stores to cold lines fill the store buffer, then a FENCE alone
+bool TestFenceProbes(TestRun* run) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 1);
+  config.home.latency_min = 10;
+  config.home.latency_max = 40;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+
+  // The prefetcher would also learn the store stride, so only probes run
+  constexpr unsigned kRounds = 3;
+  std::vector<Phase> phases = {Registers(&harness, {Write(kRegControl, ControlReset() & ~1ull)})};
+  size_t             fences[kRounds] = {};
+  uint64_t           starts[kRounds] = {};
+  std::vector<uint64_t> addresses;
+  for (unsigned round = 0; round < kRounds; round++) {
+    std::vector<ProgOp> stores;
+    for (unsigned entry = 0; entry < 16; entry++) {
+      const uint64_t va = kData + 0x2'0000 * round + 64 * 3 * entry + 8 * random.Range(0, 7);
+      stores.push_back(StoreOp(va, 8, random.Next()));
+      addresses.push_back(va);
+    }
+    phases.push_back(MakePhase(Bare(), stores, harness.Tables()));
+    Phase fence  = MakePhase(Bare(), {FenceOp()}, harness.Tables());
+    fence.before = [&starts, &harness, round]() { starts[round] = harness.Cycle(); };
+    fences[round] = phases.size();
+    phases.push_back(fence);
+  }
+  std::vector<ProgOp> loads;
+  for (uint64_t va : addresses) loads.push_back(LoadOp(va, 8));
+  loads.push_back(FenceOp());
+  phases.push_back(MakePhase(Bare(), loads, harness.Tables()));
+  harness.CoreOf(0).SetProgram(phases);
+  bool ok = harness.Run();
+
+  const auto commits = harness.CoreOf(0).CommitCycles();
+  uint64_t   worst = 0, total = 0;
+  for (unsigned round = 0; round < kRounds; round++) {
+    const auto found = commits.find({fences[round], 0});
+    if (found == commits.end()) {
+      report.Fail(harness.Cycle(), "FENCE of round " + std::to_string(round) + " never completed");
+      continue;
+    }
+    const uint64_t cycles = found->second - starts[round];
+    worst = std::max(worst, cycles);
+    total += cycles;
+  }
+  const unsigned overlap = MaxOwnershipOpen(harness, 0, 0);
+  run->measures.push_back("fence_full_sb_cycles_mean " + std::to_string(total / kRounds));
+  run->measures.push_back("fence_full_sb_cycles_worst " + std::to_string(worst));
+  run->measures.push_back("getm_open_max " + std::to_string(overlap));
+  if (overlap < 4)
+    report.Fail(harness.Cycle(), "at most " + std::to_string(overlap) +
+                                     " ownership requests were open at once behind the FENCE, "
+                                     "expected the misses to overlap (4 or more)");
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Lines already held
+// ----------------------------------------------------------------------------
+
+// Probes and prefetches for lines held in M send nothing
+bool TestHeldLines(TestRun* run) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 1);
+  config.home.latency_min = 30;
+  config.home.latency_max = 60;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t held   = kData + 0x400;  // lines 16 to 31
+  const uint64_t missed = kData + 0x4'0000;
+
+  std::vector<ProgOp> own, probe, stream;
+  for (unsigned line = 0; line < 16; line++) own.push_back(StoreOp(held + 64 * line, 8, random.Next()));
+  own.push_back(FenceOp());
+  for (unsigned round = 0; round < 2; round++) {
+    probe.push_back(StoreOp(missed + 64 * 3 * round, 8, random.Next()));
+    for (unsigned line = 0; line < 8; line++)
+      probe.push_back(StoreOp(held + 64 * (8 * round + line) + 8 * random.Range(1, 7), 8, random.Next()));
+  }
+  probe.push_back(FenceOp());
+  for (unsigned line = 0; line < 10; line++) stream.push_back(LoadOp(held + 64 * line + 16, 8));
+  stream.push_back(FenceOp());
+
+  uint64_t start = 0, dropped = 0;
+  Phase    probes = MakePhase(Bare(), probe, harness.Tables());
+  probes.before   = [&]() { start = harness.Cycle(); };
+  std::vector<Phase> phases = {MakePhase(Bare(), own, harness.Tables()), probes,
+                               MakePhase(Bare(), stream, harness.Tables())};
+  if (PrefetchBuilt()) phases.push_back(Registers(&harness, {Capture(kRegPfDropped, &dropped)}));
+  harness.CoreOf(0).SetProgram(phases);
+  bool ok = harness.Run();
+
+  unsigned sent = 0;
+  for (const auto& record : harness.HomeNode().Requests())
+    if (record.cycle >= start && record.line >= held >> 6 && record.line < (held >> 6) + 16 &&
+        IsGet(record.msg)) {
+      sent++;
+      report.Fail(record.cycle, "request " + std::to_string(record.msg) + " sent for " +
+                                    Hex(record.line << 6) + ", already held in M");
+    }
+  unsigned missed_gets = 0;
+  for (const auto& record : harness.HomeNode().Requests())
+    if (record.cycle >= start && (record.line == missed >> 6 || record.line == (missed >> 6) + 3))
+      missed_gets++;
+  if (missed_gets == 0) report.Fail(harness.Cycle(), "the store-buffer head never missed");
+  if (PrefetchBuilt() && dropped == 0)
+    report.Fail(harness.Cycle(), "the stream over held lines dropped no prefetch");
+  std::printf("  %u requests for held lines, %llu prefetches dropped\n", sent,
+              static_cast<unsigned long long>(dropped));
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Lines taken by another hart
+// ----------------------------------------------------------------------------
+
+// Hart 0 probes lines behind a slow head while hart 1 takes them with GetM,
+// which reaches hart 0 as FwdGetM after a probe's install or as Inv during
+// a probe's Upgrade
+bool TestTakenLines(TestRun* run) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 2);
+  config.single_reference = false;
+  config.tso_check        = true;
+  config.phase_skew_max   = 30;
+  config.home.latency_min = 15;
+  config.home.latency_max = 50;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+
+  const unsigned rounds = static_cast<unsigned>(24 * run->scale);
+  std::vector<Phase> phases[2];
+  std::set<uint64_t> probed;
+  for (unsigned round = 0; round < rounds; round++) {
+    const uint64_t base = kData + 0x1'0000 * (round + 1);
+    std::vector<ProgOp> warm = {LoadOp(base + 64 * 5, 8), LoadOp(base + 64 * 6, 8),
+                                LoadOp(base + 64 * 7, 8), FenceOp()};
+    std::vector<ProgOp> mine = {StoreOp(base + 64 * 16, 8, random.Next())};
+    for (unsigned line = 1; line <= 7; line++) {
+      mine.push_back(StoreOp(base + 64 * line, 8, random.Next()));
+      probed.insert((base >> 6) + line);
+    }
+    mine.push_back(FenceOp());
+    ProgOp wait       = FenceOp();
+    wait.commit_delay = static_cast<int>(random.Range(10, 90));
+    std::vector<ProgOp> theirs = {wait};
+    for (unsigned line = 1; line <= 7; line++)
+      if (random.Chance(0.6)) theirs.push_back(StoreOp(base + 64 * line + 8, 8, random.Next()));
+    theirs.push_back(FenceOp());
+    for (unsigned hart = 0; hart < 2; hart++)
+      phases[hart].push_back(MakePhase(Bare(), warm, harness.Tables(), true));
+    phases[0].push_back(MakePhase(Bare(), mine, harness.Tables(), true));
+    phases[1].push_back(MakePhase(Bare(), theirs, harness.Tables(), true));
+  }
+  for (unsigned hart = 0; hart < 2; hart++) harness.CoreOf(hart).SetProgram(phases[hart]);
+  bool ok = harness.Run();
+
+  // Lines that hart 0 asked to own, lost to hart 1 and asked for again
+  std::map<uint64_t, std::vector<unsigned>> order;
+  for (const auto& record : harness.HomeNode().Requests())
+    if (probed.count(record.line) && Ownership(record.msg)) order[record.line].push_back(record.hart);
+  unsigned taken = 0;
+  for (const auto& [line, harts] : order)
+    for (size_t i = 0; i + 2 < harts.size(); i++)
+      if (harts[i] == 0 && harts[i + 1] == 1 && harts[i + 2] == 0) {
+        taken++;
+        break;
+      }
+  run->measures.push_back("probe_lines_taken " + std::to_string(taken));
+  run->measures.push_back("snoop_latency_max_probes " +
+                          std::to_string(harness.HomeNode().MaxSnoopLatency()));
+  if (taken == 0)
+    report.Fail(harness.Cycle(), "no probed line was taken by hart 1 between hart 0's requests");
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// TSO with streams
+// ----------------------------------------------------------------------------
+
+// Random TSO traffic over lines at strides within pages, so that streams
+// train and prefetch lines that other harts write
+bool TestTsoStreams(TestRun* run) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 3);
+  config.single_reference = false;
+  config.tso_check        = true;
+  config.home             = RecallingHome();
+  config.core.flush_rate  = 0.01;
+  config.max_cycles       = 400000;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+
+  Footprint footprint;
+  for (unsigned page = 0; page < 3; page++)
+    for (unsigned step = 0; step < 8; step++) {
+      const uint64_t base = kData + page * kPage + step * (page + 1) * 64;
+      footprint.lines.push_back(base >> 6);
+      for (unsigned word = 0; word < 8; word += 4)
+        footprint.locations.push_back({base + word * 8, 8});
+    }
+  harness.HomeNode().AddRecallLines(footprint.lines);
+
+  std::map<uint64_t, uint64_t> counters;
+  for (unsigned hart = 0; hart < 3; hart++) {
+    std::vector<ProgOp> ops;
+    for (unsigned sweep = 0; sweep < static_cast<unsigned>(30 * run->scale); sweep++) {
+      // A strided walk, then random traffic over the same lines
+      const unsigned page = static_cast<unsigned>(random.Range(0, 2));
+      for (unsigned step = 0; step < 8; step++)
+        ops.push_back(LoadOp(kData + page * kPage + step * (page + 1) * 64, 8));
+      auto rest = TsoOps(&random, 24, footprint, &counters, hart == 2);
+      ops.insert(ops.end(), rest.begin(), rest.end());
+    }
+    harness.CoreOf(hart).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  }
+  bool ok = harness.Run();
+  run->measures.push_back("snoop_latency_max_streams " +
+                          std::to_string(harness.HomeNode().MaxSnoopLatency()));
+  return Finish(run, &harness, &report, ok);
+}
+
+const TestTable kTable({
+    {"pf_streams", TestStreams},
+    {"pf_fence_probes", TestFenceProbes},
+    {"pf_held_lines", TestHeldLines},
+    {"pf_taken_lines", TestTakenLines},
+    {"pf_tso_streams", TestTsoStreams},
+});
+
+}  // namespace
+
+}  // namespace lgh
