@@ -253,17 +253,19 @@ bool TestDoubleClean(TestRun* run) {
        MakePhase(Bare(), {wait}, harness.Tables()),
        After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
              {LoadOp(exclusive, 8), FenceOp()}),
+       MakePhase(Bare(), {LoadOp(exclusive, 8), FenceOp()}, harness.Tables()),
        Registers(&harness, {Read(kRegEccStatus, kStatusUnfix, kStatusUnfix | kStatusFixed),
                             Read(kRegEccUcount, 1), Read(kRegEccAddr, exclusive)}),
        After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
              {LoadOp(shared, 8), FenceOp()}),
+       MakePhase(Bare(), {LoadOp(shared, 8), FenceOp()}, harness.Tables()),
        Registers(&harness, {Read(kRegEccUcount, 2), Read(kRegEccCount, 0),
                             Read(kRegEccAddr, exclusive)})});
   bool ok = harness.Run();
 
   Home& home = harness.HomeNode();
-  ExpectLoads(&report, harness, 0, exclusive, 1, home.ReadMemory(exclusive, 8));
-  ExpectLoads(&report, harness, 0, shared, 1, home.ReadMemory(shared, 8));
+  ExpectLoads(&report, harness, 0, exclusive, 2, home.ReadMemory(exclusive, 8));
+  ExpectLoads(&report, harness, 0, shared, 2, home.ReadMemory(shared, 8));
   ExpectLoads(&report, harness, 1, shared, 1, home.ReadMemory(shared, 8));
   const struct {
     uint64_t    line;
@@ -311,9 +313,10 @@ bool TestDoubleDirty(TestRun* run) {
                  harness.Tables()),
        After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
              {StoreOp(snooped, 8, 0x3333), FenceOp()}),
-       Poisoned(&harness, {LoadOp(snooped, 8), LoadOp(neighbor, 8), FenceOp()}, {snooped >> 6}),
+       Poisoned(&harness, {LoadOp(snooped, 8), FenceOp()}, {snooped >> 6}),
        Registers(&harness, {Read(kRegEccStatus, kStatusUnfix | kStatusPoison, 0xf),
                             Read(kRegEccUcount, 1), Read(kRegEccAddr, snooped & ~7ull)}),
+       Poisoned(&harness, {LoadOp(neighbor, 8), LoadOp(snooped, 4), FenceOp()}, {snooped >> 6}),
        Registers(&harness, {},
                  [&]() { recalled = home.Recall(snooped >> 6, RecallKind::FwdGetM, harness.Cycle()); }),
        After(&harness, {Write(kRegEccFlip, flips), Arm(kArrayData, 0)},
@@ -496,6 +499,7 @@ bool TestIrq(TestRun* run) {
   harness.CoreOf(0).SetProgram(
       {Registers(&harness, {Write(kRegControl, control)}),
        After(&harness, {Write(kRegEccFlip, 0x81), Arm(kArrayData, 0)}, {LoadOp(line, 8), FenceOp()}),
+       MakePhase(Bare(), {LoadOp(line, 8), FenceOp()}, harness.Tables()),
        Registers(&harness, {Read(kRegEccStatus, kStatusUnfix, kStatusUnfix),
                             Write(kRegControl, control & ~8ull)},
                  expect(true, "after an uncorrectable error")),
