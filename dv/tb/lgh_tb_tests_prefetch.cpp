@@ -11,6 +11,7 @@
 
 #include "lgh_tb_harness.h"
 #include "lgh_tb_testlib.h"
+#include "verilated.h"
 
 namespace lgh {
 
@@ -119,10 +120,14 @@ std::vector<ProgOp> StreamOps(Random* random, unsigned steps) {
 }
 
 StreamResult RunStreams(TestRun* run, bool enable, Report* report) {
-  TestConfig config       = BaseConfig(run, 1);
-  config.home.latency_min = 20;
-  config.home.latency_max = 40;
-  config.core.rob_limit   = 32;
+  // Each run adds a fresh model, which Verilator accepts only at time zero
+  run->context->time(0);
+  // A core that keeps few misses in flight, so that the stream can be run ahead of
+  TestConfig config           = BaseConfig(run, 1);
+  config.home.latency_min     = 20;
+  config.home.latency_max     = 40;
+  config.core.rob_limit       = 8;
+  config.core.dispatch_chance = 0.3;
   Harness    harness(config, run->context, report);
   Random     random(run->seed);
   const unsigned steps = static_cast<unsigned>(160 * run->scale);
