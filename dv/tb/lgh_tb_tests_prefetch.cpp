@@ -257,7 +257,7 @@ bool TestHeldLines(TestRun* run) {
   const uint64_t held   = kData + 0x400;  // lines 16 to 31
   const uint64_t missed = kData + 0x4'0000;
 
-  std::vector<ProgOp> own, probe, stream;
+  std::vector<ProgOp> own, probe;
   for (unsigned line = 0; line < 16; line++) own.push_back(StoreOp(held + 64 * line, 8, random.Next()));
   own.push_back(FenceOp());
   for (unsigned round = 0; round < 2; round++) {
@@ -266,14 +266,15 @@ bool TestHeldLines(TestRun* run) {
       probe.push_back(StoreOp(held + 64 * (8 * round + line) + 8 * random.Range(1, 7), 8, random.Next()));
   }
   probe.push_back(FenceOp());
-  for (unsigned line = 0; line < 10; line++) stream.push_back(LoadOp(held + 64 * line + 16, 8));
-  stream.push_back(FenceOp());
 
   uint64_t start = 0, dropped = 0;
   Phase    probes = MakePhase(Bare(), probe, harness.Tables());
   probes.before   = [&]() { start = harness.Cycle(); };
-  std::vector<Phase> phases = {MakePhase(Bare(), own, harness.Tables()), probes,
-                               MakePhase(Bare(), stream, harness.Tables())};
+  std::vector<Phase> phases = {MakePhase(Bare(), own, harness.Tables()), probes};
+
+  // One load a phase, so that the stream trains in program order
+  for (unsigned line = 0; line < 10; line++)
+    phases.push_back(MakePhase(Bare(), {LoadOp(held + 64 * line + 16, 8)}, harness.Tables()));
   if (PrefetchBuilt()) phases.push_back(Registers(&harness, {Capture(kRegPfDropped, &dropped)}));
   harness.CoreOf(0).SetProgram(phases);
   bool ok = harness.Run();
