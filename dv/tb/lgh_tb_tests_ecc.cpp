@@ -340,7 +340,8 @@ bool TestDoubleDirty(TestRun* run) {
 // ----------------------------------------------------------------------------
 
 // A flipped tag bit in the update pipe's copy of an M line: FwdGetM still
-// finds the line and answers with the dirty data (review case S4)
+// finds the line and answers with the dirty data (review case S4), and a
+// store drain still hits, sends no GetM and has the tag scrubbed
 bool TestTagUpdate(TestRun* run) {
   if (!EccBuilt()) return RunNotBuilt(run);
   Report     report;
@@ -348,22 +349,31 @@ bool TestTagUpdate(TestRun* run) {
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   FillLines(&harness, &random, kData, 64);
-  const uint64_t va    = kData + 0x140 + 8 * random.Range(0, 7);
-  const uint64_t value = random.Next();
-  const unsigned bit   = static_cast<unsigned>(random.Range(0, kTagBits - 1));
-  Home&          home  = harness.HomeNode();
+  const uint64_t va      = kData + 0x140 + 8 * random.Range(0, 7);
+  const uint64_t drained = kData + 0x2c0 + 8 * random.Range(0, 7);
+  const uint64_t value   = random.Next();
+  const unsigned bits[2] = {static_cast<unsigned>(random.Range(0, kTagBits - 1)),
+                            static_cast<unsigned>(random.Range(0, kTagBits - 1))};
+  Home&          home    = harness.HomeNode();
   bool           recalled = false;
 
+  // The snoop's scrub finds the way invalid and logs nothing, so only the
+  // drain's scrub is logged
   harness.CoreOf(0).SetProgram(
       {Registers(&harness, {Write(kRegControl, QuietControl())}),
-       After(&harness, {Write(kRegEccFlip, 1ull << bit), Arm(kArrayTagUpdate, 0)},
+       After(&harness, {Write(kRegEccFlip, 1ull << bits[0]), Arm(kArrayTagUpdate, 0)},
              {StoreOp(va, 8, value), FenceOp()}),
        Registers(&harness, {Read(kRegEccInject, 0, 1)},
                  [&]() { recalled = home.Recall(va >> 6, RecallKind::FwdGetM, harness.Cycle()); }),
+       MakePhase(Bare(), {LoadOp(va, 8), FenceOp()}, harness.Tables()),
+       After(&harness, {Write(kRegEccFlip, 1ull << bits[1]), Arm(kArrayTagUpdate, 0)},
+             {StoreOp(drained, 8, random.Next()), FenceOp()}),
+       MakePhase(Bare(), {StoreOp(drained, 4, random.Next()), FenceOp(), LoadOp(drained, 8)},
+                 harness.Tables()),
        Registers(&harness, {Read(kRegEccStatus, kStatusFixed, 0xf), Read(kRegEccCount, 1),
-                            Read(kRegEccUcount, 0), Read(kRegEccAddr, va & ~63ull),
-                            Read(kRegEccInfo, Info(kArrayTagUpdate, DataSyndrome(bit)), kInfoMask)}),
-       MakePhase(Bare(), {LoadOp(va, 8), FenceOp()}, harness.Tables())});
+                            Read(kRegEccUcount, 0), Read(kRegEccAddr, drained & ~63ull),
+                            Read(kRegEccInfo, Info(kArrayTagUpdate, DataSyndrome(bits[1])),
+                                 kInfoMask)})});
   bool ok = harness.Run();
 
   if (!recalled) report.Fail(harness.Cycle(), "the home refused the FwdGetM");
@@ -376,6 +386,10 @@ bool TestTagUpdate(TestRun* run) {
       report.Fail(harness.Cycle(), "SnoopData carries " + Hex(AnswerWord(*answer, va)) +
                                        " at " + Hex(va) + ", expected the store " + Hex(value));
   }
+  const unsigned owns = CountRequests(harness, 0, drained >> 6, kGetM);
+  if (owns != 1)
+    report.Fail(harness.Cycle(), std::to_string(owns) + " GetM sent for " + Hex(drained) +
+                                     ", which was held in M after the first");
   return Finish(run, &harness, &report, ok);
 }
 
