@@ -14,34 +14,45 @@ MIN_PARAMS  := -GSTORE_SET_EN=0 -GPREFETCH_EN=0 -GECC_EN=0 -GMISALIGN_EN=0
 BUILDS      := default minimal
 params      = $(if $(filter minimal,$(1)),$(MIN_PARAMS),)
 
-.PHONY: all lint elab test model clean
+# ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
+
+# Verilator's makefiles put OBJCACHE in front of every compile. The base
+# directory makes the cache entries of the mutant copies match those of the
+# tree they were copied from.
+OBJCACHE    ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+export OBJCACHE
+export CCACHE_BASEDIR ?= $(CURDIR)
+
+.PHONY: all lint elab test model clean force
 
 all: lint test elab
+
+force:
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
 
-lint:
-	@for build in $(BUILDS); do \
-	  params="$$( [ $$build = minimal ] && echo '$(MIN_PARAMS)' || true )"; \
-	  echo "lint verilator $$build"; \
-	  verilator --lint-only -Wall --top-module $(TOP) $$params -f $(FILELIST) -f $(CHECKLIST); \
-	  echo "lint slang $$build"; \
-	  slang -q -Wextra -Werror --top $(TOP) $$params -f $(FILELIST) -f $(CHECKLIST); \
-	done
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint verilator $*"
+	@verilator --lint-only -Wall --top-module $(TOP) $(call params,$*) -f $(FILELIST) -f $(CHECKLIST)
+	@echo "lint slang $*"
+	@slang -q -Wextra -Werror --top $(TOP) $(call params,$*) -f $(FILELIST) -f $(CHECKLIST)
 
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
 
-elab:
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for build in $(BUILDS); do \
-	  params="$$( [ $$build = minimal ] && echo '$(MIN_PARAMS)' || true )"; \
-	  echo "elab yosys $$build"; \
-	  ELAB_PARAMS="$$params" yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl; \
-	done
+	@echo "elab yosys $*"
+	@ELAB_PARAMS="$(call params,$*)" yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -66,6 +66,7 @@ module lgh_amo
   logic                    sc_early_fail;
   logic                    rsp_done;
   logic                    sc_lost;
+  logic                    snoop_on_op_line;
 
   // Reservation
   logic                    resv_valid_q;
@@ -142,7 +143,7 @@ module lgh_amo
         if (sc_lost) begin
           result_d = xlen_t'(1);
           state_d  = ST_DONE;
-        end else if (up_amo_req_ready_i) begin
+        end else if (amo_up_req_valid_o && up_amo_req_ready_i) begin
           state_d = ST_WAIT_RSP;
         end
       end
@@ -196,8 +197,14 @@ module lgh_amo
   // --------------------------------------------------------------------------
 
   // An SC whose reservation ends before the update pipe takes it fails
-  assign sc_lost            = (kind_q == ATOM_SC) && !resv_live;
-  assign amo_up_req_valid_o = (state_q == ST_ATTEMPT) && !sc_lost;
+  assign sc_lost = (kind_q == ATOM_SC) && !resv_live;
+
+  // An AMO or LR waits until no snoop waits on its line, so that it never
+  // starts to hold a line that a snoop has already asked for. An SC goes
+  // ahead because its reservation already holds the line.
+  assign snoop_on_op_line = coh_amo_snp_wait_i.valid && (coh_amo_snp_wait_i.line == op_line);
+  assign amo_up_req_valid_o = (state_q == ST_ATTEMPT) && !sc_lost &&
+      ((kind_q == ATOM_SC) || !snoop_on_op_line);
 
   always_comb begin
     amo_up_req_o.kind = kind_q;
@@ -241,8 +248,7 @@ module lgh_amo
 
   // The reservation opens only if no snoop is already waiting on the line
   assign resv_open = rsp_done && (kind_q == ATOM_LR) && up_amo_rsp_u5_i.performed &&
-      !up_amo_rsp_u5_i.poison &&
-      !(coh_amo_snp_wait_i.valid && (coh_amo_snp_wait_i.line == op_line));
+      !up_amo_rsp_u5_i.poison && !snoop_on_op_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,17 +273,21 @@ module lgh_amo
   // Hold
   // --------------------------------------------------------------------------
 
-  // An AMO or SC in flight holds its line only for the update-pipe operation,
-  // so the hold never spans an ownership request.
+  // An AMO in flight holds its line only for the update-pipe operation, so the
+  // hold never spans an ownership request. An SC holds only through its
+  // reservation, so a snoop is never held past the reservation's limit.
+  //
+  // The line is driven while the hold is off, because the snoop buffer
+  // reports a waiting snoop for this line whether or not it is held.
   always_comb begin
-    amo_coh_hold_o = '0;
+    amo_coh_hold_o      = '0;
+    amo_coh_hold_o.line = op_line;
     if (resv_valid_q) begin
       amo_coh_hold_o.valid = 1'b1;
       amo_coh_hold_o.line  = resv_line_q;
       amo_coh_hold_o.lr    = 1'b1;
-    end else if ((state_q == ST_WAIT_RSP) && (kind_q != ATOM_LR)) begin
+    end else if ((state_q == ST_WAIT_RSP) && (kind_q == ATOM_AMO)) begin
       amo_coh_hold_o.valid = 1'b1;
-      amo_coh_hold_o.line  = op_line;
     end
   end
 

@@ -80,6 +80,7 @@ module lgh_coh_snoop
   // Presentation to U0
   logic       [   SNP_N-1:0]            entry_held;
   logic       [   SNP_N-1:0]            entry_behind;
+  logic       [   SNP_N-1:0]            entry_on_atomic_line;
   logic       [   SNP_N-1:0]            entry_eligible;
   logic       [   SNP_N-1:0]            issue_pick;
   snp_idx_t                             issue_idx;
@@ -182,7 +183,16 @@ module lgh_coh_snoop
   assign coh_up_snp_o.line        = line_q[issue_idx];
   assign issue                    = coh_up_snp_valid_o && up_coh_snp_ready_i;
 
-  assign coh_amo_snp_wait_o.valid = |(entry_waiting & entry_held);
+  // Any waiting snoop to the atomic unit's line counts, held or not, so that
+  // an AMO or LR never starts to hold a line a snoop has asked for.
+  always_comb begin
+    entry_on_atomic_line = '0;
+    for (int entry = 0; entry < SNP_N; entry++) begin
+      entry_on_atomic_line[entry] = entry_waiting[entry] && (line_q[entry] == amo_coh_hold_i.line);
+    end
+  end
+
+  assign coh_amo_snp_wait_o.valid = |entry_on_atomic_line;
   assign coh_amo_snp_wait_o.line  = amo_coh_hold_i.line;
 
   // --------------------------------------------------------------------------

@@ -46,7 +46,7 @@ cov-force:
 
 $(COV_BUILD)/%/Vlgh_lsu: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST) $(COV_HOOK)
 	@$(call cov_bind,$(COV_BUILD)/$*/lgh_cov_bind.sv,lgh_lsu)
-	verilator $(TB_VFLAGS) $(COV_VFLAGS) $(if $(filter minimal,$*),$(TB_MINIMAL)) \
+	+verilator $(TB_VFLAGS) --build $(COV_VFLAGS) $(if $(filter minimal,$*),$(TB_MINIMAL)) \
 	  -Mdir $(COV_BUILD)/$* -f $(TB_FILELIST) $(TB_CHECKERS) \
 	  $(COV_HOOK_SV) $(COV_BUILD)/$*/lgh_cov_bind.sv $(TB_SRCS) $(COV_HOOK_CPP) \
 	  -CFLAGS "$(TB_CFLAGS) $(if $(filter minimal,$*),-DLGH_TB_MINIMAL)" -o Vlgh_lsu \
@@ -63,7 +63,7 @@ $(COV_BUILD)/default/tests.status $(COV_BUILD)/minimal/tests.status: \
 
 $(COV_BUILD)/unit-coh/Vlgh_coh_tb: $(COH_SOURCES) $(COH_CPP) $(COH_HEADERS) $(COV_HOOK)
 	@$(call cov_bind,$(COV_BUILD)/unit-coh/lgh_cov_bind.sv,lgh_coh_tb)
-	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
 	  --top-module lgh_coh_tb --Mdir $(COV_BUILD)/unit-coh \
 	  -CFLAGS "-O1 -std=c++17 -I$(abspath $(COH_UNIT_DIR))" \
 	  $(COH_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-coh/lgh_cov_bind.sv \
@@ -74,7 +74,7 @@ $(COV_BUILD)/unit-coh/Vlgh_coh_tb: $(COH_SOURCES) $(COH_CPP) $(COH_HEADERS) $(CO
 $(COV_BUILD)/unit-lq/Vlgh_lq: $(LQ_SOURCES) $(LQ_UNIT_DIR)/lq_test.cpp dv/tb/lgh_tb_bits.h \
                               $(COV_HOOK)
 	@$(call cov_bind,$(COV_BUILD)/unit-lq/lgh_cov_bind.sv,lgh_lq)
-	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
 	  --top-module lgh_lq --Mdir $(COV_BUILD)/unit-lq -CFLAGS "$(LQ_CFLAGS)" \
 	  $(LQ_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-lq/lgh_cov_bind.sv \
 	  $(abspath $(LQ_UNIT_DIR)/lq_test.cpp) $(COV_HOOK_CPP) \
@@ -84,7 +84,7 @@ $(COV_BUILD)/unit-lq/Vlgh_lq: $(LQ_SOURCES) $(LQ_UNIT_DIR)/lq_test.cpp dv/tb/lgh
 $(COV_BUILD)/unit-sb/Vlgh_sb: $(SB_SOURCES) $(LQ_UNIT_DIR)/sb_test.cpp dv/tb/lgh_tb_bits.h \
                               $(COV_HOOK)
 	@$(call cov_bind,$(COV_BUILD)/unit-sb/lgh_cov_bind.sv,lgh_sb)
-	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
 	  --top-module lgh_sb --Mdir $(COV_BUILD)/unit-sb -CFLAGS "$(LQ_CFLAGS)" \
 	  $(SB_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-sb/lgh_cov_bind.sv \
 	  $(abspath $(LQ_UNIT_DIR)/sb_test.cpp) $(COV_HOOK_CPP) \
@@ -93,7 +93,7 @@ $(COV_BUILD)/unit-sb/Vlgh_sb: $(SB_SOURCES) $(LQ_UNIT_DIR)/sb_test.cpp dv/tb/lgh
 
 $(COV_BUILD)/unit-sq/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp $(COV_HOOK)
 	@$(call cov_bind,$(COV_BUILD)/unit-sq/lgh_cov_bind.sv,lgh_sq_tb)
-	verilator --cc --exe --build -j 2 --assert -Wno-fatal $(COV_VFLAGS) \
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
 	  --top-module lgh_sq_tb --Mdir $(COV_BUILD)/unit-sq -CFLAGS "-O1 -std=c++17" \
 	  $(SQ_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-sq/lgh_cov_bind.sv \
 	  $(abspath $(SQ_UNIT_DIR)/sq_test.cpp) $(COV_HOOK_CPP) \

@@ -11,8 +11,10 @@ MUTANT_JOBS   ?= 1
 
 .PHONY: mutants mutants-draw mutants-prove
 
-mutants:
-	@MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS)
+# The unmutated builds come first, so that every copy finds its unchanged
+# objects in the compiler cache
+mutants: $(UNIT_BINS) tb-build
+	+@MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS)
 
 # Never in CI, because the table must be committed before any run
 mutants-draw:

@@ -29,8 +29,11 @@ while getopts aj:t:e: option; do
 done
 shift $((OPTIND - 1))
 
-# The nested builds must not inherit a job server or flags from a calling make
+# The nested builds share the job server of a calling make but take none of
+# its other flags or variables, which name the tree it was called in
+jobserver=$(tr ' ' '\n' <<<"${MAKEFLAGS:-}" | grep -E '^(-j[0-9]*|--jobserver-auth=.*)$' | tr '\n' ' ' || true)
 unset MAKEFLAGS MFLAGS MAKELEVEL
+[ -z "$jobserver" ] || export MAKEFLAGS="$jobserver"
 
 fail() {
   echo "run.sh: $*" >&2
@@ -96,7 +99,9 @@ copy_tree() {
   cp -a "$root/rtl" "$root/dv" "$root/Makefile" "$1/"
 }
 
-# A unit test runs from its own makefile, so another unit's makefile cannot break it
+# A unit test runs from its own makefile, so another unit's makefile cannot
+# break it. A row of a unit without a unit test names one top-level test
+# (top:name), which runs on the default build alone.
 makefile_of() {
   local unit_mk=dv/unit/${1#unit-}/unit.mk
   if [[ $1 == unit-* && -f $root/$unit_mk ]]; then
@@ -112,6 +117,7 @@ build_goal_of() {
   local copy=$1 target=$2
   case $target in
     test-top) echo tb-build ;;
+    top:*) echo build/tb/default/Vlgh_lsu ;;
     *)
       { make -C "$copy" -f "$(makefile_of "$target")" BUILD="$copy/build" -pRrq "$target" 2>/dev/null || true; } |
         awk -v rule="$target:" 'index($0, rule) == 1 { sub(/^[^:]*:[ \t]*/, ""); print; exit }'
@@ -128,9 +134,11 @@ build() {
 }
 
 run_test() {
-  local copy=$1 target=$2 limit=$3
+  local copy=$1 target=$2 limit=$3 goal=$2
+  [[ $target != top:* ]] || goal="test-top-one TB_TEST=${target#top:}"
+  # shellcheck disable=SC2086
   timeout --kill-after=30 "$limit" \
-    make -C "$copy" -f "$(makefile_of "$target")" BUILD="$copy/build" "$target" >>"$copy/mutant.log" 2>&1
+    make -C "$copy" -f "$(makefile_of "$target")" BUILD="$copy/build" $goal >>"$copy/mutant.log" 2>&1
 }
 
 # ----------------------------------------------------------------------------
@@ -139,7 +147,7 @@ run_test() {
 
 # Every test must pass on the unmutated tree, or each mutant would count as killed
 base_run() {
-  local target=$1 copy=$out/base-$1 start seconds
+  local target=$1 copy=$out/base-${1//:/-} start seconds
   copy_tree "$copy"
   if ! build "$copy" "$target"; then
     echo "run.sh: $target does not build unmutated, see $copy/mutant.log" >&2
@@ -151,7 +159,7 @@ base_run() {
     return 1
   fi
   seconds=$(($(date +%s) - start))
-  echo "${MUTANT_TIMEOUT:-$((10 * seconds + 60))}" >"$out/base-$target.limit"
+  echo "${MUTANT_TIMEOUT:-$((10 * seconds + 60))}" >"$out/base-${target//:/-}.limit"
   printf '%-6s %-12s %-8s %-10s %-10s %5ss\n' base - - "$target" passed "$seconds"
   rm -rf "$copy/build"
 }
@@ -176,7 +184,7 @@ done
 
 declare -A limit
 for target in $(cut -f8 <<<"$selected" | sort -u); do
-  limit[$target]=$(cat "$out/base-$target.limit")
+  limit[$target]=$(cat "$out/base-${target//:/-}.limit")
 done
 
 # ----------------------------------------------------------------------------

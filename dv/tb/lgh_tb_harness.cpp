@@ -9,6 +9,7 @@
 #include <sstream>
 
 #include "Vlgh_lsu.h"
+#include "lgh_tb_probe.h"
 #include "verilated.h"
 
 namespace lgh {
@@ -199,6 +200,7 @@ DutOutputs Harness::ReadOutputs(const Vlgh_lsu* model) const {
   out.home.rspi_credit = model->lsu_home_rspi_credit_o;
   out.home.rspo_valid  = model->lsu_home_rspo_valid_o;
   out.home.rspo        = UnpackHomeRspo(Sample(model->lsu_home_rspo_o, kHomeRspoW));
+  ReadHoldProbe(model, &out.home.hold);
   return out;
 }
 

@@ -274,7 +274,33 @@ void Home::Sample(uint64_t cycle, const std::vector<HomeInputs>& inputs) {
     }
     if (in.req_valid) AcceptRequest(hart, in.req);
     if (in.rspo_valid) AcceptResponse(hart, in.rspo);
+    MeasureLrHold(hart, in.hold);
   }
+}
+
+// A snoop waits in the block from its arrival until it issues to the update
+// pipe. Every cycle of that wait in which an LR reservation holds its line
+// must fall within kLrHoldBound cycles of the arrival.
+void Home::MeasureLrHold(unsigned hart, const HoldProbe& probe) {
+  Port&  port   = ports_[hart];
+  Snoop* oldest = nullptr;
+  for (auto& [tag, snoop] : port.snoops) {
+    if (snoop.sent == ~0ull || snoop.sent >= cycle_ || snoop.issued) continue;
+    if (probe.snoop_issue && snoop.line == probe.snoop_line &&
+        (!oldest || snoop.sent < oldest->sent))
+      oldest = &snoop;
+    if (!probe.hold_valid || !probe.hold_lr || probe.hold_line != snoop.line) continue;
+    const unsigned held = static_cast<unsigned>(cycle_ - snoop.sent);
+    max_lr_hold_        = std::max(max_lr_hold_, held);
+    if (!snoop.lr_held) lr_held_snoops_++;
+    snoop.lr_held = true;
+    if (held > kLrHoldBound && !snoop.late) {
+      snoop.late = true;
+      Fail("hart " + std::to_string(hart) + " " + SnpName(snoop.msg) + " " + LineName(snoop.line) +
+           " held by an LR reservation " + std::to_string(held) + " cycles after it arrived");
+    }
+  }
+  if (oldest) oldest->issued = true;
 }
 
 void Home::AcceptRequest(unsigned hart, const HomeReq& req) {
@@ -821,6 +847,9 @@ void Home::Finish(uint64_t cycle) {
       if (port.partial[cls].open) Fail(who + " response message left after its first beat");
   }
   if (!puts_.empty()) Fail(std::to_string(puts_.size()) + " Puts still wait");
+  if (lr_held_snoops_ > 0)
+    std::printf("  LR hold-off of %llu snoops, worst %u cycles from arrival\n",
+                static_cast<unsigned long long>(lr_held_snoops_), max_lr_hold_);
 }
 
 }  // namespace lgh

@@ -34,14 +34,27 @@ struct HomeConfig {
   double   stray_rate       = 0.0;
 };
 
+// Longest hold-off of a snoop by an LR reservation, from its arrival
+constexpr unsigned kLrHoldBound = 32;
+
+// Reservation hold and snoop issue inside one block
+struct HoldProbe {
+  bool     hold_valid  = false;
+  bool     hold_lr     = false;
+  uint64_t hold_line   = 0;
+  bool     snoop_issue = false;
+  uint64_t snoop_line  = 0;
+};
+
 // Signals sampled from one block in one cycle
 struct HomeInputs {
-  bool     req_valid   = false;
-  HomeReq  req;
-  bool     snp_credit  = false;
-  bool     rspi_credit = false;
-  bool     rspo_valid  = false;
-  HomeRspo rspo;
+  bool      req_valid   = false;
+  HomeReq   req;
+  bool      snp_credit  = false;
+  bool      rspi_credit = false;
+  bool      rspo_valid  = false;
+  HomeRspo  rspo;
+  HoldProbe hold;
 };
 
 // Signals driven into one block in one cycle
@@ -85,6 +98,7 @@ class Home {
   bool AnyOwned() const;
   bool LineOwned(uint64_t line) const;
   unsigned MaxSnoopLatency() const { return max_snoop_latency_; }
+  unsigned MaxLrHold() const { return max_lr_hold_; }
   uint64_t Snoops() const { return snoops_answered_; }
   uint64_t Recalls() const { return recalls_; }
   std::vector<LineHistory> Histories() const;
@@ -137,6 +151,8 @@ class Home {
     bool     stray;
     bool     answering = false;
     bool     late      = false;
+    bool     issued    = false;
+    bool     lr_held   = false;
   };
 
   struct Message {
@@ -207,6 +223,7 @@ class Home {
   bool Owes(unsigned hart, uint64_t address) const;
   bool GrantSent(unsigned hart, uint64_t address) const;
   void InjectRecalls();
+  void MeasureLrHold(unsigned hart, const HoldProbe& probe);
 
   unsigned                  harts_;
   HomeConfig                config_;
@@ -222,6 +239,8 @@ class Home {
   std::vector<uint64_t>     recall_lines_;
   std::function<void(unsigned, uint64_t, uint64_t)> line_lost_;
   unsigned                  max_snoop_latency_ = 0;
+  unsigned                  max_lr_hold_       = 0;
+  uint64_t                  lr_held_snoops_    = 0;
   uint64_t                  snoops_answered_   = 0;
   uint64_t                  recalls_           = 0;
 };

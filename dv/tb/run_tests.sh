@@ -1,72 +1,118 @@
 #!/usr/bin/env bash
 # ----------------------------------------------------------------------------
 # run_tests.sh
-# Runs the listed top-level tests and sums up the results
+# Runs top-level tests and sums up the results
 # ----------------------------------------------------------------------------
 
 set -u
-binary=$1
-list=$2
-build=$3
-mode=$4
-plusargs=$5
-logs=$(dirname "$binary")/logs-$mode
-mkdir -p "$logs"
 
-if [ ! -x "$binary" ]; then
-  echo "FAIL $build: testbench binary $binary was not built"
-  echo "$build: 0 passed, 1 failed"
-  exit 1
-fi
+usage() {
+  echo "usage: run_tests.sh run BINARY NAME-SEED SCALE PLUSARGS" >&2
+  echo "       run_tests.sh summary LOGS LIST BUILD MODE [NAME]" >&2
+  echo "       run_tests.sh BINARY LIST BUILD MODE PLUSARGS" >&2
+  exit 2
+}
+
+# ----------------------------------------------------------------------------
+# One test
+# ----------------------------------------------------------------------------
+
+# The log and its exit status go beside the binary, and a failing test still
+# exits 0 here, so that make runs the other tests and the summary decides.
+run_one() {
+  local binary=$1 job=$2 scale=$3 plusargs=$4 mode=${5:-top}
+  local name=${job%-*} seed=${job##*-}
+  local logs log
+  logs=$(dirname "$binary")/logs-$mode
+  log=$logs/$name-$seed.log
+  mkdir -p "$logs"
+  rm -f "$log.status"
+  if [ ! -x "$binary" ]; then
+    echo "testbench binary $binary was not built" >"$log"
+    echo 127 >"$log.status"
+    return 0
+  fi
+  # shellcheck disable=SC2086
+  timeout 900 "$binary" +test="$name" +seed="$seed" +scale="$scale" $plusargs >"$log" 2>&1
+  echo "$?" >"$log.status"
+}
+
+# ----------------------------------------------------------------------------
+# Job list
+# ----------------------------------------------------------------------------
 
 # Jobs: name, seed, scale, expectation
-jobs=()
-while read -r name seed expect builds _; do
-  case "$name" in ''|\#*) continue ;; esac
-  case "$builds" in all|"$build") ;; *) continue ;; esac
-  if [ "$mode" = soak ]; then
-    for offset in 1 2 3; do jobs+=("$name $((seed * 1000 + offset)) 4 $expect"); done
-  else
-    jobs+=("$name $seed 1 $expect")
-  fi
-done < "$list"
-
-run_one() {
-  read -r name seed scale expect <<< "$1"
-  log=$LOGS/$name-$seed.log
-  timeout 900 "$BINARY" +test="$name" +seed="$seed" +scale="$scale" $PLUSARGS > "$log" 2>&1
-  echo "$?" > "$log.status"
+list_jobs() {
+  local list=$1 build=$2 mode=$3 only=${4:-}
+  local name seed expect builds offset
+  while read -r name seed expect builds _; do
+    case "$name" in '' | \#*) continue ;; esac
+    case "$builds" in all | "$build") ;; *) continue ;; esac
+    [ -z "$only" ] || [ "$name" = "$only" ] || continue
+    if [ "$mode" = soak ]; then
+      for offset in 1 2 3; do echo "$name $((seed * 1000 + offset)) 4 $expect"; done
+    else
+      echo "$name $seed 1 $expect"
+    fi
+  done <"$list"
 }
-export -f run_one
-export BINARY=$binary LOGS=$logs PLUSARGS=$plusargs
-printf '%s\n' "${jobs[@]}" | xargs -P 2 -I{} bash -c 'run_one "$@"' _ {}
 
+# ----------------------------------------------------------------------------
 # Summary
-passed=0
-failed=0
-known=0
-status=0
-for job in "${jobs[@]}"; do
-  read -r name seed scale expect <<< "$job"
-  log=$logs/$name-$seed.log
-  code=$(cat "$log.status" 2>/dev/null || echo 255)
-  grep '^MEASURE' "$log" 2>/dev/null | sed "s/^MEASURE /MEASURE $build /"
-  if [ "$code" = 0 ] && grep -q "^PASS $name" "$log"; then
-    passed=$((passed + 1))
-    [ "$expect" = fail ] && echo "UNEXPECTED PASS $build $name seed $seed"
-    echo "PASS $build $name seed $seed"
-    continue
-  fi
-  failed=$((failed + 1))
-  if [ "$expect" = fail ] && [ "$code" -lt 124 ]; then
-    known=$((known + 1))
-    echo "KNOWN FAIL $build $name seed $seed (log $log)"
-  else
-    status=1
-    echo "FAIL $build $name seed $seed, exit $code (log $log)"
-  fi
-  grep -E '^  (FAIL|exception)' "$log" | head -8 | sed 's/^/  /'
-done
-echo "$build: $passed passed, $failed failed"
-[ "$known" -gt 0 ] && echo "$build: $known of the failures are known failures in $list"
-exit $status
+# ----------------------------------------------------------------------------
+
+summary() {
+  local logs=$1 list=$2 build=$3 mode=$4 only=${5:-}
+  local passed=0 failed=0 known=0 status=0
+  local name seed scale expect log code
+  while read -r name seed scale expect; do
+    log=$logs/$name-$seed.log
+    code=$(cat "$log.status" 2>/dev/null || echo 255)
+    grep '^MEASURE' "$log" 2>/dev/null | sed "s/^MEASURE /MEASURE $build /"
+    if [ "$code" = 0 ] && grep -q "^PASS $name" "$log"; then
+      passed=$((passed + 1))
+      [ "$expect" = fail ] && echo "UNEXPECTED PASS $build $name seed $seed"
+      echo "PASS $build $name seed $seed"
+      continue
+    fi
+    failed=$((failed + 1))
+    if [ "$expect" = fail ] && [ "$code" -lt 124 ]; then
+      known=$((known + 1))
+      echo "KNOWN FAIL $build $name seed $seed (log $log)"
+    else
+      status=1
+      echo "FAIL $build $name seed $seed, exit $code (log $log)"
+    fi
+    grep -E '^  (FAIL|exception)' "$log" | head -8 | sed 's/^/  /'
+  done < <(list_jobs "$list" "$build" "$mode" "$only")
+  [ $((passed + failed)) -gt 0 ] || { echo "FAIL $build: no test ran"; status=1; }
+  echo "$build: $passed passed, $failed failed"
+  [ "$known" -gt 0 ] && echo "$build: $known of the failures are known failures in $list"
+  return $status
+}
+
+# ----------------------------------------------------------------------------
+# Commands
+# ----------------------------------------------------------------------------
+
+case ${1:-} in
+  run)
+    [ "$#" -eq 5 ] || usage
+    run_one "$2" "$3" "$4" "$5"
+    ;;
+  summary)
+    [ "$#" -ge 5 ] || usage
+    summary "$2" "$3" "$4" "$5" "${6:-}"
+    ;;
+  *)
+    # Every listed test of one build, spread over the cores
+    [ "$#" -eq 5 ] || usage
+    list=$2 build=$3
+    export BINARY=$1 MODE=$4 PLUSARGS=$5
+    export -f run_one
+    list_jobs "$list" "$build" "$MODE" |
+      awk '{ print $1 "-" $2, $3 }' |
+      xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$BINARY" "$0" "$1" "$PLUSARGS" "$MODE"'
+    summary "$(dirname "$BINARY")/logs-$MODE" "$list" "$build" "$MODE"
+    ;;
+esac

@@ -10,6 +10,8 @@ TB_LIST     := $(TB_DIR)/tests.list
 TB_RUN      := $(TB_DIR)/run_tests.sh
 TB_FILELIST := rtl/lgh_lsu.f
 TB_CHKLIST  := rtl/lgh_chk.f
+TB_PROBES   := $(TB_DIR)/lgh_tb_probe.vlt
+TB_CONFIGS  := default minimal
 TB_MINIMAL  := -GSTORE_SET_EN=0 -GPREFETCH_EN=0 -GECC_EN=0 -GMISALIGN_EN=0
 
 TB_SRCS     := $(abspath $(wildcard $(TB_DIR)/*.cpp)) \
@@ -18,47 +20,85 @@ TB_SRCS     := $(abspath $(wildcard $(TB_DIR)/*.cpp)) \
                          $(TB_REF_DIR)/lgh_litmus.cpp)
 TB_HDRS     := $(wildcard $(TB_DIR)/*.h $(TB_REF_DIR)/*.h)
 TB_RTL      := $(shell cat $(TB_FILELIST) $(TB_CHKLIST) | grep -v '^[-+]')
-TB_CHECKERS := -f $(TB_CHKLIST)
+TB_CHECKERS := -f $(TB_CHKLIST) $(TB_PROBES)
 TB_CFLAGS   := -std=c++17 -O2 -Wall -I$(abspath $(TB_DIR)) -I$(abspath $(TB_REF_DIR))
-TB_VFLAGS   := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+TB_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style --top-module lgh_lsu
 TB_PLUSARGS := +verilator+rand+reset+2
 
-TB_BIN_DEFAULT := $(TB_BUILD)/default/Vlgh_lsu
-TB_BIN_MINIMAL := $(TB_BUILD)/minimal/Vlgh_lsu
+# Generated model code is compiled at -O1, which halves its compile time
+# against -O2 for a small loss of simulation speed
+TB_OPT      := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: tb-build test-top test-soak
+tb_params   = $(if $(filter minimal,$(1)),$(TB_MINIMAL))
+tb_defines  = $(if $(filter minimal,$(1)),-DLGH_TB_MINIMAL)
 
-tb-build: $(TB_BIN_DEFAULT) $(TB_BIN_MINIMAL)
+# Test jobs of one configuration as name-seed, from the list
+tb_jobs     = $(shell awk '!/^\#/ && NF >= 4 && ($$4 == "all" || $$4 == "$(1)") \
+                { print $$1 "-" $$2 }' $(TB_LIST))
+tb_status   = $(foreach job,$(call tb_jobs,$(1)),$(TB_BUILD)/$(1)/logs-top/$(job).log.status)
 
-$(TB_BIN_DEFAULT): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST)
-	@mkdir -p $(TB_BUILD)/default
-	verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/default -f $(TB_FILELIST) $(TB_CHECKERS) \
-	  $(TB_SRCS) -CFLAGS "$(TB_CFLAGS)" -o Vlgh_lsu > $(TB_BUILD)/default/build.log 2>&1 \
-	  || { tail -40 $(TB_BUILD)/default/build.log; exit 1; }
+TB_BINS     := $(foreach config,$(TB_CONFIGS),$(TB_BUILD)/$(config)/Vlgh_lsu)
 
-# The minimal build runs the same tests with the options cleared
-$(TB_BIN_MINIMAL): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST)
-	@mkdir -p $(TB_BUILD)/minimal
-	verilator $(TB_VFLAGS) $(TB_MINIMAL) -Mdir $(TB_BUILD)/minimal -f $(TB_FILELIST) \
-	  $(TB_CHECKERS) $(TB_SRCS) -CFLAGS "$(TB_CFLAGS) -DLGH_TB_MINIMAL" -o Vlgh_lsu \
-	  > $(TB_BUILD)/minimal/build.log 2>&1 \
-	  || { tail -40 $(TB_BUILD)/minimal/build.log; exit 1; }
+.PHONY: tb-build test-top test-top-one test-soak
+.PRECIOUS: $(TB_BUILD)/%/Vlgh_lsu.mk
 
-test-top:
+tb-build: $(TB_BINS)
+
+# ----------------------------------------------------------------------------
+# Build, once per configuration
+# ----------------------------------------------------------------------------
+
+# The model is generated again only when the RTL or the set of testbench
+# sources changes. An edit to a testbench source recompiles that file alone.
+$(TB_BUILD)/sources.txt: force
+	@mkdir -p $(@D)
+	@echo '$(TB_SRCS)' | cmp -s - $@ || echo '$(TB_SRCS)' > $@
+
+$(TB_BUILD)/%/Vlgh_lsu.mk: $(TB_RTL) $(TB_FILELIST) $(TB_CHKLIST) $(TB_PROBES) $(TB_BUILD)/sources.txt
+	@mkdir -p $(@D)
+	verilator $(TB_VFLAGS) $(call tb_params,$*) -Mdir $(@D) -f $(TB_FILELIST) $(TB_CHECKERS) \
+	  $(TB_SRCS) -CFLAGS "$(TB_CFLAGS) $(call tb_defines,$*)" -o Vlgh_lsu \
+	  > $(@D)/verilate.log 2>&1 || { tail -40 $(@D)/verilate.log; exit 1; }
+
+$(TB_BUILD)/%/Vlgh_lsu: $(TB_BUILD)/%/Vlgh_lsu.mk $(TB_SRCS) $(TB_HDRS)
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vlgh_lsu.mk $(TB_OPT) Vlgh_lsu \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Test runs
+# ----------------------------------------------------------------------------
+
+# Every listed test of every configuration is its own job, so the tests of
+# both builds share the job slots of make -j
+define tb_config_rules
+$(TB_BUILD)/$(1)/logs-top/%.log.status: $(TB_BUILD)/$(1)/Vlgh_lsu force
+	@bash $(TB_RUN) run $$< $$* 1 "$(TB_PLUSARGS)"
+endef
+$(foreach config,$(TB_CONFIGS),$(eval $(call tb_config_rules,$(config))))
+
+test-top: $(foreach config,$(TB_CONFIGS),$(call tb_status,$(config)))
 	@status=0; \
-	for build in default minimal; do \
-	  $(MAKE) --no-print-directory $(TB_BUILD)/$$build/Vlgh_lsu || status=1; \
-	  bash $(TB_RUN) $(TB_BUILD)/$$build/Vlgh_lsu $(TB_LIST) $$build top "$(TB_PLUSARGS)" \
-	    || status=1; \
+	for config in $(TB_CONFIGS); do \
+	  bash $(TB_RUN) summary $(TB_BUILD)/$$config/logs-top $(TB_LIST) $$config top || status=1; \
 	done; \
 	exit $$status
 
-test-soak:
+# One test of one configuration, as the mutant rows of units without a unit
+# test run it (TB_TEST=name, TB_CONFIG=default)
+TB_TEST     ?=
+TB_CONFIG   ?= default
+test-top-one: $(TB_BUILD)/$(TB_CONFIG)/Vlgh_lsu
+	@test -n "$(TB_TEST)" || { echo "test-top-one needs TB_TEST"; exit 1; }
+	@job=$$(awk -v name="$(TB_TEST)" '$$1 == name { print $$1 "-" $$2; exit }' $(TB_LIST)); \
+	test -n "$$job" || { echo "test $(TB_TEST) is not in $(TB_LIST)"; exit 1; }; \
+	bash $(TB_RUN) run $< $$job 1 "$(TB_PLUSARGS)"; \
+	bash $(TB_RUN) summary $(TB_BUILD)/$(TB_CONFIG)/logs-top $(TB_LIST) $(TB_CONFIG) top "$(TB_TEST)"
+
+test-soak: tb-build
 	@status=0; \
-	for build in default minimal; do \
-	  $(MAKE) --no-print-directory $(TB_BUILD)/$$build/Vlgh_lsu || status=1; \
-	  bash $(TB_RUN) $(TB_BUILD)/$$build/Vlgh_lsu $(TB_LIST) $$build soak "$(TB_PLUSARGS)" \
+	for config in $(TB_CONFIGS); do \
+	  bash $(TB_RUN) $(TB_BUILD)/$$config/Vlgh_lsu $(TB_LIST) $$config soak "$(TB_PLUSARGS)" \
 	    || status=1; \
 	done; \
 	exit $$status

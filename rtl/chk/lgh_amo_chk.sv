@@ -128,6 +128,23 @@ module lgh_amo_chk
       up_amo_inv_u4_i.line
   )));
 
+  // A hold starts only on a line that no snoop waited on in the cycle before
+  a_hold_starts_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   amo_coh_hold_o.valid && !($past(
+      amo_coh_hold_o.valid
+  ) && ($past(
+      amo_coh_hold_o.line
+  ) == amo_coh_hold_o.line)) |-> !($past(
+      coh_amo_snp_wait_i.valid
+  ) && ($past(
+      coh_amo_snp_wait_i.line
+  ) == amo_coh_hold_o.line)));
+
+  a_sc_holds_by_reservation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   amo_coh_hold_o.valid && !amo_coh_hold_o.lr |-> amo_up_req_o.kind == ATOM_AMO);
+
   c_hold_expires :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wait_q == WAIT_W'(LR_HOLD_CYCLES));
 

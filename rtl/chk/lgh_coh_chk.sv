@@ -50,6 +50,8 @@ module lgh_coh_chk
     input logic                          get_send,
     // Snoop buffer and writeback buffer internals
     input logic         [     SNP_N-1:0] snoop_free,
+    input logic         [     SNP_N-1:0] snoop_waiting,
+    input line_addr_t                    snoop_line       [SNP_N],
     input snp_idx_t                      snoop_alloc_idx,
     input logic                          snoop_first_beat,
     input snp_idx_t                      snoop_first_idx,
@@ -323,8 +325,7 @@ module lgh_coh_chk
 
   a_wait_names_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   coh_amo_snp_wait_o.valid |->
-                   amo_coh_hold_i.valid && (coh_amo_snp_wait_o.line == amo_coh_hold_i.line));
+                   coh_amo_snp_wait_o.valid |-> coh_amo_snp_wait_o.line == amo_coh_hold_i.line);
 
   // Arrival to the first beat on the wire, which leaves a cycle after its
   // selection.
@@ -352,6 +353,20 @@ module lgh_coh_chk
     a_snoop_latency :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      snoop_pending_q[entry] |-> snoop_age_q[entry] < AGE_W'(SNOOP_BOUND));
+
+    // A reservation holds a snoop off for at most LR_HOLD_CYCLES counted from
+    // its arrival, so the last held cycle has age LR_HOLD_CYCLES.
+    a_lr_hold_from_arrival :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     snoop_waiting[entry] && amo_coh_hold_i.valid && amo_coh_hold_i.lr &&
+                     (amo_coh_hold_i.line == snoop_line[entry]) |->
+                     snoop_age_q[entry] <= AGE_W'(LR_HOLD_CYCLES));
+
+    c_lr_hold_limit :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    snoop_waiting[entry] && amo_coh_hold_i.valid && amo_coh_hold_i.lr &&
+                    (amo_coh_hold_i.line == snoop_line[entry]) &&
+                    (snoop_age_q[entry] == AGE_W'(LR_HOLD_CYCLES)));
 
     a_first_beat_pending :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -415,6 +430,8 @@ endmodule
 bind lgh_coh lgh_coh_chk u_lgh_coh_chk (
     .*,
     .snoop_free         (u_snoop.entry_free),
+    .snoop_waiting      (u_snoop.entry_waiting),
+    .snoop_line         (u_snoop.line_q),
     .snoop_alloc_idx    (u_snoop.alloc_idx),
     .snoop_first_beat   (u_snoop.first_beat),
     .snoop_first_idx    (u_snoop.send_idx),

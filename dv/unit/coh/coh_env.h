@@ -314,6 +314,7 @@ struct Stats {
   uint64_t amos = 0;
   uint64_t lr_holds = 0;
   uint64_t lr_snoop_waits = 0;
+  uint64_t lr_hold_worst = 0;
   uint64_t retires = 0;
   uint64_t wb_retires = 0;
   uint64_t resets = 0;

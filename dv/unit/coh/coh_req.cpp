@@ -5,6 +5,8 @@
 
 #include "coh_env.h"
 
+#include <algorithm>
+
 namespace coh {
 
 namespace {
@@ -287,9 +289,10 @@ void Env::atom_drive() {
     }
   }
 
+  // The atomics line is named with the hold off as well, as lgh_amo does
+  t.hold_line_i = hold_line_;
   if (hold_valid_) {
     t.hold_valid_i = 1;
-    t.hold_line_i = hold_line_;
     t.hold_lr_i = hold_lr_;
   }
 }
@@ -660,25 +663,40 @@ void Env::check_snoop_buffer() {
     }
   }
 
-  // Snoop wait towards the atomics unit
+  // Snoop wait towards the atomics unit, for any buffered snoop to its line
   if (t.snp_wait_valid_o) {
     uint64_t line = t.snp_wait_line_o;
-    bool held = held_now(line) || held_prev(line);
+    bool named = line == hold_line_ || line == prev_hold_line_;
     bool waiting = prev_buffered_.count(line) != 0;
     for (const Snoop* snoop : buffered)
       if (snoop->line == line) waiting = true;
-    if (!held || !waiting) {
+    if (!named || !waiting) {
       fail("snoop wait names line %llx with %s", static_cast<unsigned long long>(line),
-           held ? "no snoop buffered for it" : "no hold on it");
+           named ? "no snoop buffered for it" : "the atomics unit on another line");
       return;
     }
   }
-  if (hold_valid_ && prev_hold_valid_ && hold_line_ == prev_hold_line_) {
+  if (hold_line_ == prev_hold_line_) {
     for (const Snoop* snoop : buffered) {
       if (snoop->accepted || snoop->line != hold_line_) continue;
-      if (snoop->arrival + 2 > now_ || hold_since_ + 2 > now_) continue;
+      if (snoop->arrival + 2 > now_) continue;
       if (!t.snp_wait_valid_o || t.snp_wait_line_o != hold_line_) {
-        fail("snoop to held line %llx buffered without a snoop wait", static_cast<unsigned long long>(hold_line_));
+        fail("snoop to the atomics line %llx buffered without a snoop wait",
+             static_cast<unsigned long long>(hold_line_));
+        return;
+      }
+    }
+  }
+
+  // Hold-off by an LR reservation, counted from the snoop's arrival
+  if (hold_valid_ && hold_lr_) {
+    for (const Snoop* snoop : buffered) {
+      if (snoop->accepted || snoop->line != hold_line_) continue;
+      uint64_t held = now_ - snoop->arrival;
+      stats_.lr_hold_worst = std::max(stats_.lr_hold_worst, held);
+      if (held > static_cast<uint64_t>(kLrHoldMax)) {
+        fail("snoop tag %d to line %llx held by an LR reservation %llu cycles after its arrival", snoop->tag,
+             static_cast<unsigned long long>(snoop->line), static_cast<unsigned long long>(held));
         return;
       }
     }

@@ -474,7 +474,7 @@ std::vector<Test> tests() {
 void summary(const char* name, uint32_t seed, bool pass, const coh::Stats& stats) {
   printf("%-14s seed=%-3u %s cycles=%llu snoops=%llu/%llu/%llu from_wb=%llu max_lat=%llu gets=%llu/%llu/%llu "
          "puts=%llu/%llu/%llu stale=%llu installs=%llu upg=%llu evict=%llu loads=%llu merged=%llu refused=%llu "
-         "fill_reads=%llu sm_a_lost=%llu amo=%llu lr_waits=%llu retire=%llu wb_retire=%llu\n",
+         "fill_reads=%llu sm_a_lost=%llu amo=%llu lr_waits=%llu lr_hold=%llu retire=%llu wb_retire=%llu\n",
          name, seed, pass ? "PASS" : "FAIL", static_cast<unsigned long long>(stats.cycles),
          static_cast<unsigned long long>(stats.snoops[0]), static_cast<unsigned long long>(stats.snoops[1]),
          static_cast<unsigned long long>(stats.snoops[2]), static_cast<unsigned long long>(stats.snoops_from_wb),
@@ -487,6 +487,7 @@ void summary(const char* name, uint32_t seed, bool pass, const coh::Stats& stats
          static_cast<unsigned long long>(stats.load_merges), static_cast<unsigned long long>(stats.load_refusals),
          static_cast<unsigned long long>(stats.fill_reads), static_cast<unsigned long long>(stats.sm_a_lost),
          static_cast<unsigned long long>(stats.amos), static_cast<unsigned long long>(stats.lr_snoop_waits),
+         static_cast<unsigned long long>(stats.lr_hold_worst),
          static_cast<unsigned long long>(stats.retires), static_cast<unsigned long long>(stats.wb_retires));
 }
 

@@ -26,9 +26,10 @@ COH_HEADERS   := $(COH_UNIT_DIR)/coh_env.h \
 COH_PLUSARGS  := +verilator+rand+reset+2
 
 .PHONY: unit-coh
+UNIT_BINS += $(COH_BUILD_DIR)/Vlgh_coh_tb
 
 $(COH_BUILD_DIR)/Vlgh_coh_tb: $(COH_SOURCES) $(COH_CPP) $(COH_HEADERS)
-	verilator --cc --exe --build -j 2 --assert \
+	+verilator --cc --exe --build --assert \
 	  --top-module lgh_coh_tb --Mdir $(COH_BUILD_DIR) \
 	  -CFLAGS "-O1 -std=c++17 -I$(abspath $(COH_UNIT_DIR))" \
 	  $(COH_SOURCES) $(foreach file,$(COH_CPP),$(abspath $(file)))

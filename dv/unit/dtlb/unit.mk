@@ -13,9 +13,10 @@ DTLB_SOURCES    := rtl/lgh_pkg.sv \
                    $(DTLB_UNIT_DIR)/lgh_dtlb_tb.sv
 
 .PHONY: unit-dtlb
+UNIT_BINS += $(DTLB_BUILD_DIR)/Vlgh_dtlb_tb
 
 $(DTLB_BUILD_DIR)/Vlgh_dtlb_tb: $(DTLB_SOURCES) $(DTLB_UNIT_DIR)/dtlb_test.cpp
-	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	+verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
 	  --top-module lgh_dtlb_tb --Mdir $(DTLB_BUILD_DIR) \
 	  -CFLAGS "-O1 -std=c++17" \
 	  $(DTLB_SOURCES) $(abspath $(DTLB_UNIT_DIR)/dtlb_test.cpp)

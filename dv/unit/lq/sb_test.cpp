@@ -29,6 +29,8 @@ using lgh::Unpacker;
 constexpr int kPipes       = 2;
 constexpr int kCycles      = 30000;
 constexpr int kDrainCycles = 2000;
+constexpr int kBursts      = 400;
+constexpr int kBurstCycles = 200;
 constexpr int kWakeWindow  = 40;
 constexpr int kLineBytes   = 64;
 constexpr int kSqSbW       = 53 + 61 + 8 + 64;
@@ -120,6 +122,8 @@ class Bench {
   }
   int Youngest(uint64_t line, unsigned word, unsigned byte, uint64_t lt_cycle,
                bool include_now) const;
+  uint64_t FreshData();
+  void Burst(unsigned count);
 
   std::mt19937_64 rng_;
   Vlgh_sb*        dut_;
@@ -137,6 +141,7 @@ class Bench {
   bool     draining_ = false;
   uint64_t sequence_ = 0;
   Store offer_;
+  std::deque<Store> burst_;
 
   // Update pipe: drains by the cycle they entered U0
   std::deque<Drain> pipe_;
@@ -150,6 +155,7 @@ class Bench {
 
   uint64_t drains_ = 0, fails_ = 0, installs_ = 0, forwards_ = 0, replays_ = 0;
   uint64_t refusals_ = 0, fails_behind_ = 0;
+  uint64_t bursts_ = 0, burst_stores_ = 0;
 
   // A refusal met by a retirement in its own cycle, with later retirements held off
   uint64_t wake_from_ = 0, wake_due_ = 0;
@@ -232,20 +238,18 @@ void Bench::Step() {
   // Stimulus
   // --------------------------------------------------------------------------
 
-  if (!offer_valid_ && !draining_ && Chance(0.45)) {
+  if (!offer_valid_ && !burst_.empty()) {
+    offer_valid_ = true;
+    offer_ = burst_.front();
+    burst_.pop_front();
+  } else if (!offer_valid_ && !draining_ && Chance(0.45)) {
     offer_valid_ = true;
     offer_.line  = lines_[Pick(lines_.size())];
     offer_.word  = Pick(8);
     const unsigned size = Pick(4);
     const unsigned offset = Pick(8) & ~((1u << size) - 1) & 7;
     offer_.mask  = static_cast<uint8_t>((((1u << (1u << size)) - 1) << offset) & 0xff);
-    // Every byte position gets a value that no store within the last 256
-    // has, so a line image names the stores that produced it
-    offer_.data = 0;
-    for (int byte = 0; byte < 8; byte++) {
-      offer_.data |= static_cast<uint64_t>((sequence_ * 7 + byte * 37) & 0xff) << (8 * byte);
-    }
-    sequence_++;
+    offer_.data  = FreshData();
   }
 
   {
@@ -475,6 +479,53 @@ void Bench::Step() {
   for (int pipe = 0; pipe < kPipes; pipe++) lt_[pipe] = lt[pipe];
 }
 
+// Every byte position gets a value that no store within the last 256 has, so
+// a line image names the stores that produced it
+uint64_t Bench::FreshData() {
+  uint64_t data = 0;
+  for (int byte = 0; byte < 8; byte++) {
+    data |= static_cast<uint64_t>((sequence_ * 7 + byte * 37) & 0xff) << (8 * byte);
+  }
+  sequence_++;
+  return data;
+}
+
+// Stores to one line offered on consecutive cycles to an empty buffer must
+// coalesce into its youngest entry and leave as exactly one drain
+void Bench::Burst(unsigned count) {
+  const uint64_t line = lines_[Pick(lines_.size())];
+  for (unsigned store = 0; store < count; store++) {
+    Store next;
+    next.line = line;
+    next.word = Pick(8);
+    next.mask = static_cast<uint8_t>(rng_() | 1);
+    next.data = FreshData();
+    burst_.push_back(next);
+  }
+
+  const uint64_t drains_before = drains_;
+  const uint64_t first_accept  = cycle_;
+  const size_t   stores_before = stores_.size();
+  for (int i = 0; i < kBurstCycles && (!burst_.empty() || offer_valid_ || performed_ < stores_.size());
+       i++) {
+    Step();
+  }
+  if (!burst_.empty() || offer_valid_ || performed_ != stores_.size()) {
+    Fail("burst of " + std::to_string(count) + " stores not drained");
+  }
+  if (stores_.size() != stores_before + count ||
+      stores_.back().accept_cycle != first_accept + count - 1) {
+    Fail("burst stores were not accepted on consecutive cycles");
+  }
+  if (drains_ - drains_before != 1) {
+    Fail("burst of " + std::to_string(count) + " stores to one line left as " +
+         std::to_string(drains_ - drains_before) + " drains");
+  }
+  bursts_++;
+  burst_stores_ += count;
+  for (int i = 0; i < 3; i++) Step();
+}
+
 int Bench::Run() {
   Reset();
   if (!dut_->sb_sq_empty_o || dut_->sb_up_drain_valid_o || dut_->sb_mshr_req_valid_o) {
@@ -489,15 +540,18 @@ int Bench::Run() {
   for (int i = 0; i < kDrainCycles && (offer_valid_ || performed_ < stores_.size()); i++) Step();
   if (offer_valid_ || performed_ != stores_.size()) Fail("stores left in the buffer");
 
+  for (int burst = 0; burst < kBursts; burst++) Burst(2 + Pick(7));
+
   std::printf(
       "sb_test: %llu cycles, %zu stores, %llu drains, %llu fails, %llu installs, "
       "%llu fails behind older drains, %llu refusals, %llu forwarded bytes, "
-      "%llu replays, %llu refusals with a retirement\n",
+      "%llu replays, %llu refusals with a retirement, %llu bursts of %llu stores coalesced\n",
       static_cast<unsigned long long>(cycle_), stores_.size(),
       static_cast<unsigned long long>(drains_), static_cast<unsigned long long>(fails_),
       static_cast<unsigned long long>(installs_), static_cast<unsigned long long>(fails_behind_),
       static_cast<unsigned long long>(refusals_), static_cast<unsigned long long>(forwards_),
-      static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(retire_refusals_));
+      static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(retire_refusals_),
+      static_cast<unsigned long long>(bursts_), static_cast<unsigned long long>(burst_stores_));
 
   // A run that never reaches these cases has checked little
   if (stores_.size() < 5000 || drains_ < 1000 || fails_ < 100 || installs_ < 50 ||

@@ -16,16 +16,17 @@ SB_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/chk/lgh_sb_order_sva.sv
 
 .PHONY: unit-lq
+UNIT_BINS += $(LQ_BUILD_DIR)/lq/Vlgh_lq $(LQ_BUILD_DIR)/sb/Vlgh_sb
 
 $(LQ_BUILD_DIR)/lq/Vlgh_lq: $(LQ_SOURCES) $(LQ_UNIT_DIR)/lq_test.cpp dv/tb/lgh_tb_bits.h
 	@mkdir -p $(LQ_BUILD_DIR)/lq
-	verilator --cc --exe --build -j 2 --assert -Wno-fatal \
+	+verilator --cc --exe --build --assert -Wno-fatal \
 	  --top-module lgh_lq --Mdir $(LQ_BUILD_DIR)/lq -CFLAGS "$(LQ_CFLAGS)" \
 	  $(LQ_SOURCES) $(abspath $(LQ_UNIT_DIR)/lq_test.cpp)
 
 $(LQ_BUILD_DIR)/sb/Vlgh_sb: $(SB_SOURCES) $(LQ_UNIT_DIR)/sb_test.cpp dv/tb/lgh_tb_bits.h
 	@mkdir -p $(LQ_BUILD_DIR)/sb
-	verilator --cc --exe --build -j 2 --assert -Wno-fatal \
+	+verilator --cc --exe --build --assert -Wno-fatal \
 	  --top-module lgh_sb --Mdir $(LQ_BUILD_DIR)/sb -CFLAGS "$(LQ_CFLAGS)" \
 	  $(SB_SOURCES) $(abspath $(LQ_UNIT_DIR)/sb_test.cpp)
 

@@ -13,9 +13,10 @@ SQ_SOURCES    := rtl/lgh_pkg.sv \
                  $(SQ_UNIT_DIR)/lgh_sq_tb.sv
 
 .PHONY: unit-sq
+UNIT_BINS += $(SQ_BUILD_DIR)/Vlgh_sq_tb
 
 $(SQ_BUILD_DIR)/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp
-	verilator --cc --exe --build -j 2 --assert -Wall \
+	+verilator --cc --exe --build --assert -Wall \
 	  --top-module lgh_sq_tb --Mdir $(SQ_BUILD_DIR) \
 	  -CFLAGS "-O1 -std=c++17" \
 	  $(SQ_SOURCES) $(abspath $(SQ_UNIT_DIR)/sq_test.cpp)

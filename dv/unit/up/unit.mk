@@ -19,9 +19,10 @@ UP_SOURCES   := rtl/lgh_pkg.sv \
                 $(UP_UNIT_DIR)/lgh_up_tb.sv
 
 .PHONY: unit-up
+UNIT_BINS += $(UP_BUILD_DIR)/Vlgh_up_tb
 
 $(UP_BUILD_DIR)/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/up_test.cpp
-	verilator --cc --exe --build -j 2 --assert \
+	+verilator --cc --exe --build --assert \
 	  --top-module lgh_up_tb --Mdir $(UP_BUILD_DIR) \
 	  -CFLAGS "-O1 -std=c++17" \
 	  $(UP_SOURCES) $(abspath $(UP_UNIT_DIR)/up_test.cpp)
