@@ -60,7 +60,7 @@ test or run.
      - High
      - AMO, LR and SC rank just below snoops, and an install performs the
        atomic it serves.
-     - ``unit-up`` (atomics performed by installs, hold bound); ``test-top`` tso_atomics and litmus_amo, snoop bound checked on every snoop
+     - ``unit-up`` (atomics performed by installs, hold bound); ``unit-coh`` and ``test-top`` tso_atomics and litmus_amo, LR hold-off and snoop bound measured on every snoop
    * - R6
      - Snoop-response credits came back on their own, so a slow home could
        leave an answer waiting 60 cycles.

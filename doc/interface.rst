@@ -598,6 +598,20 @@ it arrives, under any mix of AMOs, LR reservations, fills and writebacks. The
 budget is 1 cycle of buffering, at most 32 cycles of LR hold, at most 4 cycles
 of same-set interlock, 5 cycles from U1 to U5 and 1 cycle to the first beat.
 
+A snoop arrives in the cycle in which ``home_lsu_snp_valid_i`` is high and
+waits in the snoop buffer from the next cycle until it enters U0. While it
+waits, an LR reservation on its line holds it off. The hold-off is bounded as
+follows:
+
+1. The reservation may hold the snoop off in cycles 1 to 32 after its arrival
+   and no later. The reservation is cleared at the end of cycle 32, and an SC
+   that has not entered the update pipe by then fails.
+2. An AMO or an LR does not enter the update pipe while a snoop to its line
+   waits, and an LR performed while such a snoop waits opens no reservation.
+   A reservation therefore starts only on a line that no snoop waits for.
+3. An AMO holds its line only while its own update-pipe operation is in
+   flight. An SC holds its line only through its reservation.
+
 7. Faults
 =========
 

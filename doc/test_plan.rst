@@ -55,12 +55,14 @@ unit-sq    Forwarding from one and two stores, data and address in any
            AMO, SFENCE.VMA, walker park and replay, flushes, a full queue
 unit-lq    Dispatch, commit, flush at the tail of a full queue, every wake
            cause, replay pick, squash marks and the oldest-load exemption,
-           commit winning over squash, SB merge, drain, rewind and install
+           commit winning over squash, SB merge, drain, rewind and install,
+           bursts of 2 to 8 stores to one line that must leave as one drain
 unit-coh   Random traffic, slow credit return, slow PutAck with dirty
            evictions, LR hold, MSHR exhaustion, FwdGetM one cycle after a
            grant, Get after its own Put, Inv during SM_A, requests for a
            victim in flight, the evictable-way refusal, CompAck credit
-           starvation, reset in mid-traffic
+           starvation, reset in mid-traffic. The snoop wait is checked for
+           every buffered snoop to the atomics line, held or not.
 =========  ===================================================================
 
 3. Top-Level Tests
@@ -107,6 +109,14 @@ Every top-level run also checks that every snoop is answered within 48
 cycles, that every issued load returns exactly one result and every store
 address one completion, and that no control output is unknown after reset.
 
+The LR hold-off is measured on every snoop, in ``unit-coh`` against the
+requester model and in every top-level run by the home node, which reads the
+reservation hold and the snoop issue to U0 inside each block. A snoop may be
+held by an LR reservation only in cycles 1 to 32 after its arrival (section
+6.6 of the specification). The assertion ``a_lr_hold_from_arrival`` checks the
+same bound on every snoop-buffer entry, and ``a_hold_starts_clear`` checks
+that a hold never starts on a line with a waiting snoop.
+
 4. Cover Points
 ===============
 
@@ -123,6 +133,7 @@ c_drain_cancel              A failing drain cancels a younger drain
 c_drain_stalled             A drain waits at U0
 c_install_stalled           An install waits at U0
 c_hold_expires              An LR hold reaches its 32-cycle bound
+c_lr_hold_limit             A snoop is held in the 32nd cycle after arrival
 c_snoop_from_writeback      A snoop is answered from the writeback buffer
 c_wb_data_split_by_snoop    A snoop answer splits the beats of a WbData
 c_takeover                  A head or AMO request takes over a GetM entry
@@ -157,3 +168,35 @@ Misaligned split             A misaligned load crossing a page whose second
 Prefetcher                   Random test with MSHR exhaustion (R23)
 Store-set predictor          SSIT macro count from ``make synth`` (R8)
 ===========================  ==================================================
+
+6. Mutants
+==========
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults drawn by
+``make mutants-draw``. Every row names the test that must kill it. A row of a
+unit with a unit test names that target (``unit-lq``). A row of a unit without
+one names a single top-level test (``top:sfence``), which runs on the default
+build only. ``make mutants`` applies each row of the units listed in
+``dv/mutants/enabled.txt`` to its own copy of the tree and runs the test
+there. A row is killed when its test fails, including by its own watchdog. A
+row that survives needs a new test or an equivalence proof with eqy, named in
+its status. At most two rows may be waived, each with its reason.
+
+7. Continuous Integration
+=========================
+
+``.ci/run`` runs ``make -j N --output-sync=target lint test elab formal
+mutants`` with N the number of cores, so that every build, test and mutant
+shares the job slots of one make. The following rules keep the run short:
+
+1. Each testbench configuration (default and minimal) is generated and
+   compiled once and reused by every top-level test.
+2. Every listed top-level test of every configuration is a make job of its
+   own. A new test needs only its line in ``dv/tb/tests.list``, and a new
+   configuration its name in ``TB_CONFIGS`` and its parameters in
+   ``tb_params``.
+3. Every compile goes through ccache when it is installed, and ``.ci/run``
+   installs it. The mutant copies build after the unmutated tree, so they
+   compile only the generated files their fault changes.
+4. The generated model code is compiled at -O1, which takes half the time of
+   -O2 and simulates no slower.

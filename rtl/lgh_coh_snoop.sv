@@ -62,11 +62,11 @@ module lgh_coh_snoop
   } answer_t;
 
   // Entries, with older_q[a][b] set when entry a arrived before entry b
-  snp_state_e                           state_q        [SNP_N];
-  snp_msg_e                             msg_q          [SNP_N];
-  line_addr_t                           line_q         [SNP_N];
-  home_tag_t                            tag_q          [SNP_N];
-  answer_t                              answer_q       [SNP_N];
+  snp_state_e                           state_q              [SNP_N];
+  snp_msg_e                             msg_q                [SNP_N];
+  line_addr_t                           line_q               [SNP_N];
+  home_tag_t                            tag_q                [SNP_N];
+  answer_t                              answer_q             [SNP_N];
   logic       [   SNP_N-1:0][SNP_N-1:0] older_q;
 
   logic       [   SNP_N-1:0]            entry_free;
@@ -177,11 +177,11 @@ module lgh_coh_snoop
     issue_idx      = encode(issue_pick);
   end
 
-  assign coh_up_snp_valid_o       = |entry_eligible;
-  assign coh_up_snp_o.idx         = issue_idx;
-  assign coh_up_snp_o.msg         = msg_q[issue_idx];
-  assign coh_up_snp_o.line        = line_q[issue_idx];
-  assign issue                    = coh_up_snp_valid_o && up_coh_snp_ready_i;
+  assign coh_up_snp_valid_o = |entry_eligible;
+  assign coh_up_snp_o.idx   = issue_idx;
+  assign coh_up_snp_o.msg   = msg_q[issue_idx];
+  assign coh_up_snp_o.line  = line_q[issue_idx];
+  assign issue              = coh_up_snp_valid_o && up_coh_snp_ready_i;
 
   // Any waiting snoop to the atomic unit's line counts, held or not, so that
   // an AMO or LR never starts to hold a line a snoop has asked for.

@@ -96,7 +96,7 @@ fi
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1/build"
-  cp -a "$root/rtl" "$root/dv" "$root/Makefile" "$1/"
+  cp -a "$root/rtl" "$root/dv" "$root/syn" "$root/Makefile" "$1/"
 }
 
 # A unit test runs from its own makefile, so another unit's makefile cannot

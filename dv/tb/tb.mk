@@ -21,13 +21,13 @@ TB_SRCS     := $(abspath $(wildcard $(TB_DIR)/*.cpp)) \
 TB_HDRS     := $(wildcard $(TB_DIR)/*.h $(TB_REF_DIR)/*.h)
 TB_RTL      := $(shell cat $(TB_FILELIST) $(TB_CHKLIST) | grep -v '^[-+]')
 TB_CHECKERS := -f $(TB_CHKLIST) $(TB_PROBES)
-TB_CFLAGS   := -std=c++17 -O2 -Wall -I$(abspath $(TB_DIR)) -I$(abspath $(TB_REF_DIR))
+TB_CFLAGS   := -std=c++17 -Wall -I$(abspath $(TB_DIR)) -I$(abspath $(TB_REF_DIR))
 TB_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style --top-module lgh_lsu
 TB_PLUSARGS := +verilator+rand+reset+2
 
 # Generated model code is compiled at -O1, which halves its compile time
-# against -O2 for a small loss of simulation speed
+# against -O2 and simulates no slower
 TB_OPT      := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 tb_params   = $(if $(filter minimal,$(1)),$(TB_MINIMAL))

@@ -130,8 +130,7 @@ module lgh_amo_chk
 
   // A hold starts only on a line that no snoop waited on in the cycle before
   a_hold_starts_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   amo_coh_hold_o.valid && !($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_coh_hold_o.valid && !($past(
       amo_coh_hold_o.valid
   ) && ($past(
       amo_coh_hold_o.line

@@ -51,7 +51,7 @@ module lgh_coh_chk
     // Snoop buffer and writeback buffer internals
     input logic         [     SNP_N-1:0] snoop_free,
     input logic         [     SNP_N-1:0] snoop_waiting,
-    input line_addr_t                    snoop_line       [SNP_N],
+    input line_addr_t                    snoop_line            [SNP_N],
     input snp_idx_t                      snoop_alloc_idx,
     input logic                          snoop_first_beat,
     input snp_idx_t                      snoop_first_idx,
