@@ -557,7 +557,7 @@ class Test {
       op.kind = kKindAtom;
       fill_atom(op);
       op.line = op.apa >> 6;
-      inflight_ = op.akind != kAtomLr;
+      inflight_ = op.akind == kAtomAmo;
       if (op.akind == kAtomSc) {
         check(sc_wait_pipe_, "SC entered the pipe without a reservation");
         sc_wait_pipe_ = false;
@@ -898,7 +898,7 @@ class Test {
     }
   }
 
-  // The hold shows the reservation, or else an AMO or SC in the pipe
+  // The hold shows the reservation, or else an AMO in the pipe
   void check_hold() {
     bool valid = resv_valid_ || inflight_;
     check(dut_.hold_valid_o == valid, "hold valid");
