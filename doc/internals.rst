@@ -243,10 +243,13 @@ the head entry, so that an install flagged ``sb_head`` can perform its store.
 ``amo_up_req_valid_o``, and ``amo_up_req_o`` stays stable while the atomic is
 pending. When the line is not in M or E, ``up_amo_rsp_u5`` returns
 ``performed`` clear, ``lgh_amo`` requests ownership on ``amo_mshr_*``, and the
-install flagged ``amo`` performs the atomic. ``amo_coh_hold_o`` names a line
-held against snoops. ``coh_amo_snp_wait_i`` says a snoop waits on that line.
-After 32 cycles of waiting an LR reservation is cleared. A broadcast on
-``up_inv_u4`` for the reserved line also clears it.
+install flagged ``amo`` performs the atomic. ``amo_coh_hold_o`` names the
+line of the reservation or of the current atomic, and its ``valid`` holds
+that line against snoops. ``coh_amo_snp_wait_i`` says a snoop waits on the
+named line, held or not. An AMO or LR does not enter the update pipe, and an
+LR opens no reservation, while it is set. The reservation is cleared after
+32 cycles of waiting, which start in the cycle after the snoop's arrival. A
+broadcast on ``up_inv_u4`` for the reserved line also clears it.
 
 8. Update Pipe, MSHR File and Coherence Controller
 ==================================================
