@@ -21,9 +21,15 @@ params      = $(if $(filter minimal,$(1)),$(MIN_PARAMS),)
 # Verilator's makefiles put OBJCACHE in front of every compile. The base
 # directory makes the cache entries of the mutant copies match those of the
 # tree they were copied from.
+#
+# The precompiled header is generated just before it is compiled, and ccache
+# would compile a header that new afresh. Its bytes then differ from the
+# cached copy, and every model file that includes it misses, so the mtime and
+# ctime checks are relaxed. Every input is still hashed by content.
 OBJCACHE    ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
 export OBJCACHE
 export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all lint elab test model clean force
 
