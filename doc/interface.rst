@@ -622,6 +622,11 @@ range (with translation, bits 63:48 not all equal to bit 47 is a page fault;
 without translation, any of bits 63:56 set is an access fault), then the
 walker's fault answer, then permission (section 4).
 
+Codes 4 and 6 are raised for every misaligned AMO, LR and SC, and for
+misaligned loads and stores only in a build without ``MISALIGN_EN``. With the
+option, a misaligned load or store skips the misalignment check, and a split
+access is checked half by half with the ``tval`` given in section 13.5.
+
 8. Registers
 ============
 
@@ -758,7 +763,164 @@ Clock                           425 MHz at the ASAP7 slow corner
 13. Misaligned Accesses
 =======================
 
-This section is reserved for the misaligned option.
+With ``MISALIGN_EN``, loads and stores that are not naturally aligned are
+performed in hardware. A misaligned AMO, LR or SC always raises its misaligned
+exception. Without the option, every misaligned load and store faults as
+section 7 gives.
+
+13.1 Split rule
+---------------
+
+An access whose bytes lie in one aligned 8-byte word (``VA[2:0] + size <= 8``)
+is performed as one access, exactly as an aligned access of the same size, and
+costs nothing extra. An access that crosses the end of its word is split into
+two halves. The first half runs from the effective address to the end of its
+word. The second half starts at the next word, whose address is
+``(VA[63:3] + 1) * 8``, and holds the remaining bytes. The accesses that split
+are listed below.
+
+=====  =========================  ===================================
+Size   ``VA[2:0]`` of a split     Bytes in the second half
+=====  =========================  ===================================
+H      7                          1
+W      5, 6, 7                    1 to 3
+D      1 to 7                     1 to 7
+=====  =========================  ===================================
+
+Each half lies in one word, so in one bank word, one line and one page. The
+second half is in another line when ``VA[5:3]`` is 7, and in another page when
+``VA[11:3]`` is all ones.
+
+13.2 Split loads
+----------------
+
+The load pipe that accepted the load runs the first half as an ordinary
+access: bank read, DTLB lookup, forwarding search and miss handling. When
+every byte of the first half is available, its bytes are written into the LQ
+entry instead of a result, and the LQ replays the load for its second half on
+the pipe that serves its LQ position (section 2.6). The second pass translates
+its own address, reads its own word, forwards from older stores and may miss,
+park and replay like any load. It merges its bytes with those held in the LQ
+and returns one result. Each half may take bytes from different older stores,
+so a split load can be forwarded from two stores, one covering each half, or
+from any mix of stores, store-buffer entries and cache data.
+
+13.3 Split stores
+-----------------
+
+The store pipe translates the first half. When the second half is in the same
+page, its physical address is the next word of the first half's page, and the
+store completes in one pass. When the second half is in another page, the SQ
+replays the store through the store pipe, which translates the second half's
+page on its own. The completion port reports the store once, after both
+halves are translated or when either half faults.
+
+The SQ entry holds the physical word address and byte mask of both halves and
+one data word whose bytes are placed in the lanes of their addresses.
+Forwarding searches and the store-to-load ordering check compare both halves.
+A committed split store leaves the SQ head in two hand-offs to the SB, first
+half then second half, with no other store between them.
+The halves join one SB entry when they are in one line and the usual
+coalescing rule allows it, and take two SB entries otherwise.
+
+13.4 Memory model
+-----------------
+
+An access that is not split is single-copy atomic, as an aligned access is.
+A split access is performed as two accesses, as RVWMO and Ztso both allow.
+The reference model and the TSO checker treat it as follows.
+
+1. A split store is two stores in program order, the first half before the
+   second half. Each half is single-copy atomic. Another hart may observe the
+   first half without the second, and never the second half without the
+   first. When both halves are written by one SB drain, they become visible
+   in the same cycle.
+2. A split load is two loads in program order, the first half before the
+   second half. Each half is single-copy atomic. Both halves are ordered after
+   every older load and before every younger load of the hart, as TSO orders
+   any two loads. A split load may therefore return a first half that is older
+   than its second half. It never returns a remote store to its first half
+   together with an older value of its second half when the remote hart wrote
+   the second half first.
+3. A store and a younger split load of the same hart forward per byte, so the
+   load always sees every byte of every older store of its own hart.
+
+13.5 Faults
+-----------
+
+A split access checks its first half before its second half. The first
+fault found is reported, and the order of the checks within a half is that of
+section 7 without the misalignment check. The fault address (``tval``) is the
+address of the first byte of the access that lies in the faulting page. A
+fault of the first half reports the effective address. A fault of a second
+half that lies in another page reports the second half's first byte,
+``(VA[63:3] + 1) * 8``. A second half that crosses out of the valid range
+(bits 63:48 not all equal to bit 47 with translation, any of bits 63:56 set
+without translation) takes the page or access fault of section 7 with that
+same address.
+
+A faulting access has no effect. A split load that faults in either half
+returns only the fault, and the bytes held from its first half are dropped. A
+split store that faults in either half is never committed by the core, so
+neither half is written and neither is seen by forwarding.
+
+13.6 Cost
+---------
+
+The cost of each kind of access is listed below. Cycles are counted from the
+issue cycle, with both halves hitting and no other load in the pipes.
+
+===============================  ==============================================
+Access                           Cost
+===============================  ==============================================
+Misaligned within one word       None. Result in cycle 4
+Split load                       One replay of its LQ pipe, which holds off one
+                                 issue cycle of that pipe. Result in cycle 9
+Split store, one page            None in the store pipe. Two SQ-to-SB hand-off
+                                 cycles
+Split store across a page        One replay of the store pipe, which holds off
+                                 one store issue cycle. Two SQ-to-SB hand-off
+                                 cycles
+===============================  ==============================================
+
+13.7 Interactions
+-----------------
+
+A split load counts as executed on the first half's line from the cycle in
+which its first half is written into the LQ, and on both lines once its result
+has been returned (or once the second half's fill is installed, by rule 3 of
+section 5). The outcomes where a split access meets another event are listed
+below.
+
+==========================================  ===================================
+Event                                       Outcome
+==========================================  ===================================
+Inv or eviction of the first half's line    The first pass runs again, with no
+while the first pass is in LT, LM or LW     squash
+Inv or eviction of the first half's line    Squash by rule 1, which may name
+after the first half is held                the load before its result. Rule 2
+                                            exempts the oldest load
+Inv or eviction of the second half's line   No effect. The second pass reads
+before the second pass reads it             the line after the Inv
+Inv or eviction of either line after the    Squash by rule 1
+result
+Older store address that overlaps a held    Squash by rule 5. Both halves of
+first half or a returned split load         the store are compared with both
+                                            halves of the load
+Older store that overlaps a half in flight  The half forwards from it, waits
+                                            for its data, or is checked as in
+                                            section 5
+Flush of the load between its halves        The entry and its held bytes are
+                                            dropped, and no result is returned
+Squash of the load between its halves       The core flushes from the load and
+                                            issues it again, which starts from
+                                            the first half
+Flush of a split store between its passes   The store is dropped, and no
+                                            completion is reported
+Snoop between the SB hand-offs of a split   The first half may be written and
+store                                       seen before the second half (item
+                                            1 of section 13.4)
+==========================================  ===================================
 
 14. Store-Set Predictor
 =======================
