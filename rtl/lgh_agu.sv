@@ -5,28 +5,40 @@
 
 module lgh_agu
   import lgh_pkg::*;
-(
+#(
+    parameter bit MISALIGN_EN = MISALIGN_EN_DEFAULT
+) (
     input  xlen_t                  base_i,
     input  logic       [IMM_W-1:0] imm_i,
     input  size_e                  size_i,
     input  logic                   store_i,
     input  logic                   atomic_i,
+    input  logic                   second_i,
     input  ctx_t                   ctx_i,
     output vaddr_t                 va_o,
+    output vaddr_t                 pass_va_o,
     output set_idx_t               set_o,
     output bank_idx_t              bank_o,
     output byte_mask_t             mask_o,
+    output byte_mask_t             second_mask_o,
+    output logic                   split_o,
+    output logic                   cross_page_o,
     output exc_t                   exc_o
 );
 
   localparam int unsigned LOW_W = PAGE_OFF_W;
+  localparam int unsigned WORD_SEL_W = LOW_W - WORD_OFF_W;
 
-  xlen_t             imm_ext;
-  logic  [LOW_W-1:0] low_sum;
-  logic              translate;
-  logic              misaligned_access;
-  logic              non_canonical;
-  logic              above_pa;
+  xlen_t                       imm_ext;
+  logic  [          LOW_W-1:0] low_sum;
+  logic  [     WORD_SEL_W-1:0] pass_word;
+  logic  [     WORD_SEL_W-1:0] next_word;
+  logic  [     WORD_OFF_W-1:0] offset;
+  logic  [XLEN-WORD_OFF_W-1:0] next_va_word;
+  logic                        translate;
+  logic                        misaligned_access;
+  logic                        non_canonical;
+  logic                        above_pa;
 
   // --------------------------------------------------------------------------
   // Adders
@@ -38,25 +50,39 @@ module lgh_agu
   // The index and bank come from their own 12-bit adder so the bank request
   // does not wait for the carry chain of the full add.
   assign low_sum           = base_i[LOW_W-1:0] + imm_i[LOW_W-1:0];
-  assign set_o             = low_sum[LINE_OFF_W+:SET_W];
-  assign bank_o            = low_sum[WORD_OFF_W+:BANK_W];
-  assign mask_o            = size_mask(size_i, low_sum[WORD_OFF_W-1:0]);
+  assign offset            = low_sum[WORD_OFF_W-1:0];
+  assign mask_o            = size_mask(size_i, offset);
+
+  // --------------------------------------------------------------------------
+  // Split
+  // --------------------------------------------------------------------------
+
+  // Only a replay asks for the second half, and a replay has a zero offset,
+  // so the increment of the full word address starts from a flop.
+  assign split_o           = MISALIGN_EN && !atomic_i && crosses_word(size_i, offset);
+  assign second_mask_o     = split_o ? second_mask(size_i, offset) : '0;
+  assign cross_page_o      = split_o && (&low_sum[LOW_W-1:WORD_OFF_W]);
+  assign next_word         = low_sum[LOW_W-1:WORD_OFF_W] + WORD_SEL_W'(1);
+  assign next_va_word      = va_o[XLEN-1:WORD_OFF_W] + (XLEN - WORD_OFF_W)'(1);
+
+  assign pass_word         = second_i ? next_word : low_sum[LOW_W-1:WORD_OFF_W];
+  assign pass_va_o         = second_i ? {next_va_word, WORD_OFF_W'(0)} : va_o;
+  assign set_o             = pass_word[LINE_OFF_W-WORD_OFF_W+:SET_W];
+  assign bank_o            = pass_word[0+:BANK_W];
 
   // --------------------------------------------------------------------------
   // Checks
   // --------------------------------------------------------------------------
 
   assign translate         = ctx_i.sv48 && (ctx_i.priv != PRIV_M);
-  assign misaligned_access = misaligned(size_i, low_sum[WORD_OFF_W-1:0]);
-  assign non_canonical     = (va_o[XLEN-1:VA_W-1] != '0) && (va_o[XLEN-1:VA_W-1] != '1);
-  assign above_pa          = |va_o[XLEN-1:PA_W];
+  assign misaligned_access = (!MISALIGN_EN || atomic_i) && misaligned(size_i, offset);
+  assign non_canonical     = (pass_va_o[XLEN-1:VA_W-1] != '0) && (pass_va_o[XLEN-1:VA_W-1] != '1);
+  assign above_pa          = |pass_va_o[XLEN-1:PA_W];
 
-  // Misaligned accesses fault in every build, atomics included, so the
-  // atomic flag does not change the outcome. SUM, MXR and the ASID belong to
-  // the DTLB.
+  // SUM, MXR and the ASID belong to the DTLB
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = atomic_i ^ ctx_i.sum ^ ctx_i.mxr ^ (^ctx_i.asid);
+  assign unused_inputs = ctx_i.sum ^ ctx_i.mxr ^ (^ctx_i.asid);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -66,7 +92,7 @@ module lgh_agu
   always_comb begin
     exc_o.valid = 1'b0;
     exc_o.cause = store_i ? CAUSE_ST_MISALIGNED : CAUSE_LD_MISALIGNED;
-    exc_o.tval  = va_o;
+    exc_o.tval  = pass_va_o;
     if (misaligned_access) begin
       exc_o.valid = 1'b1;
     end else if (translate && non_canonical) begin

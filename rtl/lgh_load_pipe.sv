@@ -5,7 +5,9 @@
 
 module lgh_load_pipe
   import lgh_pkg::*;
-(
+#(
+    parameter bit MISALIGN_EN = MISALIGN_EN_DEFAULT
+) (
     input logic clk_i,
     // The bound checker also reads the reset in its disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -77,6 +79,12 @@ module lgh_load_pipe
     logic       park;
     wake_e      wake;
     logic [5:0] wake_tag;
+    vaddr_t     load_va;
+    logic       split;
+    logic       second;
+    logic       cross_page;
+    byte_mask_t held_mask;
+    xlen_t      held_data;
   } ld_ctl_t;
 
   logic flush_valid;
@@ -102,11 +110,16 @@ module lgh_load_pipe
   endfunction
 
   // The store is older when the load sits at or after its lq_younger
-  function automatic logic viol_match(logic valid, lq_pos_t lq_younger, word_addr_t store_pa,
-                                      byte_mask_t store_mask, lq_pos_t lq, word_addr_t pa,
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic viol_match(sp_viol_t viol, lq_pos_t lq, word_addr_t pa,
                                       byte_mask_t mask);
-    return valid && at_or_after(lq, lq_younger) && (store_pa == pa) && (|(store_mask & mask));
+    logic first_hit;
+    logic second_hit;
+    first_hit  = (viol.pa == pa) && (|(viol.mask & mask));
+    second_hit = (viol.second_pa == pa) && (|(viol.second_mask & mask));
+    return viol.valid && at_or_after(lq, viol.lq_younger) && (first_hit || second_hit);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // LA: select, address generation, bank request
@@ -116,14 +129,19 @@ module lgh_load_pipe
   logic                   issue_fire;
   logic                   la_valid;
   logic                   la_replay;
+  logic                   la_second;
   lq_pos_t                la_lq;
   xlen_t                  agu_base;
   logic       [IMM_W-1:0] agu_imm;
   size_e                  agu_size;
   vaddr_t                 agu_va;
+  vaddr_t                 agu_pass_va;
   set_idx_t               agu_set;
   bank_idx_t              agu_bank;
   byte_mask_t             agu_mask;
+  byte_mask_t             agu_second_mask;
+  logic                   agu_split;
+  logic                   agu_cross_page;
   exc_t                   agu_exc;
   logic                   la_denied;
   ld_ctl_t                la_ctl;
@@ -141,6 +159,7 @@ module lgh_load_pipe
   assign lp_core_issue_ready_o = issue_ready_q && rst_ni;
 
   assign la_replay             = lq_lp_replay_la_i.valid;
+  assign la_second             = la_replay && lq_lp_replay_la_i.second;
   assign issue_fire            = core_lp_issue_valid_i && lp_core_issue_ready_o && !la_replay;
   assign la_valid              = la_replay || issue_fire;
   assign la_lq                 = la_replay ? lq_lp_replay_la_i.lq : core_lp_issue_i.lq;
@@ -153,18 +172,25 @@ module lgh_load_pipe
   assign agu_imm               = la_replay ? '0 : core_lp_issue_i.imm;
   assign agu_size              = la_replay ? lq_lp_replay_la_i.size : core_lp_issue_i.size;
 
-  lgh_agu u_agu (
-      .base_i  (agu_base),
-      .imm_i   (agu_imm),
-      .size_i  (agu_size),
-      .store_i (1'b0),
-      .atomic_i(1'b0),
-      .ctx_i   (core_lp_ctx_i),
-      .va_o    (agu_va),
-      .set_o   (agu_set),
-      .bank_o  (agu_bank),
-      .mask_o  (agu_mask),
-      .exc_o   (agu_exc)
+  lgh_agu #(
+      .MISALIGN_EN(MISALIGN_EN)
+  ) u_agu (
+      .base_i       (agu_base),
+      .imm_i        (agu_imm),
+      .size_i       (agu_size),
+      .store_i      (1'b0),
+      .atomic_i     (1'b0),
+      .second_i     (la_second),
+      .ctx_i        (core_lp_ctx_i),
+      .va_o         (agu_va),
+      .pass_va_o    (agu_pass_va),
+      .set_o        (agu_set),
+      .bank_o       (agu_bank),
+      .mask_o       (agu_mask),
+      .second_mask_o(agu_second_mask),
+      .split_o      (agu_split),
+      .cross_page_o (agu_cross_page),
+      .exc_o        (agu_exc)
   );
 
   // Bank request, skipped by a replay that reads the fill buffer
@@ -177,20 +203,28 @@ module lgh_load_pipe
   assign la_denied = lp_dc_req_la_o.valid && !dc_lp_gnt_la_i;
 
   always_comb begin
-    la_ctl          = '0;
-    la_ctl.lq       = la_lq;
-    la_ctl.rob_id   = lq_lp_info_la_i.rob_id;
-    la_ctl.sq_older = la_replay ? lq_lp_replay_la_i.sq_older : lq_lp_info_la_i.sq_older;
-    la_ctl.va       = agu_va;
-    la_ctl.size     = agu_size;
-    la_ctl.sign     = la_replay ? lq_lp_replay_la_i.sign : core_lp_issue_i.sign;
-    la_ctl.mask     = agu_mask;
-    la_ctl.xlat     = la_replay ? lq_lp_replay_la_i.xlat : '0;
-    la_ctl.fill     = la_replay && lq_lp_replay_la_i.fill;
-    la_ctl.mshr     = lq_lp_replay_la_i.mshr;
-    la_ctl.exc      = agu_exc;
-    la_ctl.park     = la_denied;
-    la_ctl.wake     = WAKE_NEXT;
+    la_ctl            = '0;
+    la_ctl.lq         = la_lq;
+    la_ctl.rob_id     = lq_lp_info_la_i.rob_id;
+    la_ctl.sq_older   = la_replay ? lq_lp_replay_la_i.sq_older : lq_lp_info_la_i.sq_older;
+    la_ctl.va         = agu_pass_va;
+    la_ctl.size       = agu_size;
+    la_ctl.sign       = la_replay ? lq_lp_replay_la_i.sign : core_lp_issue_i.sign;
+    la_ctl.mask       = la_second ? agu_second_mask : agu_mask;
+    la_ctl.xlat       = la_replay ? lq_lp_replay_la_i.xlat : '0;
+    la_ctl.fill       = la_replay && lq_lp_replay_la_i.fill;
+    la_ctl.mshr       = lq_lp_replay_la_i.mshr;
+    la_ctl.exc        = agu_exc;
+    la_ctl.park       = la_denied;
+    la_ctl.wake       = WAKE_NEXT;
+
+    // Split pass
+    la_ctl.load_va    = agu_va;
+    la_ctl.split      = agu_split;
+    la_ctl.second     = la_second;
+    la_ctl.cross_page = agu_cross_page;
+    la_ctl.held_mask  = la_second ? agu_mask : '0;
+    la_ctl.held_data  = lq_lp_replay_la_i.held_data;
   end
 
   // LA to LT register
@@ -219,6 +253,7 @@ module lgh_load_pipe
 
   paddr_t  xlat_pa;
   exc_t    xlat_exc;
+  vaddr_t  lt_tval;
   paddr_t  lt_pa;
   exc_t    lt_exc;
   logic    lt_tlb_miss;
@@ -236,6 +271,9 @@ module lgh_load_pipe
 
   // Translation carried by a replay from the walker
   assign xlat_pa = compose_pa(lt_q.xlat.ppn, lt_q.xlat.size, lt_q.va);
+
+  // A second half in the load's own page reports the load's address
+  assign lt_tval = (lt_q.second && !lt_q.cross_page) ? lt_q.load_va : lt_q.va;
 
   always_comb begin
     xlat_exc = perm_check(lt_q.xlat.perm, 1'b0, core_lp_ctx_i, lt_q.va);
@@ -256,7 +294,7 @@ module lgh_load_pipe
       lt_exc      = tlb_lp_result_lt_i.exc;
       lt_tlb_miss = !tlb_lp_result_lt_i.hit && !tlb_lp_result_lt_i.exc.valid;
     end
-    lt_exc.tval = lt_q.va;
+    lt_exc.tval = lt_tval;
     if (lt_q.exc.valid) begin
       lt_exc      = lt_q.exc;
       lt_tlb_miss = 1'b0;
@@ -275,8 +313,10 @@ module lgh_load_pipe
   // An older store in SM has not reached the SQ yet and is not in the
   // violation search of this load either, so the load retries.
   assign bypass_older = store_before(sp_lp_bypass_sm_i.sq, lt_q.sq_older);
-  assign bypass_overlap = (sp_lp_bypass_sm_i.va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
-      (|(sp_lp_bypass_sm_i.mask & lt_q.mask));
+  assign bypass_overlap = ((sp_lp_bypass_sm_i.va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
+                           (|(sp_lp_bypass_sm_i.mask & lt_q.mask))) ||
+      ((sp_lp_bypass_sm_i.second_va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
+       (|(sp_lp_bypass_sm_i.second_mask & lt_q.mask)));
   assign lt_bypass_hit = sp_lp_bypass_sm_i.valid && bypass_older && bypass_overlap;
 
   assign lt_collide = dc_lp_rd_lt_i.collide && !lt_q.fill;
@@ -385,15 +425,7 @@ module lgh_load_pipe
   ) || inv_match(
       up_lp_inv_u4_i, lm_pa_q[PA_W-1:LINE_OFF_W]
   );
-  assign lm_viol_hit = viol_match(
-      sp_lp_viol_sm_i.valid,
-      sp_lp_viol_sm_i.lq_younger,
-      sp_lp_viol_sm_i.pa,
-      sp_lp_viol_sm_i.mask,
-      lm_q.lq,
-      lm_pa_q[PA_W-1:WORD_OFF_W],
-      lm_q.mask
-  );
+  assign lm_viol_hit = viol_match(sp_lp_viol_sm_i, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask);
 
   always_comb begin
     lm_ctl = lm_q;
@@ -461,6 +493,7 @@ module lgh_load_pipe
   byte_mask_t lw_uncovered;
   logic       lw_fwd_replay;
   logic       lw_miss;
+  logic       lw_first_half;
   lp_lq_wb_t  lw_wb;
 
   assign lw_live = lw_valid_q && !(flush_valid && at_or_after(lw_q.lq, flush_lq));
@@ -468,7 +501,9 @@ module lgh_load_pipe
   // Byte merge
   always_comb begin
     for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
-      if (lw_sq_q.mask[lane]) begin
+      if (lw_q.held_mask[lane]) begin
+        lw_merged[8*lane+:8] = lw_q.held_data[8*lane+:8];
+      end else if (lw_sq_q.mask[lane]) begin
         lw_merged[8*lane+:8] = lw_sq_q.data[8*lane+:8];
       end else if (lw_sb_q.mask[lane]) begin
         lw_merged[8*lane+:8] = lw_sb_q.data[8*lane+:8];
@@ -478,8 +513,9 @@ module lgh_load_pipe
     end
   end
 
-  // Alignment and extension
-  assign lw_shifted = lw_merged >> {lw_q.va[WORD_OFF_W-1:0], 3'b000};
+  // Alignment and extension. The rotate brings the second half's bytes,
+  // which sit in the low lanes, above those of the first half.
+  assign lw_shifted = value_from_lanes(lw_merged, lw_q.load_va[WORD_OFF_W-1:0]);
 
   always_comb begin
     case (lw_q.size)
@@ -494,6 +530,7 @@ module lgh_load_pipe
   assign lw_uncovered = lw_q.mask & ~(lw_sq_q.mask | lw_sb_q.mask);
   assign lw_fwd_replay = lw_sq_q.replay || lw_sb_q.replay;
   assign lw_miss = !lw_q.fill && !lw_hit_q && (|lw_uncovered);
+  assign lw_first_half = lw_q.split && !lw_q.second;
 
   assign lp_mshr_req_lw_o = '{
           valid: lw_live && !lw_q.exc.valid && !lw_q.park && !lw_fwd_replay && lw_miss,
@@ -505,22 +542,19 @@ module lgh_load_pipe
     lw_wb = '0;
     lw_wb.valid = lw_live;
     lw_wb.lq = lw_q.lq;
-    lw_wb.va = lw_q.va;
+    lw_wb.va = lw_q.load_va;
     lw_wb.size = lw_q.size;
     lw_wb.sign = lw_q.sign;
     lw_wb.pa_valid = lw_pa_valid_q;
     lw_wb.pa = lw_pa_q;
     lw_wb.xlat = lw_q.xlat;
     lw_wb.inv_hit = lw_inv_hit_q || inv_match(up_lp_inv_u4_i, lw_pa_q[PA_W-1:LINE_OFF_W]);
-    lw_wb.viol_hit = lw_viol_hit_q || viol_match(
-      sp_lp_viol_sm_i.valid,
-      sp_lp_viol_sm_i.lq_younger,
-      sp_lp_viol_sm_i.pa,
-      sp_lp_viol_sm_i.mask,
-      lw_q.lq,
-      lw_pa_q[PA_W-1:WORD_OFF_W],
-      lw_q.mask
-    );
+    lw_wb.viol_hit = lw_viol_hit_q ||
+        viol_match(sp_lp_viol_sm_i, lw_q.lq, lw_pa_q[PA_W-1:WORD_OFF_W], lw_q.mask);
+    lw_wb.pass_mask = lw_q.mask;
+    lw_wb.split = lw_q.split;
+    lw_wb.second = lw_q.second;
+    lw_wb.held_data = lw_merged;
     lw_wb.outcome = LDO_DONE;
     lw_wb.wake = WAKE_NEXT;
     lw_wb.wake_tag = '0;
@@ -546,6 +580,12 @@ module lgh_load_pipe
       end else begin
         lw_wb.wake = WAKE_MSHR_FREE;
       end
+    end else if (lw_first_half) begin
+      // The first half hands its bytes to the LQ and replays for the second.
+      // One that met an Inv or an older store runs again instead.
+      lw_wb.outcome   = LDO_PARK;
+      lw_wb.half_done = !lw_wb.inv_hit && !lw_wb.viol_hit;
+      lw_wb.xlat      = '0;
     end
   end
 

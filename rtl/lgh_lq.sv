@@ -219,7 +219,9 @@ module lgh_lq
   assign unused_inputs = ^core_lq_commit_i.st_count ^ ^core_lq_flush_i.sq ^ ^sp_lq_viol_sm_i.sq ^
       ^core_lq_std_i.data ^ ^mshr_lq_retire_i ^ ^up_lq_installed_u4_i ^ ^up_lq_drain_done_u4_i.idx ^
       ^sp_lq_addr_sm_i.va ^ ^sp_lq_addr_sm_i.pa ^ ^sp_lq_addr_sm_i.size ^
-      ^sp_lq_addr_sm_i.mask ^ ^sp_lq_addr_sm_i.exc ^ ^sp_lq_addr_sm_i.walk;
+      ^sp_lq_addr_sm_i.mask ^ ^sp_lq_addr_sm_i.exc ^ ^sp_lq_addr_sm_i.walk ^
+      sp_lq_addr_sm_i.split ^ sp_lq_addr_sm_i.second ^ sp_lq_addr_sm_i.second_pending ^
+      ^sp_lq_addr_sm_i.second_pa ^ ^sp_lq_addr_sm_i.second_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -328,9 +330,39 @@ module lgh_lq
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
       fill_release[entry] = wb_write[entry] && fill_q[entry] &&
-          lp_lq_wb_lw_i[wb_pipe[entry]].outcome != LDO_PARK;
+          (lp_lq_wb_lw_i[wb_pipe[entry]].outcome != LDO_PARK ||
+           lp_lq_wb_lw_i[wb_pipe[entry]].half_done);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Split loads
+  // --------------------------------------------------------------------------
+
+  logic  [LQ_N-1:0] split_half;
+  xlen_t [LQ_N-1:0] split_held;
+  logic  [LQ_N-1:0] split_inv;
+  logic  [LQ_N-1:0] split_viol;
+
+  lgh_lq_split #(
+      .PIPE_W(PIPE_W)
+  ) u_split (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lq_split_alloc_i   (alloc),
+      .lq_split_wb_write_i(wb_write),
+      .lq_split_wb_pipe_i (wb_pipe),
+      .lp_split_wb_lw_i   (lp_lq_wb_lw_i),
+      .lq_split_word_i    (word_q),
+      .lq_split_bytes_i   (bytes_q),
+      .lq_split_fill_i    (fill_q),
+      .up_split_inv_u4_i  (up_lq_inv_u4_i),
+      .sp_split_viol_sm_i (sp_lq_viol_sm_i),
+      .split_lq_half_o    (split_half),
+      .split_lq_held_o    (split_held),
+      .split_lq_inv_o     (split_inv),
+      .split_lq_viol_o    (split_viol)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fill_release_q <= '0;
@@ -389,14 +421,16 @@ module lgh_lq
       for (int pipe = 0; pipe < LP_N; pipe++) begin
         replay_q[pipe].valid <= lq_lp_replay_soon_o[pipe];
         if (lq_lp_replay_soon_o[pipe]) begin
-          replay_q[pipe].lq       <= lq_pos_t'({wrap_q[pick_idx[pipe]], pick_idx[pipe]});
-          replay_q[pipe].sq_older <= sq_older_q[pick_idx[pipe]];
-          replay_q[pipe].va       <= va_q[pick_idx[pipe]];
-          replay_q[pipe].size     <= size_q[pick_idx[pipe]];
-          replay_q[pipe].sign     <= sign_q[pick_idx[pipe]];
-          replay_q[pipe].xlat     <= xlat_q[pick_idx[pipe]];
-          replay_q[pipe].fill     <= fill_q[pick_idx[pipe]];
-          replay_q[pipe].mshr     <= mshr_q[pick_idx[pipe]];
+          replay_q[pipe].lq        <= lq_pos_t'({wrap_q[pick_idx[pipe]], pick_idx[pipe]});
+          replay_q[pipe].sq_older  <= sq_older_q[pick_idx[pipe]];
+          replay_q[pipe].va        <= va_q[pick_idx[pipe]];
+          replay_q[pipe].size      <= size_q[pick_idx[pipe]];
+          replay_q[pipe].sign      <= sign_q[pick_idx[pipe]];
+          replay_q[pipe].xlat      <= xlat_q[pick_idx[pipe]];
+          replay_q[pipe].fill      <= fill_q[pick_idx[pipe]];
+          replay_q[pipe].mshr      <= mshr_q[pick_idx[pipe]];
+          replay_q[pipe].second    <= split_half[pick_idx[pipe]];
+          replay_q[pipe].held_data <= split_held[pick_idx[pipe]];
         end
       end
     end
@@ -443,9 +477,11 @@ module lgh_lq
               woken_q[entry] <= 1'b0;
             end
             LDO_PARK: begin
-              exec_q[entry]  <= fill_q[entry] || wb_fill[wb_pipe[entry]];
-              fill_q[entry]  <= fill_q[entry] || wb_fill[wb_pipe[entry]];
-              wait_q[entry]  <= !wb_woken[wb_pipe[entry]];
+              exec_q[entry] <= fill_q[entry] || wb_fill[wb_pipe[entry]] || split_half[entry] ||
+                  lp_lq_wb_lw_i[wb_pipe[entry]].half_done;
+              fill_q[entry] <= (fill_q[entry] || wb_fill[wb_pipe[entry]]) &&
+                  !lp_lq_wb_lw_i[wb_pipe[entry]].half_done;
+              wait_q[entry] <= !wb_woken[wb_pipe[entry]];
               woken_q[entry] <= wb_woken[wb_pipe[entry]];
             end
             default: begin
@@ -488,11 +524,9 @@ module lgh_lq
       end
 
       if (wb_write[entry]) begin
-        if (lp_lq_wb_lw_i[wb_pipe[entry]].pa_valid) begin
-          word_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].pa[PA_W-1:WORD_OFF_W];
-          bytes_q[entry] <= size_mask(
-              lp_lq_wb_lw_i[wb_pipe[entry]].size, lp_lq_wb_lw_i[wb_pipe[entry]].pa[WORD_OFF_W-1:0]
-          );
+        if (lp_lq_wb_lw_i[wb_pipe[entry]].pa_valid && !lp_lq_wb_lw_i[wb_pipe[entry]].second) begin
+          word_q[entry]  <= lp_lq_wb_lw_i[wb_pipe[entry]].pa[PA_W-1:WORD_OFF_W];
+          bytes_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].pass_mask;
         end
       end
 
@@ -539,11 +573,13 @@ module lgh_lq
       exempt[entry] = oldest_exempt && oldest_idx == idx_t'(entry);
 
       inv_mark[entry] = up_lq_inv_u4_i.valid && exec_q[entry] && !exempt[entry] &&
-          word_q[entry][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == up_lq_inv_u4_i.line;
+          (word_q[entry][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == up_lq_inv_u4_i.line ||
+           split_inv[entry]);
 
       viol_mark[entry] = sp_lq_viol_sm_i.valid && exec_q[entry] &&
           {1'b0, head_offset[entry]} >= viol_offset &&
-          word_q[entry] == sp_lq_viol_sm_i.pa && |(bytes_q[entry] & sp_lq_viol_sm_i.mask);
+          ((word_q[entry] == sp_lq_viol_sm_i.pa && |(bytes_q[entry] & sp_lq_viol_sm_i.mask)) ||
+           split_viol[entry]);
 
       wb_mark[entry] = wb_write[entry] &&
           lp_lq_wb_lw_i[wb_pipe[entry]].outcome == LDO_DONE &&

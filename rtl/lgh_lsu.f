@@ -5,6 +5,7 @@ rtl/lgh_dtlb_walk.sv
 rtl/lgh_dtlb.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
+rtl/lgh_lq_split.sv
 rtl/lgh_lq.sv
 rtl/lgh_sq_fwd.sv
 rtl/lgh_sq.sv

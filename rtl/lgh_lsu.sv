@@ -340,7 +340,9 @@ module lgh_lsu
   // --------------------------------------------------------------------------
 
   for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_lp
-    lgh_load_pipe u_lp (
+    lgh_load_pipe #(
+        .MISALIGN_EN(MISALIGN_EN)
+    ) u_lp (
         .clk_i                  (clk_i),
         .rst_ni                 (rst_ni),
         .core_lp_flush_valid_i  (core_lsu_flush_valid_i),
@@ -382,7 +384,9 @@ module lgh_lsu
   // Store-address pipe
   // --------------------------------------------------------------------------
 
-  lgh_store_pipe u_sp (
+  lgh_store_pipe #(
+      .MISALIGN_EN(MISALIGN_EN)
+  ) u_sp (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .core_sp_flush_valid_i (core_lsu_flush_valid_i),

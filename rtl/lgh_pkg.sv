@@ -592,6 +592,8 @@ package lgh_pkg;
     xlat_t     xlat;
     logic      fill;
     mshr_idx_t mshr;
+    logic      second;
+    xlen_t     held_data;
   } lq_replay_t;
 
   // Load leaving LW
@@ -609,6 +611,11 @@ package lgh_pkg;
     xlat_t       xlat;
     logic        inv_hit;
     logic        viol_hit;
+    byte_mask_t  pass_mask;
+    logic        split;
+    logic        second;
+    logic        half_done;
+    xlen_t       held_data;
   } lp_lq_wb_t;
 
   // Forwarding search in LT, on virtual addresses
@@ -671,6 +678,8 @@ package lgh_pkg;
     vaddr_t  va;
     size_e   size;
     xlat_t   xlat;
+    logic    second;
+    paddr_t  first_pa;
   } sq_replay_t;
 
   // Store address written into the SQ in SM
@@ -684,6 +693,11 @@ package lgh_pkg;
     exc_t       exc;
     logic       park;
     walk_idx_t  walk;
+    logic       split;
+    logic       second;
+    logic       second_pending;
+    word_addr_t second_pa;
+    byte_mask_t second_mask;
   } sp_sq_wr_t;
 
   // Store in SM, seen by loads in LT
@@ -692,6 +706,8 @@ package lgh_pkg;
     sq_pos_t     sq;
     vword_addr_t va;
     byte_mask_t  mask;
+    vword_addr_t second_va;
+    byte_mask_t  second_mask;
   } sp_bypass_t;
 
   // Store in SM searching younger executed loads
@@ -701,6 +717,8 @@ package lgh_pkg;
     lq_pos_t    lq_younger;
     word_addr_t pa;
     byte_mask_t mask;
+    word_addr_t second_pa;
+    byte_mask_t second_mask;
   } sp_viol_t;
 
   // Senior store moving from the SQ to the SB
@@ -932,7 +950,46 @@ package lgh_pkg;
   // Internal: misaligned split
   // --------------------------------------------------------------------------
 
-  // (reserved)
+  // Each function keeps only its own half of a double-width value
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Bytes of an access, as a mask over its own word and the next one
+  function automatic logic [2*WORD_BYTES-1:0] span_mask(size_e size,
+                                                        logic [WORD_OFF_W-1:0] offset);
+    logic [2*WORD_BYTES-1:0] base_mask;
+    case (size)
+      SIZE_B:  base_mask = 16'h0001;
+      SIZE_H:  base_mask = 16'h0003;
+      SIZE_W:  base_mask = 16'h000f;
+      default: base_mask = 16'h00ff;
+    endcase
+    return base_mask << offset;
+  endfunction
+
+  function automatic byte_mask_t second_mask(size_e size, logic [WORD_OFF_W-1:0] offset);
+    logic [2*WORD_BYTES-1:0] span;
+    span = span_mask(size, offset);
+    return span[2*WORD_BYTES-1:WORD_BYTES];
+  endfunction
+
+  function automatic logic crosses_word(size_e size, logic [WORD_OFF_W-1:0] offset);
+    return |second_mask(size, offset);
+  endfunction
+
+  // Byte i of a store goes to lane (offset + i) mod 8, so one word holds the
+  // bytes of both halves in the lanes of their addresses.
+  function automatic xlen_t lanes_from_value(xlen_t value, logic [WORD_OFF_W-1:0] offset);
+    logic [2*XLEN-1:0] doubled;
+    doubled = {value, value} << {offset, 3'b000};
+    return doubled[2*XLEN-1:XLEN];
+  endfunction
+
+  function automatic xlen_t value_from_lanes(xlen_t lanes, logic [WORD_OFF_W-1:0] offset);
+    logic [2*XLEN-1:0] doubled;
+    doubled = {lanes, lanes} >> {offset, 3'b000};
+    return doubled[XLEN-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Internal: store-set predictor

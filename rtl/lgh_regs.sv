@@ -39,7 +39,7 @@ module lgh_regs
   localparam bit STORE_SET_BUILT = 1'b0;
   localparam bit PREFETCH_BUILT  = 1'b0;
   localparam bit ECC_BUILT       = 1'b0;
-  localparam bit MISALIGN_BUILT  = 1'b0;
+  localparam bit MISALIGN_BUILT  = 1'b1;
 
   localparam bit HAS_STORE_SET = STORE_SET_EN & STORE_SET_BUILT;
   localparam bit HAS_PREFETCH  = PREFETCH_EN & PREFETCH_BUILT;

@@ -108,17 +108,6 @@ module lgh_sq
     return (wrap == limit.wrap) ? (idx < limit.idx) : (idx >= limit.idx);
   endfunction
 
-  // Aligned stores only, so copying the low bytes across the word puts every
-  // byte in its own lane whatever the offset.
-  function automatic xlen_t lane_fill(xlen_t data, size_e size);
-    case (size)
-      SIZE_B:  return {8{data[7:0]}};
-      SIZE_H:  return {4{data[15:0]}};
-      SIZE_W:  return {2{data[31:0]}};
-      default: return data;
-    endcase
-  endfunction
-
   // Lowest set index at or after the head, else the lowest overall
   function automatic sq_idx_t oldest_set(logic [SQ_N-1:0] vector, sq_idx_t head);
     sq_idx_t index;
@@ -164,6 +153,11 @@ module lgh_sq
   walk_idx_t   [      SQ_N-1:0] walk_q;
   logic        [      SQ_N-1:0] replay_pend_q;
   xlat_t       [      SQ_N-1:0] xlat_q;
+  logic        [      SQ_N-1:0] split_q;
+  logic        [      SQ_N-1:0] second_q;
+  word_addr_t  [      SQ_N-1:0] second_pa_q;
+  byte_mask_t  [      SQ_N-1:0] second_mask_q;
+  logic                         head_half_q;
 
   sq_replay_t                   replay_q;
   sq_idx_t                      replay_idx;
@@ -274,20 +268,33 @@ module lgh_sq
     endcase
   end
 
+  logic head_handoff;
+  logic head_second;
+
   assign head_store_ready = head_live && head_committed && (head_op == MOP_STORE) &&
       addr_valid_q[head_idx] && data_valid_q[head_idx] && !faulted_q[head_idx];
   assign head_order_ready = head_live && head_committed && (head_op != MOP_STORE) &&
       sb_sq_empty_i && head_operands && !faulted_q[head_idx];
-  assign store_depart = head_store_ready && sb_sq_ready_i;
+  assign head_handoff = head_store_ready && sb_sq_ready_i;
+  assign head_second = split_q[head_idx] && head_half_q;
+  assign store_depart = head_handoff && (!split_q[head_idx] || head_half_q);
 
-  // Store buffer hand-off
+  // Store buffer hand-off, a split store in two cycles
   assign sq_sb_valid_o = head_store_ready;
   assign sq_sb_o = '{
-          pa: pa_q[head_idx][PA_W-1:WORD_OFF_W],
-          va: va_q[head_idx][XLEN-1:WORD_OFF_W],
-          mask: mask_q[head_idx],
+          pa: head_second ? second_pa_q[head_idx] : pa_q[head_idx][PA_W-1:WORD_OFF_W],
+          va: va_q[head_idx][XLEN-1:WORD_OFF_W] + VWORD_ADDR_W'(head_second),
+          mask: head_second ? second_mask_q[head_idx] : mask_q[head_idx],
           data: data_q[head_idx]
       };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_half_q <= 1'b0;
+    end else if (head_handoff) begin
+      head_half_q <= split_q[head_idx] && !head_half_q;
+    end
+  end
 
   // Atomic and SFENCE.VMA requests
   assign sq_amo_valid_o = (head_state_q == HEAD_IDLE) && head_order_ready &&
@@ -412,7 +419,7 @@ module lgh_sq
   sq_idx_t wr_idx;
   logic    std_same_entry;
   logic    std_size_known;
-  size_e   std_size;
+  logic    [WORD_OFF_W-1:0] std_offset;
   xlen_t   std_lanes;
   xlen_t   wr_lanes;
 
@@ -420,13 +427,16 @@ module lgh_sq
   assign wr_idx = sp_sq_wr_sm_i.sq.idx;
   assign std_same_entry = sp_sq_wr_sm_i.valid && (wr_idx == std_idx);
   assign std_size_known = std_same_entry || size_known_q[std_idx];
-  assign std_size = std_same_entry ? sp_sq_wr_sm_i.size : size_q[std_idx];
+  assign std_offset = std_same_entry ? sp_sq_wr_sm_i.va[WORD_OFF_W-1:0] :
+      va_q[std_idx][WORD_OFF_W-1:0];
 
-  // Data of other operations is kept as it came, since it is an operand
-  assign std_lanes = (store_op[std_idx] && std_size_known) ? lane_fill(
-      core_sq_std_i.data, std_size
+  // Data of other operations is kept as it came, since it is an operand.
+  // Store data is moved into its lanes once, when both the data and the
+  // address offset are known, because a replayed address is written again.
+  assign std_lanes = (store_op[std_idx] && std_size_known) ? lanes_from_value(
+      core_sq_std_i.data, std_offset
   ) : core_sq_std_i.data;
-  assign wr_lanes = lane_fill(data_q[wr_idx], sp_sq_wr_sm_i.size);
+  assign wr_lanes = lanes_from_value(data_q[wr_idx], sp_sq_wr_sm_i.va[WORD_OFF_W-1:0]);
 
   // --------------------------------------------------------------------------
   // Entries
@@ -470,24 +480,31 @@ module lgh_sq
         size_known_q[entry] <= 1'b0;
         faulted_q[entry]    <= 1'b0;
       end else if (addr_wr_en[entry]) begin
-        addr_valid_q[entry] <= !sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.exc.valid;
+        addr_valid_q[entry] <= !sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.exc.valid &&
+            !sp_sq_wr_sm_i.second_pending;
         size_known_q[entry] <= 1'b1;
-        faulted_q[entry]    <= !sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.exc.valid;
+        faulted_q[entry] <= !sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.exc.valid;
       end
     end
 
     // Address fields
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        va_q[entry]   <= '0;
-        pa_q[entry]   <= '0;
-        size_q[entry] <= SIZE_B;
-        mask_q[entry] <= '0;
+        va_q[entry]          <= '0;
+        pa_q[entry]          <= '0;
+        size_q[entry]        <= SIZE_B;
+        mask_q[entry]        <= '0;
+        split_q[entry]       <= 1'b0;
+        second_pa_q[entry]   <= '0;
+        second_mask_q[entry] <= '0;
       end else if (addr_wr_en[entry]) begin
-        va_q[entry]   <= sp_sq_wr_sm_i.va;
-        pa_q[entry]   <= sp_sq_wr_sm_i.pa;
-        size_q[entry] <= sp_sq_wr_sm_i.size;
-        mask_q[entry] <= sp_sq_wr_sm_i.mask;
+        va_q[entry]          <= sp_sq_wr_sm_i.va;
+        pa_q[entry]          <= sp_sq_wr_sm_i.pa;
+        size_q[entry]        <= sp_sq_wr_sm_i.size;
+        mask_q[entry]        <= sp_sq_wr_sm_i.mask;
+        split_q[entry]       <= sp_sq_wr_sm_i.split;
+        second_pa_q[entry]   <= sp_sq_wr_sm_i.second_pa;
+        second_mask_q[entry] <= sp_sq_wr_sm_i.second_mask;
       end
     end
 
@@ -505,7 +522,8 @@ module lgh_sq
         data_q[entry] <= '0;
       end else if (data_wr_en[entry]) begin
         data_q[entry] <= std_lanes;
-      end else if (addr_wr_en[entry] && store_op[entry] && data_valid_q[entry]) begin
+      end else if (addr_wr_en[entry] && store_op[entry] && data_valid_q[entry] &&
+                   !size_known_q[entry]) begin
         data_q[entry] <= wr_lanes;
       end
     end
@@ -517,16 +535,22 @@ module lgh_sq
         replay_pend_q[entry] <= 1'b0;
         walk_q[entry]        <= '0;
         xlat_q[entry]        <= '0;
+        second_q[entry]      <= 1'b0;
       end else if (alloc_en[entry] || flush_kill[entry]) begin
         parked_q[entry]      <= 1'b0;
         replay_pend_q[entry] <= 1'b0;
         xlat_q[entry]        <= '0;
+        second_q[entry]      <= 1'b0;
       end else if (addr_wr_en[entry]) begin
-        // A walker answer in the cycle of the park is applied at once
-        parked_q[entry]      <= sp_sq_wr_sm_i.park && !wr_wake_now;
-        replay_pend_q[entry] <= sp_sq_wr_sm_i.park && wr_wake_now;
-        walk_q[entry]        <= sp_sq_wr_sm_i.walk;
-        xlat_q[entry]        <= (sp_sq_wr_sm_i.park && wr_wake_now) ? tlb_sq_wake_i.xlat : '0;
+        // A walker answer in the cycle of the park is applied at once. A
+        // store whose second half is in another page replays at once to
+        // translate it.
+        parked_q[entry] <= sp_sq_wr_sm_i.park && !wr_wake_now;
+        replay_pend_q[entry] <= (sp_sq_wr_sm_i.park && wr_wake_now) || sp_sq_wr_sm_i.second_pending;
+        walk_q[entry] <= sp_sq_wr_sm_i.walk;
+        xlat_q[entry] <= (sp_sq_wr_sm_i.park && wr_wake_now) ? tlb_sq_wake_i.xlat : '0;
+        second_q[entry]      <= sp_sq_wr_sm_i.second_pending ||
+            (sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.second);
       end else if (wake_hit[entry]) begin
         parked_q[entry]      <= 1'b0;
         replay_pend_q[entry] <= 1'b1;
@@ -551,10 +575,12 @@ module lgh_sq
     end else begin
       replay_q.valid <= sq_sp_replay_soon_o && !flush_kill[replay_idx];
       if (sq_sp_replay_soon_o) begin
-        replay_q.sq   <= replay_pos;
-        replay_q.va   <= va_q[replay_idx];
-        replay_q.size <= size_q[replay_idx];
-        replay_q.xlat <= xlat_q[replay_idx];
+        replay_q.sq       <= replay_pos;
+        replay_q.va       <= va_q[replay_idx];
+        replay_q.size     <= size_q[replay_idx];
+        replay_q.xlat     <= xlat_q[replay_idx];
+        replay_q.second   <= second_q[replay_idx];
+        replay_q.first_pa <= pa_q[replay_idx];
       end
     end
   end
@@ -594,23 +620,25 @@ module lgh_sq
 
   for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_fwd
     lgh_sq_fwd u_fwd (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .lp_fwd_lt_i        (lp_sq_fwd_lt_i[pipe]),
-        .lp_fwd_lm_i        (lp_sq_fwd_lm_i[pipe]),
-        .fwd_lp_rsp_lm_o    (sq_lp_fwd_lm_o[pipe]),
-        .sq_fwd_valid_i     (valid_q),
-        .sq_fwd_wrap_i      (wrap_q),
-        .sq_fwd_store_i     (store_op),
-        .sq_fwd_atomic_i    (atomic_op),
-        .sq_fwd_addr_valid_i(addr_valid_q),
-        .sq_fwd_va_i        (fwd_va),
-        .sq_fwd_pa_i        (fwd_pa),
-        .sq_fwd_mask_i      (mask_q),
-        .sq_fwd_data_valid_i(data_valid_q),
-        .sq_fwd_data_i      (data_q),
-        .sq_fwd_std_valid_i (core_sq_std_valid_i),
-        .sq_fwd_std_idx_i   (core_sq_std_i.sq.idx)
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .lp_fwd_lt_i         (lp_sq_fwd_lt_i[pipe]),
+        .lp_fwd_lm_i         (lp_sq_fwd_lm_i[pipe]),
+        .fwd_lp_rsp_lm_o     (sq_lp_fwd_lm_o[pipe]),
+        .sq_fwd_valid_i      (valid_q),
+        .sq_fwd_wrap_i       (wrap_q),
+        .sq_fwd_store_i      (store_op),
+        .sq_fwd_atomic_i     (atomic_op),
+        .sq_fwd_addr_valid_i (addr_valid_q),
+        .sq_fwd_va_i         (fwd_va),
+        .sq_fwd_pa_i         (fwd_pa),
+        .sq_fwd_mask_i       (mask_q),
+        .sq_fwd_second_pa_i  (second_pa_q),
+        .sq_fwd_second_mask_i(second_mask_q),
+        .sq_fwd_data_valid_i (data_valid_q),
+        .sq_fwd_data_i       (data_q),
+        .sq_fwd_std_valid_i  (core_sq_std_valid_i),
+        .sq_fwd_std_idx_i    (core_sq_std_i.sq.idx)
     );
   end
 

@@ -25,6 +25,8 @@ module lgh_sq_fwd
     input logic       [SQ_N-1:0][FWD_VA_W-1:0] sq_fwd_va_i,
     input word_addr_t [SQ_N-1:0]               sq_fwd_pa_i,
     input byte_mask_t [SQ_N-1:0]               sq_fwd_mask_i,
+    input word_addr_t [SQ_N-1:0]               sq_fwd_second_pa_i,
+    input byte_mask_t [SQ_N-1:0]               sq_fwd_second_mask_i,
     input logic       [SQ_N-1:0]               sq_fwd_data_valid_i,
     input xlen_t      [SQ_N-1:0]               sq_fwd_data_i,
 
@@ -52,12 +54,20 @@ module lgh_sq_fwd
   logic    [      SQ_N-1:0]           older_lt;
   logic    [      SQ_N-1:0]           same_lap_lt;
   logic    [      SQ_N-1:0]           overlap_lt;
+  logic    [      SQ_N-1:0]           second_overlap_lt;
+  logic    [  FWD_VA_W-1:0]           prev_va_lt;
   logic    [      SQ_N-1:0]           va_hit_lt;
+  logic    [      SQ_N-1:0]           second_hit_lt;
   logic    [      SQ_N-1:0]           store_cand_lt;
+  logic    [      SQ_N-1:0]           second_cand_lt;
   logic    [      SQ_N-1:0]           atomic_cand_lt;
   logic    [WORD_BYTES-1:0][SQ_N-1:0] byte_cand_lt;
   sq_idx_t [WORD_BYTES-1:0]           sel_idx_lt;
   logic    [WORD_BYTES-1:0]           sel_valid_lt;
+
+  // A split store's second half is the word after its VA word, so one
+  // decrement of the load's word serves every entry.
+  assign prev_va_lt = lp_fwd_lt_i.va[FWD_VA_W-1:0] - FWD_VA_W'(1);
 
   // The equal-index case with the other wrap bit is a full queue, so the
   // entry is older.
@@ -75,6 +85,12 @@ module lgh_sq_fwd
           sq_fwd_atomic_i[entry] && overlap_lt[entry];
       va_hit_lt[entry] = store_cand_lt[entry] &&
           (sq_fwd_va_i[entry] == lp_fwd_lt_i.va[FWD_VA_W-1:0]);
+
+      // Second half
+      second_overlap_lt[entry] = |(sq_fwd_second_mask_i[entry] & lp_fwd_lt_i.mask);
+      second_cand_lt[entry] = older_lt[entry] && sq_fwd_addr_valid_i[entry] &&
+          sq_fwd_store_i[entry] && second_overlap_lt[entry];
+      second_hit_lt[entry] = second_cand_lt[entry] && (sq_fwd_va_i[entry] == prev_va_lt);
     end
   end
 
@@ -83,8 +99,9 @@ module lgh_sq_fwd
   always_comb begin
     for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
       for (int unsigned entry = 0; entry < SQ_N; entry++) begin
-        byte_cand_lt[lane][entry] = va_hit_lt[entry] && sq_fwd_mask_i[entry][lane] &&
-            lp_fwd_lt_i.mask[lane];
+        byte_cand_lt[lane][entry] = lp_fwd_lt_i.mask[lane] &&
+            ((va_hit_lt[entry] && sq_fwd_mask_i[entry][lane]) ||
+             (second_hit_lt[entry] && sq_fwd_second_mask_i[entry][lane]));
       end
       sel_valid_lt[lane] = |byte_cand_lt[lane];
       if (|(byte_cand_lt[lane] & same_lap_lt)) begin
@@ -100,7 +117,9 @@ module lgh_sq_fwd
   // --------------------------------------------------------------------------
 
   logic    [      SQ_N-1:0] va_hit_lm_q;
+  logic    [      SQ_N-1:0] second_hit_lm_q;
   logic    [      SQ_N-1:0] store_cand_lm_q;
+  logic    [      SQ_N-1:0] second_cand_lm_q;
   logic    [      SQ_N-1:0] atomic_cand_lm_q;
   sq_idx_t [WORD_BYTES-1:0] sel_idx_lm_q;
   logic    [WORD_BYTES-1:0] sel_valid_lm_q;
@@ -108,13 +127,17 @@ module lgh_sq_fwd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       va_hit_lm_q      <= '0;
+      second_hit_lm_q  <= '0;
       store_cand_lm_q  <= '0;
+      second_cand_lm_q <= '0;
       atomic_cand_lm_q <= '0;
       sel_idx_lm_q     <= '0;
       sel_valid_lm_q   <= '0;
     end else if (lp_fwd_lt_i.valid) begin
       va_hit_lm_q      <= va_hit_lt;
+      second_hit_lm_q  <= second_hit_lt;
       store_cand_lm_q  <= store_cand_lt;
+      second_cand_lm_q <= second_cand_lt;
       atomic_cand_lm_q <= atomic_cand_lt;
       sel_idx_lm_q     <= sel_idx_lt;
       sel_valid_lm_q   <= sel_valid_lt;
@@ -126,6 +149,7 @@ module lgh_sq_fwd
   // --------------------------------------------------------------------------
 
   logic    [      SQ_N-1:0] pa_eq_lm;
+  logic    [      SQ_N-1:0] second_pa_eq_lm;
   logic                     disagree_lm;
   logic                     order_lm;
   logic    [WORD_BYTES-1:0] data_miss_lm;
@@ -135,13 +159,16 @@ module lgh_sq_fwd
   always_comb begin
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
       pa_eq_lm[entry] = sq_fwd_pa_i[entry] == lp_fwd_lm_i.pa;
+      second_pa_eq_lm[entry] = sq_fwd_second_pa_i[entry] == lp_fwd_lm_i.pa;
     end
   end
 
   // A departed entry keeps its contents for this cycle, and its valid bit has
   // dropped, so an atomic that completed is no longer waited for.
-  assign disagree_lm = |(va_hit_lm_q & ~pa_eq_lm) || |(store_cand_lm_q & pa_eq_lm & ~va_hit_lm_q);
-  assign order_lm    = |(atomic_cand_lm_q & pa_eq_lm & sq_fwd_valid_i);
+  assign disagree_lm = |(va_hit_lm_q & ~pa_eq_lm) || |(store_cand_lm_q & pa_eq_lm & ~va_hit_lm_q) ||
+      |(second_hit_lm_q & ~second_pa_eq_lm) ||
+      |(second_cand_lm_q & second_pa_eq_lm & ~second_hit_lm_q);
+  assign order_lm = |(atomic_cand_lm_q & pa_eq_lm & sq_fwd_valid_i);
 
   always_comb begin
     data_tag_lm = '0;

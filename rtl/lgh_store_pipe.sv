@@ -5,7 +5,9 @@
 
 module lgh_store_pipe
   import lgh_pkg::*;
-(
+#(
+    parameter bit MISALIGN_EN = MISALIGN_EN_DEFAULT
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -51,6 +53,12 @@ module lgh_store_pipe
     byte_mask_t mask;
     logic       fault;
     cause_e     cause;
+    vaddr_t     pass_va;
+    logic       split;
+    logic       second;
+    logic       cross_page;
+    byte_mask_t second_mask;
+    paddr_t     first_pa;
   } st_stage_t;
 
   typedef struct packed {
@@ -65,6 +73,12 @@ module lgh_store_pipe
     logic       fault;
     cause_e     cause;
     logic       miss;
+    logic       split;
+    logic       second;
+    logic       second_pending;
+    word_addr_t second_pa;
+    byte_mask_t second_mask;
+    vaddr_t     tval;
   } sm_stage_t;
 
   typedef struct packed {
@@ -85,6 +99,7 @@ module lgh_store_pipe
 
   logic                   issue_ready_q;
   logic                   replay_sa;
+  logic                   second_sa;
   logic                   issue_sa;
   sq_pos_t                sq_sa;
   mem_op_e                op_sa;
@@ -92,7 +107,12 @@ module lgh_store_pipe
   logic       [IMM_W-1:0] imm_sa;
   size_e                  size_sa;
   vaddr_t                 va_sa;
+  vaddr_t                 pass_va_sa;
   byte_mask_t             mask_sa;
+  byte_mask_t             second_mask_sa;
+  logic                   agu_split_sa;
+  logic                   agu_cross_sa;
+  logic                   split_sa;
   /* verilator lint_off UNUSEDSIGNAL */
   exc_t                   agu_exc_sa;  // tval is the VA, carried on its own
   /* verilator lint_on UNUSEDSIGNAL */
@@ -114,6 +134,7 @@ module lgh_store_pipe
   assign sp_core_issue_ready_o = issue_ready_q & rst_ni;
 
   assign replay_sa             = sq_sp_replay_sa_i.valid;
+  assign second_sa             = replay_sa && sq_sp_replay_sa_i.second;
   assign issue_sa              = core_sp_issue_valid_i & sp_core_issue_ready_o;
   assign sq_sa                 = replay_sa ? sq_sp_replay_sa_i.sq : core_sp_issue_i.sq;
   assign sp_sq_info_idx_sa_o   = sq_sa;
@@ -123,19 +144,30 @@ module lgh_store_pipe
   assign imm_sa                = replay_sa ? '0 : core_sp_issue_i.imm;
   assign size_sa               = replay_sa ? sq_sp_replay_sa_i.size : core_sp_issue_i.size;
 
-  lgh_agu u_agu (
-      .base_i  (base_sa),
-      .imm_i   (imm_sa),
-      .size_i  (size_sa),
-      .store_i (op_sa != MOP_LR),
-      .atomic_i(op_sa inside {MOP_AMO, MOP_LR, MOP_SC}),
-      .ctx_i   (core_sp_ctx_i),
-      .va_o    (va_sa),
-      .set_o   (unused_set_sa),
-      .bank_o  (unused_bank_sa),
-      .mask_o  (mask_sa),
-      .exc_o   (agu_exc_sa)
+  lgh_agu #(
+      .MISALIGN_EN(MISALIGN_EN)
+  ) u_agu (
+      .base_i       (base_sa),
+      .imm_i        (imm_sa),
+      .size_i       (size_sa),
+      .store_i      (op_sa != MOP_LR),
+      .atomic_i     (op_sa inside {MOP_AMO, MOP_LR, MOP_SC}),
+      .second_i     (second_sa),
+      .ctx_i        (core_sp_ctx_i),
+      .va_o         (va_sa),
+      .pass_va_o    (pass_va_sa),
+      .set_o        (unused_set_sa),
+      .bank_o       (unused_bank_sa),
+      .mask_o       (mask_sa),
+      .second_mask_o(second_mask_sa),
+      .split_o      (agu_split_sa),
+      .cross_page_o (agu_cross_sa),
+      .exc_o        (agu_exc_sa)
   );
+
+  // SFENCE.VMA carries an address that is never accessed, so only a store
+  // splits
+  assign split_sa = agu_split_sa && (op_sa == MOP_STORE);
 
   assign valid_sa = (replay_sa | issue_sa) & ~flushed(
       core_sp_flush_valid_i, core_sp_flush_i.sq, sq_sa
@@ -153,7 +185,13 @@ module lgh_store_pipe
           size: size_sa,
           mask: mask_sa,
           fault: agu_exc_sa.valid && op_sa != MOP_SFENCE,
-          cause: agu_exc_sa.cause
+          cause: agu_exc_sa.cause,
+          pass_va: pass_va_sa,
+          split: split_sa,
+          second: second_sa,
+          cross_page: agu_cross_sa && split_sa,
+          second_mask: split_sa ? second_mask_sa : '0,
+          first_pa: sq_sp_replay_sa_i.first_pa
       };
 
   // --------------------------------------------------------------------------
@@ -165,6 +203,7 @@ module lgh_store_pipe
   logic      store_st;
   logic      walked_st;
   paddr_t    walked_pa_st;
+  paddr_t    pass_pa_st;
   /* verilator lint_off UNUSEDSIGNAL */
   exc_t      walked_exc_st;  // tval is the VA, carried on its own
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,15 +227,16 @@ module lgh_store_pipe
 
   assign sp_tlb_lookup_st_o = '{
           valid: st_valid_q && !st_q.fault && st_q.op != MOP_SFENCE && !walked_st,
-          va: st_q.va,
+          va: st_q.pass_va,
           store: store_st
       };
 
   // A replay that carries the walker's answer needs no second lookup
-  assign walked_pa_st = compose_pa(st_q.xlat.ppn, st_q.xlat.size, st_q.va);
+  assign walked_pa_st = compose_pa(st_q.xlat.ppn, st_q.xlat.size, st_q.pass_va);
+  assign pass_pa_st = walked_st ? walked_pa_st : tlb_sp_result_st_i.pa;
 
   always_comb begin
-    walked_exc_st = perm_check(st_q.xlat.perm, store_st, core_sp_ctx_i, st_q.va);
+    walked_exc_st = perm_check(st_q.xlat.perm, store_st, core_sp_ctx_i, st_q.pass_va);
     case (st_q.xlat.result)
       PTW_PAGE_FAULT: begin
         walked_exc_st.valid = 1'b1;
@@ -222,18 +262,35 @@ module lgh_store_pipe
         mask: st_q.mask,
         fault: st_q.fault,
         cause: st_q.cause,
-        miss: 1'b0
+        miss: 1'b0,
+        split: st_q.split,
+        second: st_q.second,
+        second_pending: st_q.cross_page && !st_q.second,
+        second_pa: '0,
+        second_mask: st_q.second_mask,
+        tval: st_q.pass_va
     };
     if (!st_q.fault && st_q.op != MOP_SFENCE) begin
       if (walked_st) begin
-        stage_st.pa    = walked_pa_st;
         stage_st.fault = walked_exc_st.valid;
         stage_st.cause = walked_exc_st.cause;
       end else begin
-        stage_st.pa    = tlb_sp_result_st_i.pa;
         stage_st.fault = tlb_sp_result_st_i.hit && tlb_sp_result_st_i.exc.valid;
         stage_st.cause = tlb_sp_result_st_i.exc.cause;
         stage_st.miss  = tlb_sp_result_st_i.miss;
+      end
+
+      // The second pass translates only the second half's page. A second
+      // half in the same page takes the next word of the first half's page.
+      if (st_q.second) begin
+        stage_st.pa        = st_q.first_pa;
+        stage_st.second_pa = pass_pa_st[PA_W-1:WORD_OFF_W];
+      end else begin
+        stage_st.pa = pass_pa_st;
+        stage_st.second_pa = {
+          pass_pa_st[PA_W-1:PAGE_OFF_W],
+          pass_pa_st[PAGE_OFF_W-1:WORD_OFF_W] + (PAGE_OFF_W - WORD_OFF_W)'(1)
+        };
       end
     end
   end
@@ -248,6 +305,7 @@ module lgh_store_pipe
   sm_stage_t sm_q;
   logic      live_sm;
   logic      writes_sm;
+  logic      pending_sm;
   exc_t      exc_sm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -264,7 +322,10 @@ module lgh_store_pipe
 
   assign live_sm = sm_valid_q & ~flushed(core_sp_flush_valid_i, core_sp_flush_i.sq, sm_q.sq);
   assign writes_sm = sm_q.op inside {MOP_STORE, MOP_AMO, MOP_SC};
-  assign exc_sm = '{valid: sm_q.fault, cause: sm_q.cause, tval: sm_q.va};
+  assign exc_sm = '{valid: sm_q.fault, cause: sm_q.cause, tval: sm_q.tval};
+
+  // First pass of a store whose second half is in another page
+  assign pending_sm = sm_q.second_pending && !sm_q.fault && !sm_q.miss;
 
   assign sp_tlb_miss_sm_o = '{valid: live_sm && sm_q.miss, vpn: sm_q.va[VA_W-1:PAGE_OFF_W]};
 
@@ -277,24 +338,35 @@ module lgh_store_pipe
           mask: sm_q.mask,
           exc: exc_sm,
           park: sm_q.miss,
-          walk: tlb_sp_miss_sm_i.slot
+          walk: tlb_sp_miss_sm_i.slot,
+          split: sm_q.split,
+          second: sm_q.second,
+          second_pending: pending_sm,
+          second_pa: sm_q.second_pa,
+          second_mask: sm_q.second_mask
       };
 
-  // Loads in LT see every address-carrying operation, LR included, on VA
+  // Loads in LT see every address-carrying operation, LR included, on VA.
+  // A store that waits for its second translation is not yet usable, and
+  // its second pass shows and checks both halves.
   assign sp_lp_bypass_sm_o = '{
-          valid: live_sm && !sm_q.fault && sm_q.op != MOP_SFENCE,
+          valid: live_sm && !sm_q.fault && sm_q.op != MOP_SFENCE && !pending_sm,
           sq: sm_q.sq,
           va: sm_q.va[XLEN-1:WORD_OFF_W],
-          mask: sm_q.mask
+          mask: sm_q.mask,
+          second_va: sm_q.va[XLEN-1:WORD_OFF_W] + VWORD_ADDR_W'(1),
+          second_mask: sm_q.second_mask
       };
 
   // A store that missed searches the loads when its replay has a PA
   assign sp_viol_sm_o = '{
-          valid: live_sm && writes_sm && !sm_q.fault && !sm_q.miss,
+          valid: live_sm && writes_sm && !sm_q.fault && !sm_q.miss && !pending_sm,
           sq: sm_q.sq,
           lq_younger: sm_q.lq_younger,
           pa: sm_q.pa[PA_W-1:WORD_OFF_W],
-          mask: sm_q.mask
+          mask: sm_q.mask,
+          second_pa: sm_q.second_pa,
+          second_mask: sm_q.second_mask
       };
 
   // --------------------------------------------------------------------------
@@ -305,7 +377,7 @@ module lgh_store_pipe
   sw_stage_t sw_q;
   logic      done_sm;
 
-  assign done_sm = live_sm & ~sm_q.miss;
+  assign done_sm = live_sm & ~sm_q.miss & ~pending_sm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,7 +392,7 @@ module lgh_store_pipe
       sw_q <= '{
           sq: sm_q.sq,
           rob_id: sm_q.rob_id,
-          va: sm_q.va,
+          va: sm_q.tval,
           fault: sm_q.fault,
           cause: sm_q.cause
       };

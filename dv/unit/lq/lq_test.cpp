@@ -36,12 +36,13 @@ constexpr int kReadyLimit = kEntries - kSlots;
 
 constexpr int kPosW       = 7;
 constexpr int kXlatW      = 56;
-constexpr int kWbW        = 1 + kPosW + 2 + 4 + 6 + 64 + 2 + 1 + 1 + 56 + kXlatW + 1 + 1;
-constexpr int kReplayW    = 1 + kPosW + kPosW + 64 + 2 + 1 + kXlatW + 1 + 4;
+constexpr int kWbW        = 1 + kPosW + 2 + 4 + 6 + 64 + 2 + 1 + 1 + 56 + kXlatW + 1 + 1 + 8 + 1 + 1 +
+                            1 + 64;
+constexpr int kReplayW    = 1 + kPosW + kPosW + 64 + 2 + 1 + kXlatW + 1 + 4 + 1 + 64;
 constexpr int kInfoW      = 8 + kPosW;
 constexpr int kDispW      = 3 + 4 + 1 + 1 + 8 + 16;
-constexpr int kViolW      = 1 + kPosW + kPosW + 53 + 8;
-constexpr int kAddrW      = 1 + kPosW + 64 + 56 + 2 + 8 + 69 + 1 + 3;
+constexpr int kViolW      = 1 + kPosW + kPosW + 53 + 8 + 53 + 8;
+constexpr int kAddrW      = 1 + kPosW + 64 + 56 + 2 + 8 + 69 + 1 + 3 + 1 + 1 + 1 + 53 + 8;
 constexpr int kStdW       = kPosW + 64;
 constexpr int kWakeW      = 1 + 3 + kXlatW;
 
@@ -80,6 +81,11 @@ struct Writeback {
   uint64_t xlat     = 0;
   bool     inv_hit  = false;
   bool     viol_hit = false;
+  uint8_t  pass_mask = 0;
+  bool     split     = false;
+  bool     second    = false;
+  bool     half_done = false;
+  uint64_t held      = 0;
 };
 
 struct Events {
@@ -109,13 +115,16 @@ struct Replay {
   uint64_t xlat     = 0;
   bool     fill     = false;
   uint8_t  mshr     = 0;
+  bool     second   = false;
+  uint64_t held     = 0;
 
   bool operator==(const Replay& other) const {
     if (valid != other.valid) return false;
     if (!valid) return true;
     return lq == other.lq && sq_older == other.sq_older && va == other.va &&
            size == other.size && sign == other.sign && xlat == other.xlat &&
-           fill == other.fill && (!fill || mshr == other.mshr);
+           fill == other.fill && (!fill || mshr == other.mshr) && second == other.second &&
+           (!second || held == other.held);
   }
 };
 
@@ -146,6 +155,15 @@ struct Entry {
   uint64_t xlat  = 0;
   uint8_t  mshr  = 0;
   uint64_t complete_cycle = 0;
+
+  // Split load: the first half held, and the second half's word once known
+  bool     split       = false;
+  bool     half        = false;
+  uint64_t held        = 0;
+  bool     second_seen = false;
+  bool     second_done = false;
+  uint64_t word2       = 0;
+  uint8_t  bytes2      = 0;
 };
 
 // mshr_event_t: valid, MSHR index, line address
@@ -253,6 +271,7 @@ class Bench {
 
   uint64_t replays_ = 0, fill_replays_ = 0, squashes_ = 0, flushes_ = 0, commits_ = 0;
   uint64_t marks_ = 0, exempted_ = 0, full_cycles_ = 0, full_tail_flushes_ = 0, lap_denials_ = 0;
+  uint64_t halves_ = 0, second_replays_ = 0, second_marks_ = 0, split_done_ = 0;
 };
 
 bool Bench::Fail(const std::string& what) {
@@ -310,6 +329,26 @@ Writeback Bench::MakeWriteback(unsigned idx) {
     case kWakeStoreData:
     case kWakeStoreAddr: wb.tag = static_cast<uint8_t>(Pick(4)); break;
     default: wb.tag = static_cast<uint8_t>(Pick(64)); break;
+  }
+  wb.pass_mask = SizeMask(wb.size, offset);
+  wb.held      = rng_();
+
+  // A split load writes back its first pass as a held half or a park, never
+  // as a result. Its second pass ends like any load, on the word after.
+  const Entry& entry = entries_[idx];
+  wb.split  = entry.split;
+  wb.second = entry.half;
+  if (entry.split && !entry.half) {
+    const unsigned low = 1 + Pick(7);
+    wb.pass_mask = static_cast<uint8_t>(0xff << low);
+    if (wb.outcome == kDone) {
+      wb.outcome   = kPark;
+      wb.half_done = Chance(0.8);
+      wb.wake      = kWakeNext;
+      wb.pa_valid  = true;
+    }
+  } else if (entry.split) {
+    wb.pass_mask = static_cast<uint8_t>((1u << (1 + Pick(7))) - 1);
   }
   return wb;
 }
@@ -403,6 +442,8 @@ void Bench::Step() {
   const Pos      viol_younger = Advance(head_, Pick(Used() + 1), kEntries);
   const uint64_t viol_word = (lines_[Pick(lines_.size())] << 3) | Pick(2);
   const uint8_t  viol_mask = static_cast<uint8_t>(rng_() | 1);
+  const uint64_t viol_word2 = (lines_[Pick(lines_.size())] << 3) | Pick(2);
+  const uint8_t  viol_mask2 = Chance(0.5) ? static_cast<uint8_t>(rng_()) : 0;
 
   bool order_valid = Chance(0.5);
   Pos  order_sq;
@@ -490,6 +531,11 @@ void Bench::Step() {
       packer.Put(kXlatW, w.xlat);
       packer.Put(1, w.inv_hit);
       packer.Put(1, w.viol_hit);
+      packer.Put(8, w.pass_mask);
+      packer.Put(1, w.split);
+      packer.Put(1, w.second);
+      packer.Put(1, w.half_done);
+      packer.Put(64, w.held);
     }
     lgh::Drive(&dut_->lp_lq_wb_lw_i, bits);
   }
@@ -504,6 +550,8 @@ void Bench::Step() {
     packer.Put(kPosW, viol_younger.Raw());
     packer.Put(53, viol_word);
     packer.Put(8, viol_mask);
+    packer.Put(53, viol_word2);
+    packer.Put(8, viol_mask2);
     lgh::Drive(&dut_->sp_lq_viol_sm_i, bits);
   }
 
@@ -521,6 +569,11 @@ void Bench::Step() {
     packer.Put(64, rng_());
     packer.Put(1, ev.addr_park);
     packer.Put(3, Pick(8));
+    packer.Put(1, Pick(2));
+    packer.Put(1, Pick(2));
+    packer.Put(1, Pick(2));
+    packer.Put(53, rng_());
+    packer.Put(8, Pick(256));
     lgh::Drive(&dut_->sp_lq_addr_sm_i, bits);
   }
 
@@ -654,15 +707,24 @@ void Bench::Step() {
         !freed[idx]) {
       lap_denials_++;
     }
-    if (inv_valid && line == inv_line) {
+    // A split load's second word counts once its half has read, by a result
+    // or by the install of the fill it waits for
+    const bool second_read = entry.second_seen && (entry.second_done || entry.fill);
+    const bool second_inv  = inv_valid && second_read && (entry.word2 >> 3) == inv_line;
+    if (inv_valid && (line == inv_line || second_inv)) {
       if (exempt(idx)) exempted_++;
       else new_mark[idx] = true;
+      if (second_inv && !exempt(idx)) second_marks_++;
     }
+    const bool viol_first  = entry.word == viol_word && (entry.bytes & viol_mask);
+    const bool viol_second = (entry.word == viol_word2 && (entry.bytes & viol_mask2)) ||
+                             (second_read && entry.word2 == viol_word && (entry.bytes2 & viol_mask)) ||
+                             (second_read && entry.word2 == viol_word2 && (entry.bytes2 & viol_mask2));
     if (viol_valid &&
         Distance(head_, PosOf(idx), kEntries) >= Distance(head_, viol_younger, kEntries) &&
-        entry.word == viol_word &&
-        (entry.bytes & viol_mask)) {
+        (viol_first || viol_second)) {
       new_mark[idx] = true;
+      if (viol_second) second_marks_++;
     }
   }
 
@@ -678,12 +740,35 @@ void Bench::Step() {
     if (w.outcome == kDone && (w.viol_hit || (w.inv_hit && !exempt(w.lq.idx)))) {
       new_mark[w.lq.idx] = true;
     }
-    if (w.pa_valid) {
+    if (w.pa_valid && !w.second) {
       entry.pa_known = true;
       entry.word     = w.pa >> 3;
-      entry.bytes    = SizeMask(w.size, w.pa & 7);
+      entry.bytes    = w.pass_mask;
     }
-    if (w.outcome == kDone) {
+    if (w.pa_valid && w.second) {
+      entry.second_seen = true;
+      entry.word2       = w.pa >> 3;
+      entry.bytes2      = w.pass_mask;
+    }
+    if (w.half_done) {
+      if (entry.fill) release_mask |= 1ull << w.lq.idx;
+      entry.state = kWoken;
+      entry.wake  = w.wake;
+      entry.tag   = w.tag;
+      entry.va    = w.va;
+      entry.size  = w.size;
+      entry.sign  = w.sign;
+      entry.xlat  = w.xlat;
+      entry.half  = true;
+      entry.held  = w.held;
+      entry.fill  = false;
+      entry.exec  = true;
+      halves_++;
+    } else if (w.outcome == kDone) {
+      if (w.second) {
+        entry.second_done = true;
+        split_done_++;
+      }
       if (entry.fill) release_mask |= 1ull << w.lq.idx;
       entry.state = kComplete;
       entry.exec  = true;
@@ -708,7 +793,7 @@ void Bench::Step() {
         entry.fill = true;
         entry.mshr = ev.fill_mshr;
       }
-      entry.exec = entry.fill;
+      entry.exec = entry.fill || entry.half;
     }
   }
 
@@ -727,8 +812,11 @@ void Bench::Step() {
     replay.xlat     = entry.xlat;
     replay.fill     = entry.fill;
     replay.mshr     = entry.mshr;
+    replay.second   = entry.half;
+    replay.held     = entry.held;
     entry.state     = kInFlight;
     replays_++;
+    if (entry.half) second_replays_++;
     if (entry.fill) fill_replays_++;
   }
 
@@ -781,6 +869,7 @@ void Bench::Step() {
       entry.wrap     = tail_.wrap;
       entry.rob_id   = disp_rob[slot];
       entry.sq_older = disp_sq[slot];
+      entry.split    = Chance(0.25);
       tail_ = tail_.Next(kEntries);
     }
     sq_tail_ = sq;
@@ -846,6 +935,8 @@ void Bench::Step() {
       got.xlat     = unpacker.Take(kXlatW);
       got.fill     = unpacker.Take(1);
       got.mshr     = static_cast<uint8_t>(unpacker.Take(4));
+      got.second   = unpacker.Take(1);
+      got.held     = unpacker.Take(64);
       if (!(got == exp_replay_[pipe])) {
         Fail("lq_lp_replay_la_o pipe " + std::to_string(pipe) + " got entry " +
              std::to_string(got.valid ? got.lq.idx : -1) + " expected " +
@@ -886,19 +977,23 @@ int Bench::Run() {
   std::printf(
       "lq_test: %llu cycles, %llu commits, %llu flushes, %llu replays (%llu from fills), "
       "%llu marks, %llu exempt, %llu denied by a full SQ, %llu squash cycles, %llu full cycles, "
-      "%llu tail flushes\n",
+      "%llu tail flushes, %llu halves held, %llu second-half replays, %llu split results, "
+      "%llu second-half marks\n",
       static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(commits_),
       static_cast<unsigned long long>(flushes_), static_cast<unsigned long long>(replays_),
       static_cast<unsigned long long>(fill_replays_), static_cast<unsigned long long>(marks_),
       static_cast<unsigned long long>(exempted_), static_cast<unsigned long long>(lap_denials_),
       static_cast<unsigned long long>(squashes_),
       static_cast<unsigned long long>(full_cycles_),
-      static_cast<unsigned long long>(full_tail_flushes_));
+      static_cast<unsigned long long>(full_tail_flushes_), static_cast<unsigned long long>(halves_),
+      static_cast<unsigned long long>(second_replays_), static_cast<unsigned long long>(split_done_),
+      static_cast<unsigned long long>(second_marks_));
 
   // A run that never reaches these cases has checked little
   if (commits_ < 1000 || flushes_ < 50 || replays_ < 1000 || fill_replays_ < 50 || marks_ < 50 ||
       exempted_ < 10 || squashes_ < 50 || full_cycles_ < 100 ||
-      full_tail_flushes_ < 5 || lap_denials_ < 5) {
+      full_tail_flushes_ < 5 || lap_denials_ < 5 || halves_ < 100 || second_replays_ < 100 ||
+      split_done_ < 50 || second_marks_ < 10) {
     Fail("too little activity");
     return 1;
   }

@@ -30,15 +30,20 @@ module lgh_sq_tb
     input logic [63:0] std_data_i,
 
     // Store address
-    input logic                  wr_valid_i,
-    input logic [           6:0] wr_sq_i,
-    input logic [          63:0] wr_va_i,
-    input logic [      PA_W-1:0] wr_pa_i,
-    input logic [           1:0] wr_size_i,
-    input logic [           7:0] wr_mask_i,
-    input logic                  wr_exc_i,
-    input logic                  wr_park_i,
-    input logic [WALK_IDX_W-1:0] wr_walk_i,
+    input logic                   wr_valid_i,
+    input logic [            6:0] wr_sq_i,
+    input logic [           63:0] wr_va_i,
+    input logic [       PA_W-1:0] wr_pa_i,
+    input logic [            1:0] wr_size_i,
+    input logic [            7:0] wr_mask_i,
+    input logic                   wr_exc_i,
+    input logic                   wr_park_i,
+    input logic [ WALK_IDX_W-1:0] wr_walk_i,
+    input logic                   wr_split_i,
+    input logic                   wr_second_i,
+    input logic                   wr_second_pending_i,
+    input logic [WORD_ADDR_W-1:0] wr_second_pa_i,
+    input logic [            7:0] wr_second_mask_i,
 
     // Store pipe info read
     input  logic [6:0] info_sq_i,
@@ -58,6 +63,8 @@ module lgh_sq_tb
     output logic [           1:0] replay_size_o,
     output logic                  replay_xlat_valid_o,
     output logic [     PPN_W-1:0] replay_ppn_o,
+    output logic                  replay_second_o,
+    output logic [      PA_W-1:0] replay_first_pa_o,
 
     // Forwarding, pipe 0
     input  logic                    lt0_valid_i,
@@ -161,21 +168,26 @@ module lgh_sq_tb
   assign amo_done = '{sq: amo_done_sq_i, data: amo_done_data_i, exc: '0};
 
   always_comb begin
-    wr              = '0;
-    wr.valid        = wr_valid_i;
-    wr.sq           = wr_sq_i;
-    wr.va           = wr_va_i;
-    wr.pa           = wr_pa_i;
-    wr.size         = size_e'(wr_size_i);
-    wr.mask         = wr_mask_i;
-    wr.exc.valid    = wr_exc_i;
-    wr.park         = wr_park_i;
-    wr.walk         = wr_walk_i;
-    wake            = '0;
-    wake.valid      = wake_valid_i;
-    wake.slot       = wake_slot_i;
-    wake.xlat.valid = wake_xlat_valid_i;
-    wake.xlat.ppn   = wake_ppn_i;
+    wr                = '0;
+    wr.valid          = wr_valid_i;
+    wr.sq             = wr_sq_i;
+    wr.va             = wr_va_i;
+    wr.pa             = wr_pa_i;
+    wr.size           = size_e'(wr_size_i);
+    wr.mask           = wr_mask_i;
+    wr.exc.valid      = wr_exc_i;
+    wr.park           = wr_park_i;
+    wr.walk           = wr_walk_i;
+    wr.split          = wr_split_i;
+    wr.second         = wr_second_i;
+    wr.second_pending = wr_second_pending_i;
+    wr.second_pa      = wr_second_pa_i;
+    wr.second_mask    = wr_second_mask_i;
+    wake              = '0;
+    wake.valid        = wake_valid_i;
+    wake.slot         = wake_slot_i;
+    wake.xlat.valid   = wake_xlat_valid_i;
+    wake.xlat.ppn     = wake_ppn_i;
   end
 
   assign fwd_lt[0] = '{
@@ -239,6 +251,8 @@ module lgh_sq_tb
   assign replay_size_o       = replay.size;
   assign replay_xlat_valid_o = replay.xlat.valid;
   assign replay_ppn_o        = replay.xlat.ppn;
+  assign replay_second_o     = replay.second;
+  assign replay_first_pa_o   = replay.first_pa;
 
   assign rsp0_mask_o         = fwd_rsp[0].mask;
   assign rsp0_data_o         = fwd_rsp[0].data;

@@ -26,6 +26,7 @@ constexpr unsigned kPipes       = 2;
 constexpr unsigned kWalkSlots   = 8;
 constexpr unsigned kCycles      = 40000;
 constexpr unsigned kWords       = 6;
+constexpr unsigned kAllWords    = 7;
 constexpr uint64_t kVaBase      = 0x0000'1234'5670'0000ull;
 constexpr uint64_t kPaBase      = 0x0000'0089'abc0'0000ull;
 constexpr uint64_t kPpnMask     = (1ull << 44) - 1;
@@ -33,8 +34,9 @@ constexpr uint64_t kPpnMask     = (1ull << 44) - 1;
 enum Op : uint8_t { kLoad = 0, kStore = 1, kAmo = 2, kFence = 5, kSfence = 6 };
 enum Wake : uint8_t { kWakeNext = 0, kWakeStoreData = 4, kWakeDrain = 6, kWakeOrder = 8 };
 
-// VA word 3 is a synonym of word 0, so the PA confirm must catch it
-constexpr std::array<unsigned, kWords> kPaWordOf = {0, 1, 2, 0, 3, 4};
+// VA word 3 is a synonym of word 0, so the PA confirm must catch it. Word 6
+// holds only second halves of stores that start in word 5.
+constexpr std::array<unsigned, kAllWords> kPaWordOf = {0, 1, 2, 0, 3, 4, 5};
 
 // ----------------------------------------------------------------------------
 // Positions
@@ -89,6 +91,11 @@ struct Entry {
   uint8_t  mask       = 0;
   bool     data_known = false;
   uint64_t data       = 0;
+  bool     split      = false;
+  bool     two_pass   = false;
+  bool     second     = false;
+  uint64_t pa2        = 0;
+  uint8_t  mask2      = 0;
 };
 
 // Stores and atomics take part in forwarding; SFENCE.VMA uses its address and
@@ -97,9 +104,10 @@ bool Forwards(uint8_t op) { return op == kStore || op == kAmo; }
 bool NeedsAddr(const Entry& entry) { return Forwards(entry.op) || (entry.op == kSfence && entry.sfence_va); }
 bool NeedsData(const Entry& entry) { return Forwards(entry.op) || (entry.op == kSfence && entry.sfence_asid); }
 
+// Byte i of the data sits in lane (offset + i) mod 8, for both halves
 uint8_t ByteLane(const Entry& entry, unsigned lane) {
   const unsigned offset = entry.va & 7;
-  return static_cast<uint8_t>(entry.data >> (8 * (lane - offset)));
+  return static_cast<uint8_t>(entry.data >> (8 * ((lane - offset) & 7)));
 }
 
 // One load in LT, with the answer the rule gives from the entries it saw
@@ -130,6 +138,9 @@ struct Counters {
   unsigned replays    = 0;
   unsigned flushes    = 0;
   unsigned full       = 0;
+  unsigned second_forwarded = 0;
+  unsigned split_handoffs   = 0;
+  unsigned second_replays   = 0;
 };
 
 class Test {
@@ -173,6 +184,7 @@ class Test {
   unsigned amo_delay_      = 0;
   bool     replay_valid_   = false;
   unsigned replay_idx_     = 0;
+  bool     head_half_      = false;
 
   std::array<Search, kPipes> in_lm_{};
 };
@@ -212,9 +224,25 @@ Search Test::StartSearch(uint64_t va_word, uint64_t pa_word, uint8_t mask, Pos s
     const bool va_match = (entry.va >> 3) == va_word;
     const bool pa_match = (entry.pa >> 3) == pa_word;
     if (va_match != pa_match) search.disagree = true;
-    if (!va_match) continue;
+  }
+
+  // Second halves, checked the same way on the word after the store's own
+  for (unsigned distance = 0; distance < Distance(sq_older, head_); distance++) {
+    const Entry& entry = entry_[head_.Add(distance).idx];
+    if (!entry.valid || entry.op != kStore || !entry.addr_known || !entry.split) continue;
+    if ((entry.mask2 & mask) == 0) continue;
+    const bool va_match = (entry.va >> 3) + 1 == va_word;
+    const bool pa_match = entry.pa2 == pa_word;
+    if (va_match != pa_match) search.disagree = true;
+  }
+  // Per byte, the youngest store that covers it with either half
+  for (unsigned distance = 0; distance < Distance(sq_older, head_); distance++) {
+    const Entry& entry = entry_[head_.Add(distance).idx];
+    if (!entry.valid || entry.op != kStore || !entry.addr_known) continue;
     for (unsigned lane = 0; lane < 8; lane++) {
-      if ((entry.mask >> lane) & (mask >> lane) & 1) search.pick[lane] = static_cast<int>(entry.pos.idx);
+      const bool first  = (entry.va >> 3) == va_word && ((entry.mask >> lane) & 1);
+      const bool second = entry.split && (entry.va >> 3) + 1 == va_word && ((entry.mask2 >> lane) & 1);
+      if ((first || second) && ((mask >> lane) & 1)) search.pick[lane] = static_cast<int>(entry.pos.idx);
     }
   }
   return search;
@@ -293,6 +321,13 @@ void Test::CheckSearch(unsigned pipe, const Search& search, bool std_valid, unsi
   }
   if (expect_mask) count_.forwarded++;
   if (two_stores) count_.multi++;
+  for (unsigned lane = 0; lane < 8; lane++) {
+    const int pick = search.pick[lane];
+    if (pick >= 0 && entry_[pick].split && (entry_[pick].va >> 3) + 1 == search.va_word) {
+      count_.second_forwarded++;
+      break;
+    }
+  }
 }
 
 void Test::Cycle(unsigned cycle) {
@@ -356,15 +391,28 @@ void Test::Cycle(unsigned cycle) {
   // Store address, parked on the walker now and then
   const bool     wr_valid = !need_addr.empty() && Chance(45);
   const unsigned wr_idx   = wr_valid ? need_addr[Pick(need_addr.size())] : 0;
-  // A store that comes back from the walker keeps its own address and size
+  // A store that comes back from the walker keeps its own address and size.
+  // A store may be misaligned, and one that crosses its word is split, now
+  // and then as if its second half were in another page, which takes a
+  // second pass through the store pipe.
   const bool     again    = wr_valid && entry_[wr_idx].replayed;
+  const bool     wr_odd   = !again && entry_[wr_idx].op == kStore && Chance(35);
   const unsigned wr_size  = again ? entry_[wr_idx].size : Pick(4);
   const unsigned wr_word  = again ? static_cast<unsigned>((entry_[wr_idx].va - kVaBase) >> 3) : Pick(kWords);
-  const unsigned wr_off   = again ? static_cast<unsigned>(entry_[wr_idx].va & 7) : Pick(8 >> wr_size) << wr_size;
+  const unsigned wr_off   = again    ? static_cast<unsigned>(entry_[wr_idx].va & 7)
+                            : wr_odd ? Pick(8)
+                                     : Pick(8 >> wr_size) << wr_size;
   const uint64_t wr_va    = kVaBase + 8 * wr_word + wr_off;
   const uint64_t wr_pa    = kPaBase + 8 * kPaWordOf[wr_word] + wr_off;
-  const uint8_t  wr_mask  = static_cast<uint8_t>(((1u << (1u << wr_size)) - 1) << wr_off);
-  const bool     wr_park  = wr_valid && !again && entry_[wr_idx].op != kSfence && Chance(10);
+  const uint16_t wr_span  = static_cast<uint16_t>(((1u << (1u << wr_size)) - 1) << wr_off);
+  const uint8_t  wr_mask  = static_cast<uint8_t>(wr_span);
+  const uint8_t  wr_mask2 = static_cast<uint8_t>(wr_span >> 8);
+  const bool     wr_split = wr_mask2 != 0;
+  const bool     wr_two   = again ? entry_[wr_idx].two_pass : wr_split && Chance(40);
+  const bool     wr_second = wr_valid && entry_[wr_idx].second;
+  const bool     wr_park  = wr_valid && (!again || wr_second) && entry_[wr_idx].op != kSfence && Chance(10);
+  const bool     wr_pending = wr_valid && wr_two && !wr_second && !wr_park;
+  const uint64_t wr_pa2   = (kPaBase >> 3) + kPaWordOf[wr_word + 1];
   const unsigned wr_walk  = Pick(kWalkSlots);
 
   // Walker response, usually for a slot that has waiters
@@ -391,10 +439,14 @@ void Test::Cycle(unsigned cycle) {
   std::array<unsigned, kPipes> lt_size{};
   for (unsigned pipe = 0; pipe < kPipes; pipe++) {
     if (!Chance(75)) continue;
-    const unsigned size = Pick(4);
-    const unsigned word = Pick(kWords);
-    const unsigned off  = Pick(8 >> size) << size;
-    const uint8_t  mask = static_cast<uint8_t>(((1u << (1u << size)) - 1) << off);
+    // Besides aligned loads, any run of lanes, as a pass of a split load has
+    const unsigned size  = Pick(4);
+    const unsigned word  = Pick(kAllWords);
+    const unsigned off   = Pick(8 >> size) << size;
+    const unsigned low   = Pick(8);
+    const unsigned high  = low + Pick(8 - low);
+    const uint8_t  run   = static_cast<uint8_t>(((2u << high) - 1) & ~((1u << low) - 1));
+    const uint8_t  mask  = Chance(30) ? run : static_cast<uint8_t>(((1u << (1u << size)) - 1) << off);
     const Pos      older = (in_use == kEntries && Chance(50)) ? tail_ : head_.Add(Pick(in_use + 1));
     lt_va[pipe] = kVaBase + 8 * word + off;
     in_lt[pipe] = StartSearch(lt_va[pipe] >> 3, (kPaBase >> 3) + kPaWordOf[word], mask, older);
@@ -441,6 +493,11 @@ void Test::Cycle(unsigned cycle) {
   dut_->wr_exc_i       = 0;
   dut_->wr_park_i      = wr_park;
   dut_->wr_walk_i      = wr_walk;
+  dut_->wr_split_i     = wr_split;
+  dut_->wr_second_i    = wr_second;
+  dut_->wr_second_pending_i = wr_pending;
+  dut_->wr_second_pa_i = wr_pa2;
+  dut_->wr_second_mask_i = wr_mask2;
   dut_->wake_valid_i   = wake_valid;
   dut_->wake_slot_i    = wake_slot;
   dut_->wake_xlat_valid_i = wake_xlat;
@@ -485,12 +542,17 @@ void Test::Cycle(unsigned cycle) {
   const bool   head_committed = head.valid && head_ != commit_;
   const bool   expect_sb = head_committed && head.op == kStore && head.addr_known && head.data_known;
   if (dut_->sb_valid_o != expect_sb) Fail("store buffer valid", dut_->sb_valid_o, expect_sb);
+  // A split store hands its first half, then its second half
+  const bool     sb_second = head.split && head_half_;
+  const uint64_t sb_pa     = sb_second ? head.pa2 : head.pa >> 3;
+  const uint64_t sb_va     = (head.va >> 3) + (sb_second ? 1 : 0);
+  const uint8_t  sb_mask   = sb_second ? head.mask2 : head.mask;
   if (expect_sb && dut_->sb_valid_o) {
-    if (dut_->sb_pa_o != (head.pa >> 3)) Fail("store buffer pa", dut_->sb_pa_o, head.pa >> 3);
-    if (dut_->sb_va_o != (head.va >> 3)) Fail("store buffer va", dut_->sb_va_o, head.va >> 3);
-    if (dut_->sb_mask_o != head.mask) Fail("store buffer mask", dut_->sb_mask_o, head.mask);
+    if (dut_->sb_pa_o != sb_pa) Fail("store buffer pa", dut_->sb_pa_o, sb_pa);
+    if (dut_->sb_va_o != sb_va) Fail("store buffer va", dut_->sb_va_o, sb_va);
+    if (dut_->sb_mask_o != sb_mask) Fail("store buffer mask", dut_->sb_mask_o, sb_mask);
     for (unsigned lane = 0; lane < 8; lane++) {
-      if (!((head.mask >> lane) & 1)) continue;
+      if (!((sb_mask >> lane) & 1)) continue;
       const uint8_t got = static_cast<uint8_t>(dut_->sb_data_o >> (8 * lane));
       if (got != ByteLane(head, lane)) Fail("store buffer byte", got, ByteLane(head, lane));
     }
@@ -575,6 +637,11 @@ void Test::Cycle(unsigned cycle) {
     if (dut_->replay_size_o != entry.size) Fail("replay size", dut_->replay_size_o, entry.size);
     if (dut_->replay_xlat_valid_o != entry.xlat_valid) Fail("replay xlat", dut_->replay_xlat_valid_o, entry.xlat_valid);
     if (entry.xlat_valid && dut_->replay_ppn_o != entry.ppn) Fail("replay ppn", dut_->replay_ppn_o, entry.ppn);
+    if (dut_->replay_second_o != entry.second) Fail("replay second", dut_->replay_second_o, entry.second);
+    if (entry.second) {
+      count_.second_replays++;
+      if (dut_->replay_first_pa_o != entry.pa) Fail("replay first pa", dut_->replay_first_pa_o, entry.pa);
+    }
   }
 
   // Forwarding answers of the loads now in LM
@@ -588,7 +655,12 @@ void Test::Cycle(unsigned cycle) {
   // Model update
   // --------------------------------------------------------------------------
 
-  const bool store_depart = expect_sb && sb_ready;
+  const bool store_handoff = expect_sb && sb_ready;
+  const bool store_depart  = store_handoff && (!head.split || head_half_);
+  if (store_handoff && head.split) {
+    if (head_half_) count_.split_handoffs++;
+    head_half_ = !head_half_;
+  }
   ord_done_valid_ = fence_done || amo_done || sfence_done;
   if (ord_done_valid_) {
     ord_done_rob_     = head.rob;
@@ -626,7 +698,14 @@ void Test::Cycle(unsigned cycle) {
     entry.replayed = false;
     entry.va       = wr_va;
     entry.size     = wr_size;
-    if (wr_park) {
+    entry.two_pass = wr_two;
+    if (wr_pending) {
+      entry.pending  = true;
+      entry.second   = true;
+      entry.split    = true;
+      entry.pa       = wr_pa;
+      entry.xlat_valid = false;
+    } else if (wr_park) {
       // A walker answer in the same cycle wakes the entry at once
       const bool now   = wake_valid && wake_slot == wr_walk;
       entry.parked     = !now;
@@ -636,8 +715,12 @@ void Test::Cycle(unsigned cycle) {
       entry.ppn        = wake_ppn;
     } else {
       entry.addr_known = true;
+      entry.second     = false;
       entry.pa         = wr_pa;
       entry.mask       = wr_mask;
+      entry.split      = wr_split;
+      entry.pa2        = wr_pa2;
+      entry.mask2      = wr_mask2;
     }
   }
   if (std_valid) {
@@ -713,15 +796,17 @@ int Test::Run() {
   std::printf(
       "seed %u: %u searches, %u forwarded, %u from two stores, %u wait data, %u retry next, "
       "%u drain, %u order, %u hand-offs, %u fences, %u atomics, %u sfences, %u replays, %u flushes, %u full, "
-      "%u errors\n",
+      "%u from second halves, %u split hand-offs, %u second-pass replays, %u errors\n",
       seed_, count_.checks, count_.forwarded, count_.multi, count_.store_data, count_.next, count_.drain,
-      count_.order, count_.handoffs, count_.fences, count_.amos, count_.sfences, count_.replays, count_.flushes, count_.full, errors_);
+      count_.order, count_.handoffs, count_.fences, count_.amos, count_.sfences, count_.replays, count_.flushes, count_.full,
+      count_.second_forwarded, count_.split_handoffs, count_.second_replays, errors_);
 
   // Every case must have been reached, or the run proves nothing about it
   const bool covered = count_.forwarded > 100 && count_.multi > 10 && count_.store_data > 10 && count_.next > 0 &&
                        count_.drain > 10 && count_.handoffs > 100 && count_.fences > 10 && count_.amos > 10 && count_.sfences > 10 &&
                        count_.order > 10 && count_.replays > 10 &&
-                       count_.flushes > 2 && count_.full > 0;
+                       count_.flushes > 2 && count_.full > 0 && count_.second_forwarded > 10 &&
+                       count_.split_handoffs > 10 && count_.second_replays > 10;
   if (!covered) std::printf("seed %u: a case was not reached\n", seed_);
   return (errors_ == 0 && covered) ? 0 : 1;
 }

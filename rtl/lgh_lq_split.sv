@@ -1,0 +1,123 @@
+// ----------------------------------------------------------------------------
+// lgh_lq_split.sv
+// Load queue state of split misaligned loads
+// ----------------------------------------------------------------------------
+
+module lgh_lq_split
+  import lgh_pkg::*;
+#(
+    parameter int unsigned PIPE_W = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry writes from the load queue
+    input logic       [LQ_N-1:0]             lq_split_alloc_i,
+    input logic       [LQ_N-1:0]             lq_split_wb_write_i,
+    input logic       [LQ_N-1:0][PIPE_W-1:0] lq_split_wb_pipe_i,
+    input lp_lq_wb_t  [LP_N-1:0]             lp_split_wb_lw_i,
+    input word_addr_t [LQ_N-1:0]             lq_split_word_i,
+    input byte_mask_t [LQ_N-1:0]             lq_split_bytes_i,
+    input logic       [LQ_N-1:0]             lq_split_fill_i,
+
+    // Squash sources
+    input line_event_t up_split_inv_u4_i,
+    input sp_viol_t    sp_split_viol_sm_i,
+
+    // Entry state
+    output logic  [LQ_N-1:0] split_lq_half_o,
+    output xlen_t [LQ_N-1:0] split_lq_held_o,
+    output logic  [LQ_N-1:0] split_lq_inv_o,
+    output logic  [LQ_N-1:0] split_lq_viol_o
+);
+
+  localparam int unsigned LINE_LO = LINE_OFF_W - WORD_OFF_W;
+
+  logic       [LQ_N-1:0] half_q;
+  logic       [LQ_N-1:0] second_seen_q;
+  logic       [LQ_N-1:0] second_done_q;
+  logic       [LQ_N-1:0] second_read;
+  xlen_t      [LQ_N-1:0] held_q;
+  word_addr_t [LQ_N-1:0] second_word_q;
+  byte_mask_t [LQ_N-1:0] second_bytes_q;
+
+  // --------------------------------------------------------------------------
+  // Held first half and second word
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q        <= '0;
+      second_seen_q <= '0;
+      second_done_q <= '0;
+    end else begin
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        if (lq_split_alloc_i[entry]) begin
+          half_q[entry]        <= 1'b0;
+          second_seen_q[entry] <= 1'b0;
+          second_done_q[entry] <= 1'b0;
+        end else if (lq_split_wb_write_i[entry]) begin
+          if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].half_done) half_q[entry] <= 1'b1;
+          if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].second &&
+              lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pa_valid) begin
+            second_seen_q[entry] <= 1'b1;
+          end
+          if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].second &&
+              lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].outcome == LDO_DONE) begin
+            second_done_q[entry] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      if (lq_split_wb_write_i[entry]) begin
+        if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].half_done) begin
+          held_q[entry] <= lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].held_data;
+        end
+        if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].second &&
+            lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pa_valid) begin
+          second_word_q[entry] <= lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pa[PA_W-1:WORD_OFF_W];
+          second_bytes_q[entry] <= lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pass_mask;
+        end
+      end
+    end
+  end
+
+  assign split_lq_half_o = half_q;
+  assign split_lq_held_o = held_q;
+
+  // --------------------------------------------------------------------------
+  // Squash matches the queue does not make itself
+  // --------------------------------------------------------------------------
+
+  // The queue compares an entry's first word with the store's first half.
+  // The rest is here: the store's second half against the first word, and
+  // both halves against the second word once the second half has read, by
+  // its result or by the install of the fill it waits for.
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      second_read[entry] = second_seen_q[entry] && (second_done_q[entry] || lq_split_fill_i[entry]);
+
+      split_lq_inv_o[entry] = up_split_inv_u4_i.valid && second_read[entry] &&
+          second_word_q[entry][WORD_ADDR_W-1:LINE_LO] == up_split_inv_u4_i.line;
+
+      split_lq_viol_o[entry] = sp_split_viol_sm_i.valid && (
+          (lq_split_word_i[entry] == sp_split_viol_sm_i.second_pa &&
+           |(lq_split_bytes_i[entry] & sp_split_viol_sm_i.second_mask)) ||
+          (second_read[entry] && second_word_q[entry] == sp_split_viol_sm_i.pa &&
+           |(second_bytes_q[entry] & sp_split_viol_sm_i.mask)) ||
+          (second_read[entry] && second_word_q[entry] == sp_split_viol_sm_i.second_pa &&
+           |(second_bytes_q[entry] & sp_split_viol_sm_i.second_mask)));
+    end
+  end
+
+  // Only the addresses, masks and flags of the broadcasts are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{sp_split_viol_sm_i.sq, sp_split_viol_sm_i.lq_younger};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
