@@ -96,6 +96,31 @@ module lgh_load_pipe_chk
       lp_lq_wb_lw_o.valid && (lp_lq_wb_lw_o.outcome == LDO_DONE) |-> lp_lq_wb_lw_o.pa_valid);
 
   // --------------------------------------------------------------------------
+  // Split loads
+  // --------------------------------------------------------------------------
+
+  a_half_parks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.half_done |-> wb_park &&
+      (lp_lq_wb_lw_o.wake == WAKE_NEXT) && lp_lq_wb_lw_o.split && !lp_lq_wb_lw_o.second &&
+      lp_lq_wb_lw_o.pa_valid);
+
+  a_first_half_never_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.split && !lp_lq_wb_lw_o.second |->
+      lp_lq_wb_lw_o.outcome != LDO_DONE);
+
+  a_second_is_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.second |-> lp_lq_wb_lw_o.split);
+
+  // A second half starts at lane 0 of its word
+  a_second_low_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.second |->
+      lp_lq_wb_lw_o.pass_mask[0] && ((lp_lq_wb_lw_o.pass_mask & (lp_lq_wb_lw_o.pass_mask + 1'b1)) == '0));
+
+  // --------------------------------------------------------------------------
   // Result
   // --------------------------------------------------------------------------
 

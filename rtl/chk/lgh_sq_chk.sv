@@ -39,7 +39,9 @@ module lgh_sq_chk
     input logic    [SQ_N-1:0] faulted_q,
     input logic    [SQ_N-1:0] store_op,
     input logic               head_depart,
-    input logic    [     1:0] head_state_q
+    input logic    [     1:0] head_state_q,
+    input logic    [SQ_N-1:0] split_q,
+    input logic               head_half_q
 );
 
   localparam int unsigned COUNT_W = SQ_IDX_W + 2;
@@ -182,6 +184,23 @@ module lgh_sq_chk
   ));
 
   // --------------------------------------------------------------------------
+  // Split stores
+  // --------------------------------------------------------------------------
+
+  a_second_half_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_half_q |-> sq_sb_valid_o && split_q[head_q.idx]);
+
+  a_split_departs_after_second :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_depart && split_q[head_q.idx] |-> head_half_q);
+
+  a_second_half_follows_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_half_q |-> sq_sb_o.va == $past(
+      sq_sb_o.va
+  ) + 1'b1);
+
+  // --------------------------------------------------------------------------
   // Store pipe replay
   // --------------------------------------------------------------------------
 
@@ -223,5 +242,7 @@ bind lgh_sq lgh_sq_chk u_sq_chk (
     .faulted_q               (faulted_q),
     .store_op                (store_op),
     .head_depart             (head_depart),
-    .head_state_q            (head_state_q)
+    .head_state_q            (head_state_q),
+    .split_q                 (split_q),
+    .head_half_q             (head_half_q)
 );

@@ -61,6 +61,24 @@ module lgh_store_pipe_chk
       sp_lp_bypass_sm_o.valid |-> sp_sq_wr_sm_o.valid && sp_lp_bypass_sm_o.sq == sp_sq_wr_sm_o.sq);
 
   // --------------------------------------------------------------------------
+  // Split stores
+  // --------------------------------------------------------------------------
+
+  a_pending_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.second_pending |-> !sp_sq_wr_sm_o.park &&
+      !sp_sq_wr_sm_o.exc.valid && sp_sq_wr_sm_o.split && !sp_sq_wr_sm_o.second);
+
+  a_pending_not_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.second_pending |-> !sp_lp_bypass_sm_o.valid &&
+      !sp_viol_sm_o.valid && !done_sm_i);
+
+  a_second_mask_split_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_sq_wr_sm_o.valid && !sp_sq_wr_sm_o.split |-> sp_sq_wr_sm_o.second_mask == '0);
+
+  // --------------------------------------------------------------------------
   // Completion
   // --------------------------------------------------------------------------
 
