@@ -740,7 +740,7 @@ Parameter          Effect when clear                           Unit built
 STORE_SET_EN       No memory-dependence predictor              No
 PREFETCH_EN        No stride prefetcher                        No
 ECC_EN             No check bits and no ECC registers          No
-MISALIGN_EN        Misaligned accesses fault                   No
+MISALIGN_EN        Misaligned accesses fault                   Yes
 =================  ==========================================  =============
 
 12. Performance

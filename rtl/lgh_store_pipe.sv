@@ -78,7 +78,7 @@ module lgh_store_pipe
     logic       second_pending;
     word_addr_t second_pa;
     byte_mask_t second_mask;
-    vaddr_t     tval;
+    vaddr_t     pass_va;
   } sm_stage_t;
 
   typedef struct packed {
@@ -268,7 +268,7 @@ module lgh_store_pipe
         second_pending: st_q.cross_page && !st_q.second,
         second_pa: '0,
         second_mask: st_q.second_mask,
-        tval: st_q.pass_va
+        pass_va: st_q.pass_va
     };
     if (!st_q.fault && st_q.op != MOP_SFENCE) begin
       if (walked_st) begin
@@ -322,12 +322,12 @@ module lgh_store_pipe
 
   assign live_sm = sm_valid_q & ~flushed(core_sp_flush_valid_i, core_sp_flush_i.sq, sm_q.sq);
   assign writes_sm = sm_q.op inside {MOP_STORE, MOP_AMO, MOP_SC};
-  assign exc_sm = '{valid: sm_q.fault, cause: sm_q.cause, tval: sm_q.tval};
+  assign exc_sm = '{valid: sm_q.fault, cause: sm_q.cause, tval: sm_q.pass_va};
 
   // First pass of a store whose second half is in another page
   assign pending_sm = sm_q.second_pending && !sm_q.fault && !sm_q.miss;
 
-  assign sp_tlb_miss_sm_o = '{valid: live_sm && sm_q.miss, vpn: sm_q.va[VA_W-1:PAGE_OFF_W]};
+  assign sp_tlb_miss_sm_o = '{valid: live_sm && sm_q.miss, vpn: sm_q.pass_va[VA_W-1:PAGE_OFF_W]};
 
   assign sp_sq_wr_sm_o = '{
           valid: live_sm,
@@ -392,7 +392,7 @@ module lgh_store_pipe
       sw_q <= '{
           sq: sm_q.sq,
           rob_id: sm_q.rob_id,
-          va: sm_q.tval,
+          va: sm_q.pass_va,
           fault: sm_q.fault,
           cause: sm_q.cause
       };
