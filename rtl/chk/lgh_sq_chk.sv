@@ -193,10 +193,14 @@ module lgh_sq_chk
 
   a_split_departs_after_second :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_depart && split_q[head_q.idx] |-> head_half_q);
+      head_depart && sq_sb_valid_o && split_q[head_q.idx] |-> head_half_q);
 
+  // The second half may wait for the store buffer, so only its first cycle
+  // is compared with the first half
   a_second_half_follows_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_half_q |-> sq_sb_o.va == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      head_half_q
+  ) |-> sq_sb_o.va == $past(
       sq_sb_o.va
   ) + 1'b1);
 
