@@ -64,6 +64,7 @@ module lgh_ssp_viol
   lq_pos_t            current_pos;
   logic               previous_found;
   lq_pos_t            previous_pos;
+  byte_mask_t [LP_N-1:0] load_mask;
 
   always_comb begin
     current_found  = 1'b0;
@@ -73,11 +74,13 @@ module lgh_ssp_viol
     for (int pipe = LP_N - 1; pipe >= 0; pipe--) begin
       pipe_hit[pipe] = lp_ssp_wb_lw_i[pipe].valid && lp_ssp_wb_lw_i[pipe].outcome == LDO_DONE &&
           lp_ssp_wb_lw_i[pipe].viol_hit;
+      load_mask[pipe] = size_mask(lp_ssp_wb_lw_i[pipe].size, lp_ssp_wb_lw_i[pipe].pa[WORD_OFF_W-1:0]);
       pipe_current[pipe] = sp_ssp_viol_sm_i.valid &&
           at_or_after(lp_ssp_wb_lw_i[pipe].lq, sp_ssp_viol_sm_i.lq_younger) &&
-          lp_ssp_wb_lw_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_ssp_viol_sm_i.pa &&
-          |(size_mask(lp_ssp_wb_lw_i[pipe].size, lp_ssp_wb_lw_i[pipe].pa[WORD_OFF_W-1:0]) &
-            sp_ssp_viol_sm_i.mask);
+          ((lp_ssp_wb_lw_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_ssp_viol_sm_i.pa &&
+            |(load_mask[pipe] & sp_ssp_viol_sm_i.mask)) ||
+           (lp_ssp_wb_lw_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_ssp_viol_sm_i.second_pa &&
+            |(load_mask[pipe] & sp_ssp_viol_sm_i.second_mask)));
       if (pipe_hit[pipe] && pipe_current[pipe]) begin
         current_found = 1'b1;
         current_pos   = lp_ssp_wb_lw_i[pipe].lq;
