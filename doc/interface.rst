@@ -695,31 +695,252 @@ snoop and response-in credits one per cycle from the first cycle after reset.
 10. Error Correction
 ====================
 
-With ``ECC_EN``, every 64-bit data word carries 8 SECDED check bits and every
-tag carries 7. Check bits are examined only on
-valid ways. The behavior on an error is given below.
+With ``ECC_EN`` set, every aligned 64-bit data word carries 8 check bits and
+every tag entry of each of the three tag copies (the update pipe's and one per
+load pipe) carries 7. Both codes are SECDED, and the check bits are held in
+RAMs next to the data they cover. Check bits are examined only on valid ways.
+Poison (section 10.6) is kept in both builds. Every other rule of this section
+applies only with ``ECC_EN`` set.
 
-================================  =============================================
-Error                             Behavior
-================================  =============================================
-Correctable, found by a load      The load is replayed and a scrub rewrites the
-                                  word, after which the load is woken
-Correctable, found by an update   Corrected in line at U3 and written back at
-operation                         U4. A scrub rewrites all three tag copies
-Correctable tag, in the U2 hit    The encoded request tag is compared with each
-decision                          stored codeword, and a distance of at most
-                                  one bit is a hit, so a snoop, drain or atomic
-                                  never misses a line because of a single-bit
-                                  tag error
-Uncorrectable data, S or E line   The line is invalidated and refetched
-Uncorrectable data, M line        The data is poisoned. A load of it takes a
-                                  load access fault, and a snoop or writeback
-                                  sends it with the poison bit set
-Uncorrectable tag, valid way      The way is invalidated and the error
-                                  interrupt is raised
-================================  =============================================
+10.1 Codes
+----------
 
-Every error is logged in ECC_STATUS, ECC_ADDR and ECC_COUNT.
+Both codes are extended Hamming codes. The codeword bits are numbered from
+position 1. The Hamming check bit ``c[i]`` is placed at position 2^i, and the
+data bits fill the remaining positions in ascending order, data bit 0 at
+position 3. ``c[i]`` is the XOR of every data bit whose position has bit i
+set. The last check bit is the XOR of every data bit and every Hamming check
+bit. The two codes are listed below.
+
+=========  ==========  =============  ===============  ========================
+Code       Data bits   Hamming bits   Positions used   Overall parity bit
+=========  ==========  =============  ===============  ========================
+Data       64          ``c[6:0]``     1 to 71          ``c[7]``
+Tag        44          ``c[5:0]``     1 to 50          ``c[6]``
+=========  ==========  =============  ===============  ========================
+
+The syndrome is 8 bits. Its low bits (6:0 for data, 5:0 for tag) are the XOR
+of the stored Hamming check bits with those computed from the stored data,
+which is the position of a single flipped bit. Bit 7 is set when the overall
+parity of the stored codeword fails. The syndrome classifies a read as listed
+below.
+
+==================================  ===========================================
+Syndrome                            Class
+==================================  ===========================================
+0                                   Clean
+Bit 7 set, low bits 0               Correctable, the parity bit flipped
+Bit 7 set, low bits a used          Correctable, the bit at that position
+position                            flipped
+Bit 7 set, low bits beyond the      Uncorrectable
+used positions
+Bit 7 clear, low bits not 0         Uncorrectable
+==================================  ===========================================
+
+10.2 Normal operation
+---------------------
+
+The update pipe encodes every tag and word that it writes. An operation that
+stores only part of a word reads the whole word in U2, merges the store into
+the corrected word and writes the whole word with new check bits.
+
+A load checks the tags of its own copy in LM and the word it reads in LW, and
+a hit still returns its result 4 cycles after issue. A load checks the word
+only when it takes at least one byte from the array. An operation of the
+update pipe checks the tags of the update pipe's copy in U1 and the words it
+reads in U2, and corrects them in U3.
+
+Every tag compare tolerates one flipped bit. The looked-up tag is encoded, and
+a valid way whose stored 51-bit codeword differs from it in at most one bit is
+a hit. Two valid ways can never both be near, because the code has a distance
+of four. A snoop, drain, atomic or install therefore never misses a line it
+holds because of a single-bit tag error, and a load never sends a Get for a
+line already held for that reason.
+
+10.3 Errors found by loads
+--------------------------
+
+A load never corrects data and never logs an error. It asks for a scrub of the
+set and way (section 10.4), and unless it completes as listed below it is
+parked and replayed after a scrub completes. Its result is delayed and not
+otherwise affected.
+
+====================================  =========================================
+Found in LM or LW                     Load
+====================================  =========================================
+Tag at distance one in the hit way    Completes as a hit and asks for a scrub
+Correctable word                      Parked, asks for a scrub
+Uncorrectable word                    Parked, asks for a scrub
+Tag error in another valid way, and   Completes as a hit and asks for a scrub
+a hit
+Tag error in a valid way, and no hit  Parked, asks for a scrub, sends no Get
+====================================  =========================================
+
+After the scrub, the replay finds the word corrected, the line refetched or the
+line poisoned, and completes, misses or faults accordingly. A load that takes
+bytes from a poisoned line faults (section 10.6) whatever the check finds.
+
+10.4 Scrubs
+-----------
+
+A scrub repairs one way of one set. Requests come from the load pipes and from
+update-pipe operations that leave an error behind. They wait in a scrub queue
+of 4 entries. A request for a set and way that is already queued is merged
+into that entry, so repeated errors in one line cost one scrub. A request that
+finds the queue full is dropped. Its load is still woken by the next scrub to
+complete, replays and asks again.
+
+The update pipe takes scrubs below SB drains and above prefetch requests. A
+scrub reserves a writeback entry and a Put credit in U0 like an install, and
+it reads the update pipe's tag copy and all eight words of the way. It then
+does what the table gives, in U4.
+
+====================================  =========================================
+Found by the scrub                    Action
+====================================  =========================================
+Way invalid                           Nothing
+Tag of the update pipe's copy clean   The tag is written again to all three
+or correctable                        copies with new check bits
+Tag of the update pipe's copy         The way is invalidated in every copy,
+uncorrectable                         with no Put (section 10.7)
+Correctable word                      The corrected word is written back
+Uncorrectable word, line in S or E    The line is evicted with PutS or PutE,
+                                      and the invalidation is broadcast for
+                                      the ordering rules
+Uncorrectable word, line in M         The line is poisoned and stays in M
+====================================  =========================================
+
+A scrub completes in U4 in every case, including a dropped line. Completion
+wakes every load parked for a scrub, in either load pipe. While CONTROL bit 2
+(scrub enable) is clear, no scrub is started, requests are still queued, and a
+load parked for a scrub waits until the bit is set again.
+
+10.5 Errors found by update-pipe operations
+-------------------------------------------
+
+Snoops, atomics, installs and drains correct in line. A correctable word is
+used corrected, and when the line stays valid in its way the corrected word is
+written back in the same U4 write. A correctable tag in the update pipe's copy
+is used corrected and a scrub is asked for, which rewrites all three copies.
+The outcome of an uncorrectable error depends on the operation, as the table
+gives.
+
+====================================  =========================================
+Uncorrectable error found by          Outcome
+====================================  =========================================
+FwdGetS or FwdGetM with data          SnoopData carries poison on both beats.
+                                      A line left in S is poisoned, and a
+                                      scrub is asked for
+AMO or LR reading the word            Not performed, nothing is written, and
+                                      the operation faults with a store/AMO
+                                      access fault (AMO) or a load access
+                                      fault (LR). A scrub is asked for
+Drain or SC merging into the word     The store is performed, and the line is
+                                      poisoned and becomes M
+Eviction of a dirty victim            WbData carries poison on both beats
+Tag of a valid way, update pipe's     The way counts as not matching and is
+copy                                  not chosen as a victim. A scrub is asked
+                                      for, which invalidates it
+====================================  =========================================
+
+An install that writes a way whose tag is uncorrectable overwrites it, and
+the loss of that way is logged like the scrub's invalidation.
+
+10.6 Poison
+-----------
+
+Poison is kept per line in flops next to the coherence state, in both builds.
+A line is poisoned when it is installed from a Data response with the poison
+bit set on either beat, and, with ``ECC_EN``, when an uncorrectable error in
+it is handled as in sections 10.4 and 10.5. The flag is cleared only when the
+way is installed again. Its effects are listed below.
+
+====================================  =========================================
+Operation on a poisoned line          Effect
+====================================  =========================================
+Load taking a byte from the array     Load access fault (code 5), ``tval`` the
+                                      effective address
+Load reading the fill buffer of a     Load access fault (code 5)
+poisoned fill
+Load served entirely by forwarding    No effect
+Store                                 Performed, and the line stays poisoned
+AMO, LR or SC                         Not performed, nothing is written, and
+                                      it faults with a load access fault (LR)
+                                      or a store/AMO access fault (AMO, SC)
+SnoopData or WbData                   Poison set on both beats
+====================================  =========================================
+
+A poisoned fill is never installed as clean data, so this holds for the
+minimal build as well.
+
+10.7 Ways lost to tag errors
+----------------------------
+
+A way invalidated for an uncorrectable tag sends no Put, because its line
+address is unknown. The home still records the block as holding that line. A
+later snoop to it is answered as for a line not held, with InvAck for Inv and
+SnoopAck for FwdGetS and FwdGetM. A later miss to it sends a Get. With
+``ECC_EN`` the home must serve a Get from a block that it records as holding
+the line as if the block held nothing, and it must take data from memory when
+the recorded owner answers SnoopAck. Data of a line that was in M is lost, and
+the error interrupt reports it.
+
+10.8 Logging
+------------
+
+Only the update pipe logs, once per operation that finds an error. An error
+found by a load is logged by the scrub that repairs it, and an error in a load
+pipe's tag copy is logged with the syndrome and array that the load reported.
+The effect of one operation on the registers of section 8 is listed below.
+
+====================================  =========================================
+Operation found                       Registers
+====================================  =========================================
+At least one correctable error        ECC_STATUS bit 0, ECC_COUNT plus 1
+At least one uncorrectable error in   ECC_STATUS bit 1, ECC_UCOUNT plus 1
+data or tag
+A way invalidated or overwritten for  ECC_STATUS bits 1 and 2
+an uncorrectable tag
+A line poisoned (fill or error)       ECC_STATUS bit 3
+====================================  =========================================
+
+When ECC_STATUS reads 0 before the operation, ECC_ADDR and ECC_INFO record its
+first error. The order is the update pipe's tag, then a load pipe's tag, then
+the words in address order, then the poisoned fill. ECC_ADDR is the physical
+address of the word (bits 2:0 zero) for a data error and the line address
+(bits 5:0 zero) for a tag error and a poisoned fill. A tag address is built
+from the corrected tag, or from the stored tag bits when uncorrectable.
+ECC_INFO holds the array (0 data, 1 to 3 tag copies as in section 8), the way
+and the syndrome (0 for a poisoned fill). ECC_STATUS bits 1 and 2 raise
+``lsu_irq_error_o`` while CONTROL bit 3 is set, and writing 1 to them clears
+it.
+
+10.9 Error injection
+--------------------
+
+A write to ECC_INJECT with bit 0 set arms one injection into the array named
+by bits 2:1. The next write into that array takes it, and then bit 0 reads 0.
+The flips are applied by XOR to the value as written, after encoding, so the
+array holds a codeword with exactly the chosen bits inverted. The injection
+stays armed until a write of that array occurs. Writing ECC_INJECT with bit 0
+clear disarms it. The writes that take an injection are listed below.
+
+======================  =======================================================
+Array                   Write and flips
+======================  =======================================================
+0, data                 Any U4 write of one or more data words (install, drain,
+                        AMO, SC, write-back of a corrected word). The lowest
+                        addressed word written takes ECC_FLIP on its 64 data
+                        bits and ECC_INJECT bits 15:8 on its 8 check bits
+1 to 3, tag copies      Any U4 tag write (install, scrub). Only the selected
+                        copy takes ECC_FLIP bits 43:0 on the tag and ECC_INJECT
+                        bits 14:8 on its 7 check bits. Bit 15 is ignored
+======================  =======================================================
+
+A flip with both masks zero writes a clean codeword. One set bit in either
+mask gives a correctable error, and two set bits an uncorrectable one. A
+store drain of a single byte writes the whole word, so a test can place an
+error in any word by arming an injection and storing to that word.
 
 11. Build Options
 =================
