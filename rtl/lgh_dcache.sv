@@ -5,7 +5,9 @@
 
 module lgh_dcache
   import lgh_pkg::*;
-(
+#(
+    parameter bit ECC_EN = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -20,17 +22,26 @@ module lgh_dcache
     output dc_up_tag_t  dc_up_tag_u1_o,
     input  up_dc_rd_t   up_dc_data_rd_u1_i,
     output line_data_t  dc_up_data_u2_o,
+    output line_check_t dc_up_check_u2_o,
     input  up_dc_wr_t   up_dc_wr_u4_i,
-    input  plru_touch_t up_dc_touch_u4_i
+    input  plru_touch_t up_dc_touch_u4_i,
+
+    // Error injection
+    input  ecc_inject_t regs_dc_inject_i,
+    output logic        dc_regs_inject_used_o
 );
 
   // verilog_format: off
   localparam int unsigned TAG_COPIES = LP_N + 1;
   localparam int unsigned UP_COPY    = LP_N;
-  localparam int unsigned TAG_ROW_W  = WAYS * TAG_W;
+  localparam int unsigned TAG_CHK_W  = ECC_EN ? ECC_TAG_CHK_W : 0;
+  localparam int unsigned TAG_ENTRY_W = TAG_W + TAG_CHK_W;
+  localparam int unsigned TAG_ROW_W  = WAYS * TAG_ENTRY_W;
+  localparam int unsigned CHECK_ROW_W = WAYS * ECC_DATA_CHK_W;
   // verilog_format: on
 
   typedef logic [TAG_ROW_W-1:0] tag_row_t;
+  typedef logic [TAG_ENTRY_W-1:0] tag_entry_t;
   typedef logic [PLRU_W-1:0] plru_t;
 
   // Bank arbitration
@@ -52,6 +63,17 @@ module lgh_dcache
   tag_row_t   [TAG_COPIES-1:0]                      tag_rd_row;
   logic                                             tag_wr_en;
   tag_row_t                                         tag_wr_mask;
+  tag_entry_t [TAG_COPIES-1:0]                      tag_wr_entry;
+
+  // Check bits and injection
+  way_data_check_t [BANKS-1:0]                      bank_rd_check;
+  line_check_t                                      wr_check;
+  line_data_t                                       wr_data;
+  tag_check_t                                       wr_tag_check;
+  logic       [     BANKS-1:0]                      bank_written;
+  logic       [     BANKS-1:0]                      inject_bank;
+  logic                                             inject_data;
+  logic       [TAG_COPIES-1:0]                      inject_tag;
 
   // Read registers
   set_idx_t   [      LP_N-1:0]                      lp_set_q;
@@ -62,6 +84,7 @@ module lgh_dcache
 
   // State and pseudo-LRU flops
   coh_state_e [      SETS-1:0][ WAYS-1:0]           state_q;
+  logic       [      SETS-1:0][ WAYS-1:0]           poison_q;
   plru_t      [      SETS-1:0]                      plru_q;
   plru_t      [      SETS-1:0]                      plru_d;
   logic       [      SETS-1:0]                      plru_en;
@@ -131,6 +154,83 @@ module lgh_dcache
   end
 
   // --------------------------------------------------------------------------
+  // Write encode and injection
+  // --------------------------------------------------------------------------
+
+  // The armed flips go to the lowest word of the first data write, or to one
+  // tag copy of the first tag write, after encoding.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_written[bank] = |up_dc_wr_u4_i.data_we[bank*WORD_BYTES+:WORD_BYTES];
+    end
+    inject_data = ECC_EN && regs_dc_inject_i.arm && (regs_dc_inject_i.array == ECC_ARR_DATA) &&
+        up_dc_wr_u4_i.valid && (|bank_written);
+    inject_bank = '0;
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (bank_written[bank]) begin
+        inject_bank = '0;
+        inject_bank[bank] = inject_data;
+      end
+    end
+
+    inject_tag = '0;
+    if (ECC_EN && regs_dc_inject_i.arm && tag_wr_en) begin
+      case (regs_dc_inject_i.array)
+        ECC_ARR_TAG_UP:  inject_tag[UP_COPY] = 1'b1;
+        ECC_ARR_TAG_LP0: inject_tag[0] = 1'b1;
+        ECC_ARR_TAG_LP1: inject_tag[1] = 1'b1;
+        default:         inject_tag = '0;
+      endcase
+    end
+  end
+
+  assign dc_regs_inject_used_o = inject_data || (|inject_tag);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_encode
+    word_check_t word_check;
+
+    if (ECC_EN) begin : g_ecc
+      lgh_ecc_enc #(
+          .DATA_W(XLEN)
+      ) u_enc (
+          .data_i (up_dc_wr_u4_i.data[bank*XLEN+:XLEN]),
+          .check_o(word_check)
+      );
+    end else begin : g_plain
+      assign word_check = '0;
+    end
+
+    assign wr_data[bank*XLEN+:XLEN] = up_dc_wr_u4_i.data[bank*XLEN+:XLEN] ^
+        (inject_bank[bank] ? regs_dc_inject_i.flip : '0);
+    assign wr_check[bank] = word_check ^ (inject_bank[bank] ? regs_dc_inject_i.check_flip : '0);
+  end
+
+  if (ECC_EN) begin : g_tag_encode
+    lgh_ecc_enc #(
+        .DATA_W(TAG_W)
+    ) u_enc (
+        .data_i (up_dc_wr_u4_i.tag),
+        .check_o(wr_tag_check)
+    );
+  end else begin : g_tag_plain
+    assign wr_tag_check = '0;
+  end
+
+  always_comb begin
+    for (int copy = 0; copy < TAG_COPIES; copy++) begin
+      tag_wr_entry[copy] = tag_entry_t'(up_dc_wr_u4_i.tag);
+      if (ECC_EN) begin
+        tag_wr_entry[copy] = tag_entry_t'({up_dc_wr_u4_i.tag, wr_tag_check});
+        if (inject_tag[copy]) begin
+          tag_wr_entry[copy] = tag_wr_entry[copy] ^ tag_entry_t'({
+            regs_dc_inject_i.flip[TAG_W-1:0], regs_dc_inject_i.check_flip[ECC_TAG_CHK_W-1:0]
+          });
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Data banks
   // --------------------------------------------------------------------------
 
@@ -147,8 +247,40 @@ module lgh_dcache
           .wr_en_i  (bank_wr_en[bank][way]),
           .wr_addr_i(up_dc_wr_u4_i.set),
           .wr_mask_i(bank_wr_mask[bank]),
-          .wr_data_i(up_dc_wr_u4_i.data[bank*XLEN+:XLEN])
+          .wr_data_i(wr_data[bank*XLEN+:XLEN])
       );
+    end
+
+    if (ECC_EN) begin : g_check
+      logic [CHECK_ROW_W-1:0] check_wr_mask;
+
+      always_comb begin
+        for (int way = 0; way < WAYS; way++) begin
+          check_wr_mask[way*ECC_DATA_CHK_W+:ECC_DATA_CHK_W] = {ECC_DATA_CHK_W{bank_wr_en[bank][way]}};
+        end
+      end
+
+      lgh_ram_1r1w #(
+          .DEPTH(SETS),
+          .WIDTH(CHECK_ROW_W)
+      ) u_check (
+          .clk_i    (clk_i),
+          .rd_en_i  (|bank_rd_en[bank]),
+          .rd_addr_i(bank_set[bank]),
+          .rd_data_o(bank_rd_check[bank]),
+          .wr_en_i  (|bank_wr_en[bank]),
+          .wr_addr_i(up_dc_wr_u4_i.set),
+          .wr_mask_i(check_wr_mask),
+          .wr_data_i({WAYS{wr_check[bank]}})
+      );
+    end else begin : g_no_check
+      assign bank_rd_check[bank] = '0;
+
+      // Without ECC the encoded check bits have no RAM to go to
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_check;
+      assign unused_check = ^wr_check[bank];
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   end
 
@@ -166,7 +298,7 @@ module lgh_dcache
 
     tag_wr_en                                   = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we;
     tag_wr_mask                                 = '0;
-    tag_wr_mask[up_dc_wr_u4_i.way*TAG_W+:TAG_W] = '1;
+    tag_wr_mask[up_dc_wr_u4_i.way*TAG_ENTRY_W+:TAG_ENTRY_W] = '1;
   end
 
   for (genvar copy = 0; copy < TAG_COPIES; copy++) begin : g_tag
@@ -181,7 +313,7 @@ module lgh_dcache
         .wr_en_i  (tag_wr_en),
         .wr_addr_i(up_dc_wr_u4_i.set),
         .wr_mask_i(tag_wr_mask),
-        .wr_data_i({WAYS{up_dc_wr_u4_i.tag}})
+        .wr_data_i({WAYS{tag_wr_entry[copy]}})
     );
   end
 
@@ -228,9 +360,17 @@ module lgh_dcache
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       for (int way = 0; way < WAYS; way++) begin
-        dc_lp_rd_lt_o[pipe].tag[way]   = tag_rd_row[pipe][way*TAG_W+:TAG_W];
+        dc_lp_rd_lt_o[pipe].tag[way] =
+            tag_rd_row[pipe][way*TAG_ENTRY_W+TAG_CHK_W+:TAG_W];
         dc_lp_rd_lt_o[pipe].state[way] = state_q[lp_set_q[pipe]][way];
-        dc_lp_rd_lt_o[pipe].data[way]  = bank_rd_data[lp_bank_q[pipe]][way];
+        dc_lp_rd_lt_o[pipe].data[way] = bank_rd_data[lp_bank_q[pipe]][way];
+        dc_lp_rd_lt_o[pipe].tag_check[way] = '0;
+        if (ECC_EN) begin
+          dc_lp_rd_lt_o[pipe].tag_check[way] =
+              tag_check_t'(tag_rd_row[pipe][way*TAG_ENTRY_W+:TAG_ENTRY_W]);
+        end
+        dc_lp_rd_lt_o[pipe].data_check[way] = bank_rd_check[lp_bank_q[pipe]][way];
+        dc_lp_rd_lt_o[pipe].poison[way] = poison_q[lp_set_q[pipe]][way];
       end
       dc_lp_rd_lt_o[pipe].collide = lp_collide_q[pipe] ||
           write_hits(lp_set_q[pipe], lp_bank_q[pipe]);
@@ -243,13 +383,20 @@ module lgh_dcache
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      dc_up_tag_u1_o.tag[way]   = tag_rd_row[UP_COPY][way*TAG_W+:TAG_W];
+      dc_up_tag_u1_o.tag[way] = tag_rd_row[UP_COPY][way*TAG_ENTRY_W+TAG_CHK_W+:TAG_W];
       dc_up_tag_u1_o.state[way] = state_q[up_tag_set_q][way];
+      dc_up_tag_u1_o.check[way] = '0;
+      if (ECC_EN) begin
+        dc_up_tag_u1_o.check[way] =
+            tag_check_t'(tag_rd_row[UP_COPY][way*TAG_ENTRY_W+:TAG_ENTRY_W]);
+      end
+      dc_up_tag_u1_o.poison[way] = poison_q[up_tag_set_q][way];
     end
     dc_up_tag_u1_o.plru = plru_q[up_tag_set_q];
 
     for (int bank = 0; bank < BANKS; bank++) begin
       dc_up_data_u2_o[bank*XLEN+:XLEN] = bank_rd_data[bank][up_data_way_q];
+      dc_up_check_u2_o[bank] = bank_rd_check[bank][up_data_way_q];
     end
   end
 
@@ -262,6 +409,15 @@ module lgh_dcache
       state_q <= {(SETS * WAYS) {COH_I}};
     end else if (up_dc_wr_u4_i.valid && up_dc_wr_u4_i.state_we) begin
       state_q[up_dc_wr_u4_i.set][up_dc_wr_u4_i.way] <= up_dc_wr_u4_i.state;
+    end
+  end
+
+  // Poison, kept in both builds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_q <= '0;
+    end else if (up_dc_wr_u4_i.valid && up_dc_wr_u4_i.poison_we) begin
+      poison_q[up_dc_wr_u4_i.set][up_dc_wr_u4_i.way] <= up_dc_wr_u4_i.poison;
     end
   end
 

@@ -5,7 +5,10 @@
 
 module lgh_load_pipe
   import lgh_pkg::*;
-(
+#(
+    parameter bit         ECC_EN    = 1'b1,
+    parameter ecc_array_e ECC_ARRAY = ECC_ARR_TAG_LP0
+) (
     input logic clk_i,
     // The bound checker also reads the reset in its disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -54,6 +57,10 @@ module lgh_load_pipe
     input  mshr_lp_rsp_t mshr_lp_rsp_lw_i,
     output lp_fill_rd_t  lp_mshr_fill_rd_lm_o,
     input  xlen_t        mshr_lp_fill_data_lm_i,
+    input  logic         mshr_lp_fill_poison_lm_i,
+
+    // Scrub request
+    output ecc_scrub_req_t lp_up_scrub_o,
 
     // Writeback and result
     output lp_lq_wb_t  lp_lq_wb_lw_o,
@@ -331,6 +338,8 @@ module lgh_load_pipe
 
   logic                lm_live;
   logic                lm_pa_valid;
+  logic     [WAYS-1:0] ecc_lm_near;
+  logic                ecc_lm_tag_park;
   logic     [WAYS-1:0] lm_way_hit;
   way_idx_t            lm_way;
   logic                lm_hit;
@@ -347,7 +356,8 @@ module lgh_load_pipe
     lm_way        = '0;
     lm_cache_data = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      lm_way_hit[way] = (lm_state_q[way] != COH_I) && (lm_tag_q[way] == lm_pa_q[PA_W-1:PAGE_OFF_W]);
+      lm_way_hit[way] = ((lm_state_q[way] != COH_I) &&
+          (lm_tag_q[way] == lm_pa_q[PA_W-1:PAGE_OFF_W])) || ecc_lm_near[way];
       if (lm_way_hit[way]) begin
         lm_way        = way_idx_t'(way);
         lm_cache_data = lm_cache_data | lm_data_q[way];
@@ -401,6 +411,9 @@ module lgh_load_pipe
       lm_ctl.park     = 1'b1;
       lm_ctl.wake     = WAKE_WALK;
       lm_ctl.wake_tag = tlb_lp_miss_lm_i.granted ? 6'(tlb_lp_miss_lm_i.slot) : WAKE_TAG_ANY;
+    end else if (ecc_lm_tag_park && lm_pa_valid && !lm_q.fill && !lm_q.park) begin
+      lm_ctl.park = 1'b1;
+      lm_ctl.wake = WAKE_SCRUB;
     end
   end
 
@@ -462,6 +475,8 @@ module lgh_load_pipe
   logic       lw_fwd_replay;
   logic       lw_miss;
   lp_lq_wb_t  lw_wb;
+  logic       ecc_lw_park;
+  logic       ecc_lw_fault;
 
   assign lw_live = lw_valid_q && !(flush_valid && at_or_after(lw_q.lq, flush_lq));
 
@@ -546,10 +561,43 @@ module lgh_load_pipe
       end else begin
         lw_wb.wake = WAKE_MSHR_FREE;
       end
+    end else if (ecc_lw_fault) begin
+      lw_wb.outcome = LDO_FAULT;
+    end else if (ecc_lw_park) begin
+      lw_wb.outcome = LDO_PARK;
+      lw_wb.wake    = WAKE_SCRUB;
     end
   end
 
   assign lp_lq_wb_lw_o = lw_wb;
+
+  // Tag near match, data check and poison
+  lgh_load_pipe_ecc #(
+      .ECC_EN(ECC_EN),
+      .ARRAY (ECC_ARRAY)
+  ) u_ecc (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .lt_valid_i              (lt_valid_q),
+      .dc_lp_rd_lt_i           (dc_lp_rd_lt_i),
+      .lm_valid_i              (lm_valid_q),
+      .lm_tag_i                (lm_tag_q),
+      .lm_state_i              (lm_state_q),
+      .lm_pa_tag_i             (lm_pa_q[PA_W-1:PAGE_OFF_W]),
+      .lm_way_hit_i            (lm_way_hit),
+      .mshr_lp_fill_poison_lm_i(mshr_lp_fill_poison_lm_i),
+      .ecc_lm_near_o           (ecc_lm_near),
+      .ecc_lm_tag_park_o       (ecc_lm_tag_park),
+      .lw_valid_i              (lw_live),
+      .lw_data_i               (lw_data_q),
+      .lw_hit_i                (lw_hit_q),
+      .lw_fill_i               (lw_q.fill),
+      .lw_uncovered_i          (lw_uncovered),
+      .lw_set_i                (lw_pa_q[LINE_OFF_W+:SET_W]),
+      .ecc_lw_park_o           (ecc_lw_park),
+      .ecc_lw_fault_o          (ecc_lw_fault),
+      .lp_up_scrub_o           (lp_up_scrub_o)
+  );
 
   // Result register
   logic       result_valid_q;
@@ -571,6 +619,9 @@ module lgh_load_pipe
       result_q.lq     <= lw_q.lq;
       result_q.data   <= lw_q.exc.valid ? '0 : lw_value;
       result_q.exc    <= lw_q.exc;
+      if (ecc_lw_fault && !lw_q.exc.valid) begin
+        result_q.exc <= '{valid: 1'b1, cause: CAUSE_LD_ACCESS, tval: lw_q.va};
+      end
     end
   end
 

@@ -41,6 +41,7 @@ module lgh_lq
     input mshr_event_t mshr_lq_retire_i,
     input logic        coh_lq_wb_retire_i,
     input up_sb_done_t up_lq_drain_done_u4_i,
+    input logic        up_lq_scrub_done_u4_i,
     input sq_order_t   sq_lq_order_i,
     input logic        sq_lq_ord_done_i,
 
@@ -74,6 +75,7 @@ module lgh_lq
     sq_pos_t   store_addr_sq;
     logic      drain;
     logic      order;
+    logic      scrub;
   } wake_events_t;
 
   function automatic logic wake_hit(wake_e wake, wake_tag_t tag, wake_events_t source);
@@ -86,9 +88,7 @@ module lgh_lq
       WAKE_STORE_DATA: return source.store_data && (tag == wake_tag_t'(source.store_data_sq.idx));
       WAKE_STORE_ADDR: return source.store_addr && (tag == wake_tag_t'(source.store_addr_sq.idx));
       WAKE_DRAIN: return source.drain;
-      // No scrub-done event reaches the queue, so a scrub waiter retries at
-      // once and parks again while the error is still in the array.
-      WAKE_SCRUB: return 1'b1;
+      WAKE_SCRUB: return source.scrub;
       default: return source.order;
     endcase
   endfunction
@@ -254,6 +254,7 @@ module lgh_lq
     events.store_addr_sq = sp_lq_addr_sm_i.sq;
     events.drain         = up_lq_drain_done_u4_i.valid;
     events.order         = sq_lq_ord_done_i;
+    events.scrub         = up_lq_scrub_done_u4_i;
   end
 
   // A parking load also counts the events of the two previous cycles, because

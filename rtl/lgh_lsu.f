@@ -1,8 +1,12 @@
 rtl/lgh_pkg.sv
 rtl/lgh_ram_1r1w.sv
+rtl/lgh_ecc_enc.sv
+rtl/lgh_ecc_dec.sv
+rtl/lgh_ecc_scrub.sv
 rtl/lgh_agu.sv
 rtl/lgh_dtlb_walk.sv
 rtl/lgh_dtlb.sv
+rtl/lgh_load_pipe_ecc.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
 rtl/lgh_lq.sv

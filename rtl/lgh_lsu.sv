@@ -176,6 +176,10 @@ module lgh_lsu
   dc_up_tag_t  dc_up_tag_u1;
   up_dc_rd_t   up_dc_data_rd_u1;
   line_data_t  dc_up_data_u2;
+  line_check_t                  dc_up_check_u2;
+  ecc_scrub_req_t [LP_N-1:0]    lp_up_scrub;
+  logic                         up_lq_scrub_done_u4;
+  logic         [LP_N-1:0]      mshr_lp_fill_poison_lm;
   up_dc_wr_t   up_dc_wr_u4;
   plru_touch_t up_dc_touch_u4;
 
@@ -253,6 +257,7 @@ module lgh_lsu
       .mshr_lq_retire_i      (mshr_lq_retire),
       .coh_lq_wb_retire_i    (coh_wb_retire),
       .up_lq_drain_done_u4_i (up_sb_done_u4),
+      .up_lq_scrub_done_u4_i (up_lq_scrub_done_u4),
       .sq_lq_order_i         (sq_lq_order),
       .sq_lq_ord_done_i      (lsu_core_ord_done_valid_o),
       .lq_mshr_free_o        (lq_mshr_free),
@@ -340,7 +345,10 @@ module lgh_lsu
   // --------------------------------------------------------------------------
 
   for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_lp
-    lgh_load_pipe u_lp (
+    lgh_load_pipe #(
+        .ECC_EN   (ECC_EN),
+        .ECC_ARRAY((pipe == 0) ? ECC_ARR_TAG_LP0 : ECC_ARR_TAG_LP1)
+    ) u_lp (
         .clk_i                  (clk_i),
         .rst_ni                 (rst_ni),
         .core_lp_flush_valid_i  (core_lsu_flush_valid_i),
@@ -372,6 +380,8 @@ module lgh_lsu
         .mshr_lp_rsp_lw_i       (mshr_lp_rsp_lw[pipe]),
         .lp_mshr_fill_rd_lm_o   (lp_mshr_fill_rd_lm[pipe]),
         .mshr_lp_fill_data_lm_i (mshr_lp_fill_data_lm[pipe]),
+        .mshr_lp_fill_poison_lm_i(mshr_lp_fill_poison_lm[pipe]),
+        .lp_up_scrub_o          (lp_up_scrub[pipe]),
         .lp_lq_wb_lw_o          (lp_lq_wb_lw[pipe]),
         .lp_core_result_valid_o (lsu_core_ld_result_valid_o[pipe]),
         .lp_core_result_o       (lsu_core_ld_result_o[pipe])
@@ -436,7 +446,9 @@ module lgh_lsu
   // Cache arrays
   // --------------------------------------------------------------------------
 
-  lgh_dcache u_dc (
+  lgh_dcache #(
+      .ECC_EN(ECC_EN)
+  ) u_dc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .lp_dc_req_la_i    (lp_dc_req_la),
@@ -447,15 +459,20 @@ module lgh_lsu
       .dc_up_tag_u1_o    (dc_up_tag_u1),
       .up_dc_data_rd_u1_i(up_dc_data_rd_u1),
       .dc_up_data_u2_o   (dc_up_data_u2),
+      .dc_up_check_u2_o  (dc_up_check_u2),
       .up_dc_wr_u4_i     (up_dc_wr_u4),
-      .up_dc_touch_u4_i  (up_dc_touch_u4)
+      .up_dc_touch_u4_i  (up_dc_touch_u4),
+      .regs_dc_inject_i  (regs_ecc_inject),
+      .dc_regs_inject_used_o(ecc_regs_inject_used)
   );
 
   // --------------------------------------------------------------------------
   // Update pipe
   // --------------------------------------------------------------------------
 
-  lgh_update_pipe u_up (
+  lgh_update_pipe #(
+      .ECC_EN(ECC_EN)
+  ) u_up (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .coh_up_snp_valid_i     (coh_up_snp_valid),
@@ -494,7 +511,12 @@ module lgh_lsu
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
       .dc_up_data_u2_i        (dc_up_data_u2),
       .up_dc_wr_u4_o          (up_dc_wr_u4),
-      .up_dc_touch_u4_o       (up_dc_touch_u4)
+      .up_dc_touch_u4_o       (up_dc_touch_u4),
+      .dc_up_check_u2_i       (dc_up_check_u2),
+      .regs_up_scrub_en_i     (regs_ctrl.scrub_en),
+      .lp_up_scrub_i          (lp_up_scrub),
+      .up_lq_scrub_done_u4_o  (up_lq_scrub_done_u4),
+      .up_regs_event_u4_o     (ecc_regs_event[0])
   );
 
   // --------------------------------------------------------------------------
@@ -532,6 +554,7 @@ module lgh_lsu
       .mshr_lp_rsp_lw_o       (mshr_lp_rsp_lw),
       .lp_mshr_fill_rd_lm_i   (lp_mshr_fill_rd_lm),
       .mshr_lp_fill_data_lm_o (mshr_lp_fill_data_lm),
+      .mshr_lp_fill_poison_lm_o(mshr_lp_fill_poison_lm),
       .sb_mshr_req_valid_i    (sb_mshr_req_valid),
       .sb_mshr_req_i          (sb_mshr_req),
       .mshr_sb_req_ready_o    (mshr_sb_req_ready),
@@ -629,8 +652,7 @@ module lgh_lsu
   );
 
   // Optional units not built report no events
-  assign ecc_regs_event       = '0;
-  assign ecc_regs_inject_used = 1'b0;
+  assign ecc_regs_event[ECC_SRC_N-1:1] = '0;
   assign ssp_regs_stat        = '0;
   assign pf_regs_stat         = '0;
 

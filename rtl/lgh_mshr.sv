@@ -14,6 +14,7 @@ module lgh_mshr
     output mshr_lp_rsp_t [LP_N-1:0] mshr_lp_rsp_lw_o,
     input  lp_fill_rd_t  [LP_N-1:0] lp_mshr_fill_rd_lm_i,
     output xlen_t        [LP_N-1:0] mshr_lp_fill_data_lm_o,
+    output logic         [LP_N-1:0] mshr_lp_fill_poison_lm_o,
 
     // Store buffer and atomics
     input  logic         sb_mshr_req_valid_i,
@@ -483,6 +484,7 @@ module lgh_mshr
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       mshr_lp_fill_data_lm_o[pipe] =
           fill_q[lp_mshr_fill_rd_lm_i[pipe].mshr][lp_mshr_fill_rd_lm_i[pipe].bank*XLEN+:XLEN];
+      mshr_lp_fill_poison_lm_o[pipe] = poison_q[lp_mshr_fill_rd_lm_i[pipe].mshr];
     end
   end
 

@@ -573,6 +573,9 @@ package lgh_pkg;
     logic [WAYS-1:0][1:0]       state;
     logic [WAYS-1:0][XLEN-1:0]  data;
     logic                       collide;
+    logic [WAYS-1:0][ECC_TAG_CHK_W-1:0]  tag_check;
+    logic [WAYS-1:0][ECC_DATA_CHK_W-1:0] data_check;
+    logic [WAYS-1:0]                     poison;
   } dc_lp_rd_t;
 
   // Per-load record read from the load queue in LA
@@ -884,6 +887,8 @@ package lgh_pkg;
     coh_state_e state;
     line_mask_t data_we;
     line_data_t data;
+    logic       poison_we;
+    logic       poison;
   } up_dc_wr_t;
 
   typedef struct packed {
@@ -908,6 +913,8 @@ package lgh_pkg;
     logic [WAYS-1:0][TAG_W-1:0] tag;
     logic [WAYS-1:0][1:0]       state;
     logic [PLRU_W-1:0]          plru;
+    logic [WAYS-1:0][ECC_TAG_CHK_W-1:0] check;
+    logic [WAYS-1:0]                    poison;
   } dc_up_tag_t;
 
   // Lines with an Upgrade outstanding, barred from eviction
@@ -926,7 +933,45 @@ package lgh_pkg;
   // Internal: ECC
   // --------------------------------------------------------------------------
 
-  // (reserved)
+  localparam int unsigned ECC_TAG_CW_W = TAG_W + ECC_TAG_CHK_W;
+  localparam int unsigned SCRUB_N      = 4;
+
+  typedef logic [ECC_TAG_CHK_W-1:0]               tag_check_t;
+  typedef logic [ECC_DATA_CHK_W-1:0]              word_check_t;
+  typedef logic [BANKS-1:0][ECC_DATA_CHK_W-1:0]   line_check_t;
+  typedef logic [WAYS-1:0][ECC_TAG_CHK_W-1:0]     way_tag_check_t;
+  typedef logic [WAYS-1:0][ECC_DATA_CHK_W-1:0]    way_data_check_t;
+
+  // Scrub of one way, asked for by a load pipe or the update pipe
+  typedef struct packed {
+    logic                 valid;
+    set_idx_t             set;
+    way_idx_t             way;
+    logic                 tag_error;
+    ecc_array_e           array;
+    logic [ECC_SYN_W-1:0] syndrome;
+  } ecc_scrub_req_t;
+
+  // Hamming check bits needed for a data width, parity bit excluded
+  function automatic int unsigned ecc_hamming_w(int unsigned data_w);
+    int unsigned width;
+    width = 1;
+    while ((1 << width) < data_w + width + 1) width++;
+    return width;
+  endfunction
+
+  // Codeword position of a data bit: the positions that are not powers of two
+  function automatic int unsigned ecc_position(int unsigned data_bit);
+    int unsigned position;
+    int unsigned count;
+    position = 2;
+    count    = 0;
+    while (count <= data_bit) begin
+      position++;
+      if ((position & (position - 1)) != 0) count++;
+    end
+    return position;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Internal: misaligned split

@@ -38,7 +38,7 @@ module lgh_regs
   // An option counts as built only once its unit exists
   localparam bit STORE_SET_BUILT = 1'b0;
   localparam bit PREFETCH_BUILT  = 1'b0;
-  localparam bit ECC_BUILT       = 1'b0;
+  localparam bit ECC_BUILT       = 1'b1;
   localparam bit MISALIGN_BUILT  = 1'b0;
 
   localparam bit HAS_STORE_SET = STORE_SET_EN & STORE_SET_BUILT;

@@ -5,7 +5,9 @@
 
 module lgh_update_pipe
   import lgh_pkg::*;
-(
+#(
+    parameter bit ECC_EN = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -55,25 +57,34 @@ module lgh_update_pipe
     input  dc_up_tag_t  dc_up_tag_u1_i,
     output up_dc_rd_t   up_dc_data_rd_u1_o,
     input  line_data_t  dc_up_data_u2_i,
+    input  line_check_t dc_up_check_u2_i,
     output up_dc_wr_t   up_dc_wr_u4_o,
-    output plru_touch_t up_dc_touch_u4_o
+    output plru_touch_t up_dc_touch_u4_o,
+
+    // Scrubs and error events
+    input  logic                      regs_up_scrub_en_i,
+    input  ecc_scrub_req_t [LP_N-1:0] lp_up_scrub_i,
+    output logic                      up_lq_scrub_done_u4_o,
+    output ecc_event_t                up_regs_event_u4_o
 );
 
   // verilog_format: off
-  localparam int unsigned SRC_N       = 4;
+  localparam int unsigned SRC_N       = 5;
   localparam int unsigned SRC_SNOOP   = 0;
   localparam int unsigned SRC_ATOM    = 1;
   localparam int unsigned SRC_INSTALL = 2;
   localparam int unsigned SRC_DRAIN   = 3;
+  localparam int unsigned SRC_SCRUB   = 4;
   localparam int unsigned BUSY_N      = 4;
   localparam int unsigned STARVE_W    = $clog2(DRAIN_STARVE + 1);
   // verilog_format: on
 
-  typedef enum logic [1:0] {
-    KIND_SNOOP   = 2'd0,
-    KIND_ATOM    = 2'd1,
-    KIND_INSTALL = 2'd2,
-    KIND_DRAIN   = 2'd3
+  typedef enum logic [2:0] {
+    KIND_SNOOP   = 3'd0,
+    KIND_ATOM    = 3'd1,
+    KIND_INSTALL = 3'd2,
+    KIND_DRAIN   = 3'd3,
+    KIND_SCRUB   = 3'd4
   } up_kind_e;
 
   // Operation carried from U1 to U3
@@ -96,6 +107,8 @@ module lgh_update_pipe
     sb_idx_t     sb_idx;
     line_mask_t  store_mask;
     line_data_t  data;
+    logic [BANKS-1:0] rd_banks;
+    ecc_scrub_req_t   scrub;
   } up_op_t;
 
   // U1 decision carried to U3
@@ -107,6 +120,13 @@ module lgh_update_pipe
     tag_t       victim_tag;
     coh_state_e victim_state;
     logic       perform;
+    tag_t       tag;
+    logic       poison;
+    logic       tag_error;
+    logic       tag_bad;
+    logic [ECC_SYN_W-1:0] tag_syndrome;
+    logic       other_error;
+    way_idx_t   other_way;
   } up_look_t;
 
   typedef struct packed {
@@ -114,6 +134,7 @@ module lgh_update_pipe
     wb_idx_t    wb;
     line_addr_t line;
     coh_state_e state;
+    logic       poison;
   } evict_ctl_t;
 
   typedef struct packed {
@@ -129,6 +150,7 @@ module lgh_update_pipe
     logic      dirty;
     logic      from_wb;
     wb_idx_t   wb;
+    logic      poison;
   } snp_ctl_t;
 
   // U0
@@ -144,6 +166,12 @@ module lgh_update_pipe
   logic                       install_writable;
   logic        [STARVE_W-1:0] starve_q;
   up_op_t                     u1_d;
+  logic                       scrub_valid;
+  ecc_scrub_req_t             scrub_head;
+  ecc_scrub_req_t [LP_N:0]    scrub_req;
+  ecc_scrub_req_t             u4_scrub_req_q;
+  line_mask_t                 partial_mask;
+  logic        [   BANKS-1:0] partial_banks;
 
   // U1
   up_op_t                     u1_q;
@@ -159,6 +187,11 @@ module lgh_update_pipe
   /* verilator lint_on UNUSEDSIGNAL */
   up_look_t                   u1_look;
   logic                       u1_cancel;
+  tag_t        [    WAYS-1:0] look_tag_fixed;
+  logic        [    WAYS-1:0] look_tag_error;
+  logic        [    WAYS-1:0] look_tag_bad;
+  logic        [    WAYS-1:0][ECC_SYN_W-1:0] look_tag_syndrome;
+  logic                       look_way_valid;
 
   // U2
   up_op_t                     u2_q;
@@ -166,6 +199,13 @@ module lgh_update_pipe
   logic                       drain_fail_u2;
   line_data_t                 atom_line;
   xlen_t                      atom_word;
+  line_data_t                 fixed_line;
+  logic        [   BANKS-1:0] word_correctable;
+  logic        [   BANKS-1:0] word_uncorrectable;
+  logic        [   BANKS-1:0][ECC_SYN_W-1:0] word_syndrome;
+  logic        [   BANKS-1:0] u2_checked;
+  logic                       scrub_evict_u2;
+  up_look_t                   u2_look_next;
 
   // U3 reads only part of the operation
   /* verilator lint_off UNUSEDSIGNAL */
@@ -176,6 +216,21 @@ module lgh_update_pipe
   xlen_t                      u3_word_q;
   logic                       u3_wb_hit_q;
   wb_idx_t                    u3_wb_q;
+  logic        [   BANKS-1:0] u3_fix_q;
+  logic        [   BANKS-1:0] u3_bad_q;
+  logic        [   BANKS-1:0][ECC_SYN_W-1:0] u3_syndrome_q;
+  logic                       atom_bad;
+  logic                       atom_fault;
+  logic                       line_stays;
+  logic                       scrub_ok;
+  logic                       tag_rewritten;
+  logic                       lost_way;
+  logic                       poison_set;
+  line_mask_t                 word_mask;
+  ecc_event_t                 u4_event_d;
+  ecc_event_t                 u4_event_q;
+  ecc_scrub_req_t             u4_scrub_req_d;
+  logic                       u4_scrub_done_q;
   logic                       atom_word_size;
   logic                       atom_perform;
   logic                       atom_store;
@@ -233,11 +288,13 @@ module lgh_update_pipe
     src_valid[SRC_ATOM] = amo_up_req_valid_i;
     src_valid[SRC_INSTALL] = mshr_up_install_valid_i;
     src_valid[SRC_DRAIN] = sb_up_drain_valid_i && !drain_fail_u2;
+    src_valid[SRC_SCRUB] = ECC_EN && scrub_valid && regs_up_scrub_en_i;
 
     src_set[SRC_SNOOP] = coh_up_snp_i.line[SET_W-1:0];
     src_set[SRC_ATOM] = amo_up_req_i.pa[LINE_OFF_W+:SET_W];
     src_set[SRC_INSTALL] = mshr_up_install_i.line[SET_W-1:0];
     src_set[SRC_DRAIN] = sb_up_drain_i.line[SET_W-1:0];
+    src_set[SRC_SCRUB] = scrub_head.set;
 
     busy_valid = {u4_busy_q, u3_q.valid, u2_q.valid, u1_q.valid};
     busy_set = {u4_set_q, u3_q.line[SET_W-1:0], u2_q.line[SET_W-1:0], u1_q.line[SET_W-1:0]};
@@ -270,14 +327,18 @@ module lgh_update_pipe
       src_pick[SRC_INSTALL] = 1'b1;
     end else if (src_eligible[SRC_DRAIN]) begin
       src_pick[SRC_DRAIN] = 1'b1;
+    end else if (src_eligible[SRC_SCRUB]) begin
+      src_pick[SRC_SCRUB] = 1'b1;
     end
   end
 
   // Resources
   always_comb begin
     up_coh_reserve_u0_o = '0;
-    up_coh_reserve_u0_o.wb = src_pick[SRC_INSTALL] && !mshr_up_install_i.upgrade;
-    up_coh_reserve_u0_o.put = src_pick[SRC_INSTALL] && !mshr_up_install_i.upgrade;
+    up_coh_reserve_u0_o.wb = (src_pick[SRC_INSTALL] && !mshr_up_install_i.upgrade) ||
+        src_pick[SRC_SCRUB];
+    up_coh_reserve_u0_o.put = (src_pick[SRC_INSTALL] && !mshr_up_install_i.upgrade) ||
+        src_pick[SRC_SCRUB];
     up_coh_reserve_u0_o.compack = src_pick[SRC_INSTALL];
     reserve_needed = |up_coh_reserve_u0_o;
     src_accept = src_pick & {SRC_N{!reserve_needed || coh_up_reserve_u0_i.granted}};
@@ -310,9 +371,41 @@ module lgh_update_pipe
     end
   end
 
+  // Scrub queue
+  assign scrub_req = {u4_scrub_req_q, lp_up_scrub_i};
+
+  if (ECC_EN) begin : g_scrub
+    lgh_ecc_scrub u_scrub (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .scrub_req_i  (scrub_req),
+        .scrub_valid_o(scrub_valid),
+        .scrub_head_o (scrub_head),
+        .scrub_pop_i  (src_accept[SRC_SCRUB])
+    );
+  end else begin : g_no_scrub
+    assign scrub_valid = 1'b0;
+    assign scrub_head  = '0;
+
+    // Without ECC no check bits or scrub requests arrive
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_ecc;
+    assign unused_ecc = ^{scrub_req, dc_up_check_u2_i};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   // --------------------------------------------------------------------------
   // U0 operation capture
   // --------------------------------------------------------------------------
+
+  // With ECC a partly written word is read, merged and encoded whole
+  always_comb begin
+    partial_mask = (src_accept[SRC_DRAIN]) ? sb_up_drain_i.mask : sb_up_head_i.mask;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      partial_banks[bank] = ECC_EN && (|partial_mask[bank*WORD_BYTES+:WORD_BYTES]) &&
+          !(&partial_mask[bank*WORD_BYTES+:WORD_BYTES]);
+    end
+  end
 
   assign install_writable = mshr_up_install_i.upgrade ||
       (mshr_up_install_i.grant == COH_M) || (mshr_up_install_i.grant == COH_E);
@@ -324,16 +417,18 @@ module lgh_update_pipe
 
     case (1'b1)
       src_accept[SRC_SNOOP]: begin
-        u1_d.kind    = KIND_SNOOP;
-        u1_d.line    = coh_up_snp_i.line;
-        u1_d.snp_idx = coh_up_snp_i.idx;
-        u1_d.snp_msg = coh_up_snp_i.msg;
+        u1_d.kind     = KIND_SNOOP;
+        u1_d.line     = coh_up_snp_i.line;
+        u1_d.snp_idx  = coh_up_snp_i.idx;
+        u1_d.snp_msg  = coh_up_snp_i.msg;
+        u1_d.rd_banks = {BANKS{coh_up_snp_i.msg != SNP_INV}};
       end
       src_accept[SRC_ATOM]: begin
         u1_d.kind        = KIND_ATOM;
         u1_d.line        = amo_up_req_i.pa[PA_W-1:LINE_OFF_W];
         u1_d.atom        = 1'b1;
         u1_d.atom_answer = 1'b1;
+        u1_d.rd_banks    = '1;
       end
       src_accept[SRC_INSTALL]: begin
         u1_d.kind        = KIND_INSTALL;
@@ -349,6 +444,11 @@ module lgh_update_pipe
         u1_d.atom_answer = mshr_up_install_i.amo;
         u1_d.sb_idx      = sb_up_head_i.idx;
         u1_d.store_mask  = u1_d.head_store ? sb_up_head_i.mask : '0;
+        if (!mshr_up_install_i.upgrade || u1_d.atom) begin
+          u1_d.rd_banks = '1;
+        end else if (u1_d.head_store) begin
+          u1_d.rd_banks = partial_banks;
+        end
         for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
           u1_d.data[byte_idx*8+:8] = u1_d.store_mask[byte_idx] ?
               sb_up_head_i.data[byte_idx*8+:8] : mshr_up_install_i.data[byte_idx*8+:8];
@@ -360,6 +460,15 @@ module lgh_update_pipe
         u1_d.sb_idx     = sb_up_drain_i.idx;
         u1_d.store_mask = sb_up_drain_i.mask;
         u1_d.data       = sb_up_drain_i.data;
+        u1_d.rd_banks   = partial_banks;
+      end
+      src_accept[SRC_SCRUB]: begin
+        u1_d.kind     = KIND_SCRUB;
+        u1_d.line     = line_addr_t'(scrub_head.set);
+        u1_d.scrub    = scrub_head;
+        u1_d.wb_held  = 1'b1;
+        u1_d.wb       = coh_up_reserve_u0_i.wb;
+        u1_d.rd_banks = '1;
       end
       default: ;
     endcase
@@ -380,7 +489,9 @@ module lgh_update_pipe
   // U1 lookup
   // --------------------------------------------------------------------------
 
-  lgh_update_pipe_lookup u_lookup (
+  lgh_update_pipe_lookup #(
+      .ECC_EN(ECC_EN)
+  ) u_lookup (
       .dc_up_tag_u1_i    (dc_up_tag_u1_i),
       .line_i            (u1_q.line),
       .mshr_up_barred_i  (mshr_up_barred_i),
@@ -393,7 +504,11 @@ module lgh_update_pipe
       .free_o            (look_free),
       .free_way_o        (look_free_way),
       .victim_way_o      (look_victim_way),
-      .victim_ok_o       (look_victim_ok)
+      .victim_ok_o       (look_victim_ok),
+      .tag_fixed_o       (look_tag_fixed),
+      .tag_error_o       (look_tag_error),
+      .tag_bad_o         (look_tag_bad),
+      .tag_syndrome_o    (look_tag_syndrome)
   );
 
   always_comb begin
@@ -401,7 +516,7 @@ module lgh_update_pipe
     u1_look.hit          = look_hit;
     u1_look.way          = look_hit_way;
     u1_look.state        = look_hit_state;
-    u1_look.victim_tag   = dc_up_tag_u1_i.tag[look_victim_way];
+    u1_look.victim_tag   = look_tag_fixed[look_victim_way];
     u1_look.victim_state = coh_state_e'(dc_up_tag_u1_i.state[look_victim_way]);
 
     case (u1_q.kind)
@@ -421,23 +536,39 @@ module lgh_update_pipe
       KIND_DRAIN, KIND_ATOM: begin
         u1_look.perform = look_hit && ((look_hit_state == COH_M) || (look_hit_state == COH_E));
       end
+      KIND_SCRUB: begin
+        u1_look.way          = u1_q.scrub.way;
+        u1_look.hit          = look_way_valid;
+        u1_look.state        = coh_state_e'(dc_up_tag_u1_i.state[u1_q.scrub.way]);
+        u1_look.victim_tag   = look_tag_fixed[u1_q.scrub.way];
+        u1_look.victim_state = u1_look.state;
+      end
       default: ;
     endcase
+
+    // Tag check of the chosen way, and the first other way needing a scrub
+    u1_look.tag          = look_tag_fixed[u1_look.way];
+    u1_look.poison       = dc_up_tag_u1_i.poison[u1_look.way];
+    u1_look.tag_error    = look_tag_error[u1_look.way];
+    u1_look.tag_bad      = look_tag_bad[u1_look.way];
+    u1_look.tag_syndrome = look_tag_syndrome[u1_look.way];
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (look_tag_error[way] && (way_idx_t'(way) != u1_look.way)) begin
+        u1_look.other_error = 1'b1;
+        u1_look.other_way   = way_idx_t'(way);
+      end
+    end
   end
+
+  assign look_way_valid = coh_state_e'(dc_up_tag_u1_i.state[u1_q.scrub.way]) != COH_I;
 
   // Line read of one way across every bank. The banks are claimed from the
   // operation alone, so the load grant does not wait for the tag compare.
   always_comb begin
-    up_dc_data_rd_u1_o.valid = 1'b0;
+    up_dc_data_rd_u1_o.valid = u1_q.valid && (|u1_q.rd_banks);
     up_dc_data_rd_u1_o.set   = u1_q.line[SET_W-1:0];
     up_dc_data_rd_u1_o.way   = u1_look.way;
-    up_dc_data_rd_u1_o.banks = '1;
-    case (u1_q.kind)
-      KIND_SNOOP:   up_dc_data_rd_u1_o.valid = u1_q.valid && (u1_q.snp_msg != SNP_INV);
-      KIND_ATOM:    up_dc_data_rd_u1_o.valid = u1_q.valid;
-      KIND_INSTALL: up_dc_data_rd_u1_o.valid = u1_q.valid && (!u1_q.upgrade || u1_q.atom);
-      default:      up_dc_data_rd_u1_o.valid = 1'b0;
-    endcase
+    up_dc_data_rd_u1_o.banks = u1_q.rd_banks;
   end
 
   // Drains younger than a drain failing in U2 are dropped on their way out of U1
@@ -453,6 +584,9 @@ module lgh_update_pipe
         u2_q       <= u1_q;
         u2_q.valid <= !u1_cancel;
         u2_look_q  <= u1_look;
+        if (u1_q.kind == KIND_SCRUB) begin
+          u2_q.line <= {u1_look.tag, u1_q.line[SET_W-1:0]};
+        end
       end
     end
   end
@@ -460,6 +594,60 @@ module lgh_update_pipe
   // --------------------------------------------------------------------------
   // U2 store-buffer check, writeback lookup and data read
   // --------------------------------------------------------------------------
+
+  // Data check of the words read from a line that is held
+  always_comb begin
+    u2_checked = '0;
+    if (ECC_EN) begin
+      case (u2_q.kind)
+        KIND_SNOOP, KIND_ATOM: u2_checked = {BANKS{u2_look_q.hit}};
+        KIND_INSTALL: begin
+          u2_checked = u2_q.upgrade ? {BANKS{u2_look_q.perform}} : {BANKS{u2_look_q.evict}};
+        end
+        KIND_DRAIN: u2_checked = {BANKS{u2_look_q.perform}};
+        KIND_SCRUB: u2_checked = {BANKS{u2_look_q.hit && !u2_look_q.tag_bad}};
+        default: u2_checked = '0;
+      endcase
+      u2_checked = u2_checked & u2_q.rd_banks;
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_word
+    if (ECC_EN) begin : g_ecc
+      logic correctable;
+      logic uncorrectable;
+
+      lgh_ecc_dec #(
+          .DATA_W(XLEN)
+      ) u_dec (
+          .data_i         (dc_up_data_u2_i[bank*XLEN+:XLEN]),
+          .check_i        (dc_up_check_u2_i[bank]),
+          .data_o         (fixed_line[bank*XLEN+:XLEN]),
+          .syndrome_o     (word_syndrome[bank]),
+          .correctable_o  (correctable),
+          .uncorrectable_o(uncorrectable)
+      );
+
+      assign word_correctable[bank]   = correctable && u2_checked[bank];
+      assign word_uncorrectable[bank] = uncorrectable && u2_checked[bank];
+    end else begin : g_plain
+      assign fixed_line[bank*XLEN+:XLEN] = dc_up_data_u2_i[bank*XLEN+:XLEN];
+      assign word_syndrome[bank]         = '0;
+      assign word_correctable[bank]      = 1'b0;
+      assign word_uncorrectable[bank]    = 1'b0;
+    end
+  end
+
+  // A scrub drops a clean line with a word it cannot correct
+  assign scrub_evict_u2 = u2_q.valid && (u2_q.kind == KIND_SCRUB) && (|word_uncorrectable) &&
+      ((u2_look_q.state == COH_S) || (u2_look_q.state == COH_E));
+
+  always_comb begin
+    u2_look_next = u2_look_q;
+    if (u2_q.kind == KIND_SCRUB) begin
+      u2_look_next.evict = scrub_evict_u2;
+    end
+  end
 
   always_comb begin
     up_sb_fail_u2_o.valid = drain_fail_u2;
@@ -469,16 +657,18 @@ module lgh_update_pipe
     up_coh_wb_lookup_u2_o.valid = u2_q.valid && (u2_q.kind == KIND_SNOOP);
     up_coh_wb_lookup_u2_o.line = u2_q.line;
 
-    up_coh_victim_u2_o.valid = u2_q.valid && (u2_q.kind == KIND_INSTALL) && u2_look_q.evict;
+    up_coh_victim_u2_o.valid = (u2_q.valid && (u2_q.kind == KIND_INSTALL) && u2_look_q.evict) ||
+        scrub_evict_u2;
     up_coh_victim_u2_o.line = {u2_look_q.victim_tag, u2_q.line[SET_W-1:0]};
 
-    up_coh_wb_release_o.valid = u2_q.valid && (u2_q.kind == KIND_INSTALL) && u2_q.wb_held &&
-        !u2_look_q.evict;
+    up_coh_wb_release_o.valid = u2_q.valid &&
+        ((u2_q.kind == KIND_INSTALL) || (u2_q.kind == KIND_SCRUB)) && u2_q.wb_held &&
+        !u2_look_next.evict;
     up_coh_wb_release_o.wb = u2_q.wb;
   end
 
   // Atomic word from the fill data or the array
-  assign atom_line = (u2_q.kind == KIND_INSTALL && !u2_q.upgrade) ? u2_q.data : dc_up_data_u2_i;
+  assign atom_line = (u2_q.kind == KIND_INSTALL && !u2_q.upgrade) ? u2_q.data : fixed_line;
   assign atom_word = atom_line[u2_q.req.pa[LINE_OFF_W-1:WORD_OFF_W]*XLEN+:XLEN];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -489,12 +679,18 @@ module lgh_update_pipe
       u3_word_q   <= '0;
       u3_wb_hit_q <= 1'b0;
       u3_wb_q     <= '0;
+      u3_fix_q    <= '0;
+      u3_bad_q    <= '0;
+      u3_syndrome_q <= '0;
     end else begin
       u3_q.valid <= u2_q.valid;
       if (u2_q.valid) begin
         u3_q        <= u2_q;
-        u3_look_q   <= u2_look_q;
-        u3_rdata_q  <= dc_up_data_u2_i;
+        u3_look_q   <= u2_look_next;
+        u3_rdata_q  <= fixed_line;
+        u3_fix_q    <= word_correctable;
+        u3_bad_q    <= word_uncorrectable;
+        u3_syndrome_q <= word_syndrome;
         u3_word_q   <= atom_word;
         u3_wb_hit_q <= coh_up_wb_match_u2_i.hit;
         u3_wb_q     <= coh_up_wb_match_u2_i.wb;
@@ -510,7 +706,19 @@ module lgh_update_pipe
   assign atom_half      = u3_q.req.pa[WORD_OFF_W-1] ? u3_word_q[63:32] : u3_word_q[31:0];
   assign atom_mem       = atom_word_size ? {{32{atom_half[31]}}, atom_half} : u3_word_q;
   assign atom_perform   = u3_q.atom && u3_look_q.perform;
-  assign atom_store     = atom_perform && (u3_q.req.kind != ATOM_LR);
+
+  // An atomic on poisoned data faults and writes nothing
+  always_comb begin
+    atom_bad = u3_bad_q[u3_q.req.pa[LINE_OFF_W-1:WORD_OFF_W]] && (u3_q.req.kind != ATOM_SC);
+    if ((u3_q.kind == KIND_INSTALL) && !u3_q.upgrade) begin
+      atom_fault = u3_q.poison;
+    end else begin
+      atom_fault = u3_look_q.poison || atom_bad;
+    end
+    atom_fault = atom_perform && atom_fault;
+  end
+
+  assign atom_store = atom_perform && (u3_q.req.kind != ATOM_LR) && !atom_fault;
 
   lgh_amo_alu u_alu (
       .amo_i   (u3_q.req.amo),
@@ -554,10 +762,117 @@ module lgh_update_pipe
     end
 
     for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
-      write_data[byte_idx*8+:8] = atom_mask[byte_idx] ?
-          atom_new[(byte_idx%WORD_BYTES)*8+:8] : u3_q.data[byte_idx*8+:8];
+      if (atom_mask[byte_idx]) begin
+        write_data[byte_idx*8+:8] = atom_new[(byte_idx%WORD_BYTES)*8+:8];
+      end else if (base_mask[byte_idx]) begin
+        write_data[byte_idx*8+:8] = u3_q.data[byte_idx*8+:8];
+      end else begin
+        write_data[byte_idx*8+:8] = u3_rdata_q[byte_idx*8+:8];
+      end
     end
     write_mask = base_mask | atom_mask;
+  end
+
+  // --------------------------------------------------------------------------
+  // U3 error handling
+  // --------------------------------------------------------------------------
+
+  assign scrub_ok = (u3_q.kind == KIND_SCRUB) && u3_look_q.hit && !u3_look_q.tag_bad;
+  assign tag_rewritten = (u3_q.kind == KIND_INSTALL) && !u3_q.upgrade;
+
+  always_comb begin
+    case (u3_q.kind)
+      KIND_SNOOP:          line_stays = u3_look_q.hit && (u3_q.snp_msg == SNP_FWDGETS);
+      KIND_ATOM, KIND_DRAIN: line_stays = u3_look_q.perform;
+      KIND_INSTALL:        line_stays = u3_q.upgrade && u3_look_q.perform;
+      KIND_SCRUB:          line_stays = scrub_ok && !u3_look_q.evict;
+      default:             line_stays = 1'b0;
+    endcase
+
+    // Whole words are written, including corrected ones the line keeps
+    word_mask = write_mask;
+    if (ECC_EN) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        word_mask[bank*WORD_BYTES+:WORD_BYTES] = {WORD_BYTES{
+          (|write_mask[bank*WORD_BYTES+:WORD_BYTES]) || (u3_fix_q[bank] && line_stays)
+        }};
+      end
+    end
+
+    // Uncorrectable data that the line keeps
+    poison_set = 1'b0;
+    case (u3_q.kind)
+      KIND_SNOOP:   poison_set = line_stays && (|u3_bad_q);
+      KIND_ATOM:    poison_set = atom_store && (|u3_bad_q);
+      KIND_DRAIN:   poison_set = u3_look_q.perform && (|u3_bad_q);
+      KIND_INSTALL: poison_set = u3_q.upgrade && u3_look_q.perform && (|write_mask) && (|u3_bad_q);
+      KIND_SCRUB:   poison_set = line_stays && (u3_look_q.state == COH_M) && (|u3_bad_q);
+      default:      poison_set = 1'b0;
+    endcase
+
+    lost_way = u3_q.valid && u3_look_q.tag_bad &&
+        (((u3_q.kind == KIND_INSTALL) && !u3_q.upgrade && !u3_look_q.hit) ||
+         (u3_q.kind == KIND_SCRUB));
+  end
+
+  // A scrub for what this operation leaves behind: its own uncorrectable
+  // word, a tag it matched at distance one, or another way with a tag error
+  always_comb begin
+    u4_scrub_req_d     = '0;
+    u4_scrub_req_d.set = u3_q.line[SET_W-1:0];
+    u4_scrub_req_d.way = u3_look_q.way;
+    if (ECC_EN && u3_q.valid) begin
+      if ((u3_q.kind == KIND_SNOOP && poison_set) || (atom_perform && atom_bad)) begin
+        u4_scrub_req_d.valid = 1'b1;
+      end else if ((u3_q.kind != KIND_SCRUB) && !tag_rewritten && u3_look_q.hit &&
+                   u3_look_q.tag_error && !u3_look_q.tag_bad) begin
+        u4_scrub_req_d.valid = 1'b1;
+      end else if (u3_look_q.other_error) begin
+        u4_scrub_req_d.valid = 1'b1;
+        u4_scrub_req_d.way   = u3_look_q.other_way;
+      end
+    end
+  end
+
+  // Event of the operation, with the first error found
+  always_comb begin
+    u4_event_d       = '0;
+    u4_event_d.way   = u3_look_q.way;
+    u4_event_d.array = ECC_ARR_TAG_UP;
+    u4_event_d.addr  = {u3_look_q.tag, u3_q.line[SET_W-1:0], 6'b0};
+
+    if (ECC_EN && u3_q.valid) begin
+      if ((scrub_ok || tag_rewritten) && u3_look_q.tag_error && !u3_look_q.tag_bad) begin
+        u4_event_d.corrected = 1'b1;
+        u4_event_d.syndrome  = u3_look_q.tag_syndrome;
+      end else if (lost_way) begin
+        u4_event_d.syndrome = u3_look_q.tag_syndrome;
+      end else if (scrub_ok && u3_q.scrub.tag_error) begin
+        u4_event_d.corrected = 1'b1;
+        u4_event_d.array     = u3_q.scrub.array;
+        u4_event_d.syndrome  = u3_q.scrub.syndrome;
+      end else begin
+        u4_event_d.array = ECC_ARR_DATA;
+        u4_event_d.addr  = {u3_q.line, 6'b0};
+        for (int bank = BANKS - 1; bank >= 0; bank--) begin
+          if (u3_fix_q[bank] || u3_bad_q[bank]) begin
+            u4_event_d.syndrome = u3_syndrome_q[bank];
+            u4_event_d.addr     = {u3_q.line, bank_idx_t'(bank), 3'b0};
+          end
+        end
+        // Victim words belong to the victim's line
+        if ((u3_q.kind == KIND_INSTALL) && u3_look_q.evict && (|(u3_fix_q | u3_bad_q))) begin
+          u4_event_d.addr[PA_W-1:PAGE_OFF_W] = u3_look_q.tag;
+        end
+      end
+
+      u4_event_d.corrected     = u4_event_d.corrected || (|u3_fix_q) ||
+          (scrub_ok && u3_q.scrub.tag_error);
+      u4_event_d.uncorrectable = (|u3_bad_q) || lost_way;
+      u4_event_d.tag           = lost_way;
+      u4_event_d.poisoned      = poison_set ||
+          ((u3_q.kind == KIND_INSTALL) && !u3_q.upgrade && u3_q.poison);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -585,6 +900,7 @@ module lgh_update_pipe
     end
     u4_snp_d.from_wb = !u3_look_q.hit && u3_wb_hit_q;
     u4_snp_d.wb      = u3_wb_q;
+    u4_snp_d.poison  = u3_look_q.hit && (u3_look_q.poison || (|u3_bad_q));
   end
 
   // --------------------------------------------------------------------------
@@ -601,32 +917,50 @@ module lgh_update_pipe
     if (u3_q.valid) begin
       case (u3_q.kind)
         KIND_INSTALL: begin
-          u4_wr_d.valid    = u3_look_q.perform;
-          u4_wr_d.tag_we   = !u3_q.upgrade;
-          u4_wr_d.state_we = 1'b1;
-          u4_wr_d.state    = (u3_q.upgrade || u3_q.head_store || atom_store) ? COH_M : u3_q.grant;
-          u4_wr_d.data_we  = write_mask;
+          u4_wr_d.valid     = u3_look_q.perform;
+          u4_wr_d.tag_we    = !u3_q.upgrade;
+          u4_wr_d.state_we  = 1'b1;
+          u4_wr_d.state     = (u3_q.upgrade || u3_q.head_store || atom_store) ? COH_M : u3_q.grant;
+          u4_wr_d.data_we   = word_mask;
+          u4_wr_d.poison_we = !u3_q.upgrade || poison_set;
+          u4_wr_d.poison    = u3_q.upgrade || u3_q.poison;
         end
         KIND_DRAIN, KIND_ATOM: begin
-          u4_wr_d.valid    = u3_look_q.perform && ((|write_mask) || (u3_look_q.state == COH_E));
-          u4_wr_d.state_we = (u3_look_q.state == COH_E);
-          u4_wr_d.state    = COH_M;
-          u4_wr_d.data_we  = write_mask;
+          u4_wr_d.valid     = u3_look_q.perform && ((|word_mask) || (u3_look_q.state == COH_E));
+          u4_wr_d.state_we  = (u3_look_q.state == COH_E);
+          u4_wr_d.state     = COH_M;
+          u4_wr_d.data_we   = word_mask;
+          u4_wr_d.poison_we = poison_set;
+          u4_wr_d.poison    = 1'b1;
+        end
+        KIND_SCRUB: begin
+          u4_wr_d.valid     = u3_look_q.hit;
+          u4_wr_d.tag_we    = line_stays;
+          u4_wr_d.state_we  = !line_stays;
+          u4_wr_d.state     = COH_I;
+          u4_wr_d.data_we   = word_mask;
+          u4_wr_d.poison_we = poison_set;
+          u4_wr_d.poison    = 1'b1;
         end
         default: begin
-          u4_wr_d.valid    = u3_look_q.hit && (snoop_kill || snoop_owner);
-          u4_wr_d.state_we = 1'b1;
-          u4_wr_d.state    = snoop_kill ? COH_I : COH_S;
+          u4_wr_d.valid     = u3_look_q.hit && (snoop_kill || snoop_owner || (|word_mask));
+          u4_wr_d.state_we  = snoop_kill || snoop_owner;
+          u4_wr_d.state     = snoop_kill ? COH_I : COH_S;
+          u4_wr_d.data_we   = word_mask;
+          u4_wr_d.poison_we = poison_set;
+          u4_wr_d.poison    = 1'b1;
         end
       endcase
     end
   end
 
   always_comb begin
-    u4_evict_d.valid = u3_q.valid && (u3_q.kind == KIND_INSTALL) && u3_look_q.evict;
+    u4_evict_d.valid = u3_q.valid && ((u3_q.kind == KIND_INSTALL) || (u3_q.kind == KIND_SCRUB)) &&
+        u3_look_q.evict;
     u4_evict_d.wb = u3_q.wb;
     u4_evict_d.line = {u3_look_q.victim_tag, u3_q.line[SET_W-1:0]};
     u4_evict_d.state = u3_look_q.victim_state;
+    u4_evict_d.poison = u3_look_q.poison || (|u3_bad_q);
 
     u4_inv_d.valid = u4_evict_d.valid || (u3_q.valid && (u3_q.kind == KIND_SNOOP) && snoop_kill);
     u4_inv_d.line = u4_evict_d.valid ? u4_evict_d.line : u3_q.line;
@@ -652,7 +986,7 @@ module lgh_update_pipe
     u4_amo_d.performed = atom_perform;
     u4_amo_d.shared = u3_look_q.hit && (u3_look_q.state == COH_S) && (u3_q.kind == KIND_ATOM);
     u4_amo_d.data = atom_old;
-    u4_amo_d.poison = u3_q.poison;
+    u4_amo_d.poison = u3_q.poison || atom_fault;
   end
 
   // --------------------------------------------------------------------------
@@ -674,7 +1008,13 @@ module lgh_update_pipe
       u4_compack_q   <= '0;
       u4_amo_q       <= '0;
       u4_rdata_q     <= '0;
+      u4_event_q      <= '0;
+      u4_scrub_req_q  <= '0;
+      u4_scrub_done_q <= 1'b0;
     end else begin
+      u4_event_q      <= u4_event_d;
+      u4_scrub_req_q  <= u4_scrub_req_d;
+      u4_scrub_done_q <= u3_q.valid && (u3_q.kind == KIND_SCRUB);
       u4_busy_q      <= u3_q.valid;
       u4_set_q       <= u3_q.line[SET_W-1:0];
       u4_wr_q        <= u4_wr_d;
@@ -704,7 +1044,7 @@ module lgh_update_pipe
     up_coh_evict_u4_o.wb        = u4_evict_q.wb;
     up_coh_evict_u4_o.line      = u4_evict_q.line;
     up_coh_evict_u4_o.state     = u4_evict_q.state;
-    up_coh_evict_u4_o.poison    = 1'b0;
+    up_coh_evict_u4_o.poison    = u4_evict_q.poison;
     up_coh_evict_u4_o.data      = u4_rdata_q;
 
     up_mshr_fill_upd_u4_o.valid = u4_fill_q.valid;
@@ -728,7 +1068,7 @@ module lgh_update_pipe
         u5_snp_q.idx     <= u4_snp_q.idx;
         u5_snp_q.msg     <= u4_snp_q.msg;
         u5_snp_q.dirty   <= u4_snp_q.dirty;
-        u5_snp_q.poison  <= 1'b0;
+        u5_snp_q.poison  <= u4_snp_q.poison;
         u5_snp_q.from_wb <= u4_snp_q.from_wb;
         u5_snp_q.wb      <= u4_snp_q.wb;
         u5_snp_q.data    <= u4_rdata_q;
@@ -741,5 +1081,8 @@ module lgh_update_pipe
   assign up_coh_snp_rsp_u5_o = u5_snp_q;
   assign up_coh_compack_u5_o = u5_compack_q;
   assign up_amo_rsp_u5_o     = u5_amo_q;
+
+  assign up_regs_event_u4_o    = u4_event_q;
+  assign up_lq_scrub_done_u4_o = u4_scrub_done_q;
 
 endmodule

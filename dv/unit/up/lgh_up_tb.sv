@@ -132,7 +132,39 @@ module lgh_up_tb
     output logic [       1:0] ld_state0_o,
     output logic [       1:0] ld_state1_o,
     output logic [  XLEN-1:0] ld_word0_o,
-    output logic [  XLEN-1:0] ld_word1_o
+    output logic [  XLEN-1:0] ld_word1_o,
+
+    // Error correction
+    input  logic                 inst_poison_i,
+    input  logic                 inj_arm_i,
+    input  logic [          1:0] inj_array_i,
+    input  logic [          7:0] inj_check_i,
+    input  logic [     XLEN-1:0] inj_flip_i,
+    output logic                 inj_used_o,
+    input  logic                 scrub_en_i,
+    input  logic                 scrub_valid_i,
+    input  logic [    SET_W-1:0] scrub_set_i,
+    input  logic [    WAY_W-1:0] scrub_way_i,
+    input  logic                 scrub_tag_error_i,
+    input  logic [          7:0] scrub_syndrome_i,
+    output logic                 scrub_done_o,
+    output logic                 event_corrected_o,
+    output logic                 event_uncorrectable_o,
+    output logic                 event_tag_o,
+    output logic                 event_poisoned_o,
+    output logic [          1:0] event_array_o,
+    output logic [    WAY_W-1:0] event_way_o,
+    output logic [          7:0] event_syndrome_o,
+    output logic [     PA_W-1:0] event_addr_o,
+    output logic                 rsp_poison_o,
+    output logic                 evict_poison_o,
+    output logic                 amo_rsp_poison_o,
+    output logic [          7:0] ld_check0_o,
+    output logic [          6:0] ld_tag_check0_o,
+    output logic                 ld_poison0_o,
+    output logic [WAYS*TAG_W-1:0] ld_tags0_o,
+    output logic [WAYS*7-1:0]     ld_tag_checks0_o,
+    output logic [WAYS*2-1:0]     ld_states0_o
 );
 
   logic                          up_coh_snp_ready;
@@ -178,6 +210,13 @@ module lgh_up_tb
   logic          [LP_N-1:0][3:0] ld_matches;
   logic          [LP_N-1:0][1:0] ld_state;
   xlen_t         [LP_N-1:0]      ld_word;
+  line_check_t                   dc_up_check_u2;
+  ecc_inject_t                   inject;
+  ecc_scrub_req_t [LP_N-1:0]     lp_up_scrub;
+  ecc_event_t                    up_event;
+  logic          [LP_N-1:0][7:0] ld_check;
+  logic          [LP_N-1:0][6:0] ld_tag_check;
+  logic          [LP_N-1:0]      ld_poison;
 
   // --------------------------------------------------------------------------
   // Input packing
@@ -203,7 +242,7 @@ module lgh_up_tb
     mshr_up_install.line      = inst_line_i;
     mshr_up_install.grant     = coh_state_e'(inst_grant_i);
     mshr_up_install.upgrade   = inst_upgrade_i;
-    mshr_up_install.poison    = 1'b0;
+    mshr_up_install.poison    = inst_poison_i;
     mshr_up_install.sb_head   = inst_sb_head_i;
     mshr_up_install.amo       = inst_amo_i;
     mshr_up_install.data      = inst_data_i;
@@ -227,6 +266,19 @@ module lgh_up_tb
     coh_up_reserve_u0.wb      = reserve_wb_i;
     coh_up_wb_match_u2.hit    = wb_hit_i;
     coh_up_wb_match_u2.wb     = wb_idx_i;
+
+    inject.arm                = inj_arm_i;
+    inject.array              = ecc_array_e'(inj_array_i);
+    inject.check_flip         = inj_check_i;
+    inject.flip               = inj_flip_i;
+
+    lp_up_scrub                 = '0;
+    lp_up_scrub[0].valid        = scrub_valid_i;
+    lp_up_scrub[0].set          = scrub_set_i;
+    lp_up_scrub[0].way          = scrub_way_i;
+    lp_up_scrub[0].tag_error    = scrub_tag_error_i;
+    lp_up_scrub[0].array        = ECC_ARR_TAG_LP0;
+    lp_up_scrub[0].syndrome     = scrub_syndrome_i;
 
     ld_line                   = {ld_line1_i, ld_line0_i};
     ld_bank                   = {ld_bank1_i, ld_bank0_i};
@@ -282,7 +334,12 @@ module lgh_up_tb
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
       .dc_up_data_u2_i        (dc_up_data_u2),
       .up_dc_wr_u4_o          (up_dc_wr_u4),
-      .up_dc_touch_u4_o       (up_dc_touch_u4)
+      .up_dc_touch_u4_o       (up_dc_touch_u4),
+      .dc_up_check_u2_i       (dc_up_check_u2),
+      .regs_up_scrub_en_i     (scrub_en_i),
+      .lp_up_scrub_i          (lp_up_scrub),
+      .up_lq_scrub_done_u4_o  (scrub_done_o),
+      .up_regs_event_u4_o     (up_event)
   );
 
   lgh_amo u_amo (
@@ -316,8 +373,11 @@ module lgh_up_tb
       .dc_up_tag_u1_o    (dc_up_tag_u1),
       .up_dc_data_rd_u1_i(up_dc_data_rd_u1),
       .dc_up_data_u2_o   (dc_up_data_u2),
+      .dc_up_check_u2_o  (dc_up_check_u2),
       .up_dc_wr_u4_i     (up_dc_wr_u4),
-      .up_dc_touch_u4_i  (up_dc_touch_u4)
+      .up_dc_touch_u4_i  (up_dc_touch_u4),
+      .regs_dc_inject_i  (inject),
+      .dc_regs_inject_used_o(inj_used_o)
   );
 
   // --------------------------------------------------------------------------
@@ -382,6 +442,18 @@ module lgh_up_tb
     fill_valid_o        = up_mshr_fill_upd_u4.valid;
     fill_line_o         = up_mshr_fill_upd_u4.line;
     fill_mask_o         = up_mshr_fill_upd_u4.mask;
+
+    event_corrected_o     = up_event.corrected;
+    event_uncorrectable_o = up_event.uncorrectable;
+    event_tag_o           = up_event.tag;
+    event_poisoned_o      = up_event.poisoned;
+    event_array_o         = up_event.array;
+    event_way_o           = up_event.way;
+    event_syndrome_o      = up_event.syndrome;
+    event_addr_o          = up_event.addr;
+    rsp_poison_o          = up_coh_snp_rsp_u5.poison;
+    evict_poison_o        = up_coh_evict_u4.poison;
+    amo_rsp_poison_o      = up_amo_rsp_u5.poison;
   end
 
   // --------------------------------------------------------------------------
@@ -402,12 +474,18 @@ module lgh_up_tb
       ld_matches[pipe]   = '0;
       ld_state[pipe]     = '0;
       ld_word[pipe]      = '0;
+      ld_check[pipe]     = '0;
+      ld_tag_check[pipe] = '0;
+      ld_poison[pipe]    = 1'b0;
       for (int way = 0; way < WAYS; way++) begin
         if (dc_lp_rd_lt[pipe].state[way] != COH_I &&
             {dc_lp_rd_lt[pipe].tag[way], ld_line_q[pipe][SET_W-1:0]} == ld_line_q[pipe]) begin
           ld_matches[pipe] = ld_matches[pipe] + 1'b1;
           ld_state[pipe]   = dc_lp_rd_lt[pipe].state[way];
           ld_word[pipe]    = dc_lp_rd_lt[pipe].data[way];
+          ld_check[pipe]     = dc_lp_rd_lt[pipe].data_check[way];
+          ld_tag_check[pipe] = dc_lp_rd_lt[pipe].tag_check[way];
+          ld_poison[pipe]    = dc_lp_rd_lt[pipe].poison[way];
         end
       end
     end
@@ -419,5 +497,13 @@ module lgh_up_tb
   assign ld_state1_o   = ld_state[1];
   assign ld_word0_o    = ld_word[0];
   assign ld_word1_o    = ld_word[1];
+
+  // Pipe 0 read, for the error tests
+  assign ld_check0_o      = ld_check[0];
+  assign ld_tag_check0_o  = ld_tag_check[0];
+  assign ld_poison0_o     = ld_poison[0];
+  assign ld_tags0_o       = dc_lp_rd_lt[0].tag;
+  assign ld_tag_checks0_o = dc_lp_rd_lt[0].tag_check;
+  assign ld_states0_o     = dc_lp_rd_lt[0].state;
 
 endmodule

@@ -7,6 +7,9 @@ UP_UNIT_DIR  := dv/unit/up
 UP_BUILD_DIR := build/unit-up
 UP_SEEDS     ?= 1 2 3
 UP_SOURCES   := rtl/lgh_pkg.sv \
+                rtl/lgh_ecc_enc.sv \
+                rtl/lgh_ecc_dec.sv \
+                rtl/lgh_ecc_scrub.sv \
                 rtl/lgh_ram_1r1w.sv \
                 rtl/lgh_dcache.sv \
                 rtl/lgh_amo_alu.sv \
