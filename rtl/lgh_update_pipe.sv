@@ -553,7 +553,8 @@ module lgh_update_pipe
     u1_look.tag_bad      = look_tag_bad[u1_look.way];
     u1_look.tag_syndrome = look_tag_syndrome[u1_look.way];
     for (int way = WAYS - 1; way >= 0; way--) begin
-      if (look_tag_error[way] && (way_idx_t'(way) != u1_look.way)) begin
+      if (look_tag_error[way] && ((way_idx_t'(way) != u1_look.way) ||
+          !(u1_look.hit || (u1_q.kind == KIND_INSTALL) || (u1_q.kind == KIND_SCRUB)))) begin
         u1_look.other_error = 1'b1;
         u1_look.other_way   = way_idx_t'(way);
       end

@@ -33,3 +33,16 @@ unit-up: $(UP_BUILD_DIR)/Vlgh_up_tb
 	@for seed in $(UP_SEEDS); do \
 	  $(UP_BUILD_DIR)/Vlgh_up_tb $$seed || exit 1; \
 	done
+
+# Directed error-correction cases on the same bench
+UP_ECC_BUILD_DIR := build/unit-up-ecc
+
+$(UP_ECC_BUILD_DIR)/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/ecc_test.cpp
+	@mkdir -p $(UP_ECC_BUILD_DIR)
+	verilator --cc --exe --build -j 2 --assert \
+	  --top-module lgh_up_tb --Mdir $(UP_ECC_BUILD_DIR) \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(UP_SOURCES) $(abspath $(UP_UNIT_DIR)/ecc_test.cpp)
+
+unit-up: $(UP_ECC_BUILD_DIR)/Vlgh_up_tb
+	$(UP_ECC_BUILD_DIR)/Vlgh_up_tb

@@ -1,0 +1,703 @@
+// ----------------------------------------------------------------------------
+// ecc_test.cpp
+// Directed error-correction cases of the update pipe
+// ----------------------------------------------------------------------------
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "Vlgh_up_tb.h"
+#include "verilated.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+
+constexpr int kStateI = 0;
+constexpr int kStateS = 1;
+constexpr int kStateE = 2;
+constexpr int kStateM = 3;
+
+constexpr int kSnpInv     = 0;
+constexpr int kSnpFwdGetS = 1;
+constexpr int kSnpFwdGetM = 2;
+
+constexpr int kRspInvAck    = 0;
+constexpr int kRspSnoopAck  = 1;
+constexpr int kRspSnoopData = 2;
+
+constexpr int kArrayData  = 0;
+constexpr int kArrayTagUp = 1;
+constexpr int kArrayTagLp = 2;
+
+constexpr int kWays      = 8;
+constexpr int kWords     = 8;
+constexpr int kSetW      = 6;
+constexpr int kTagW      = 44;
+constexpr int kWaitLimit = 40;
+
+using Line = std::array<uint64_t, kWords>;
+
+// ----------------------------------------------------------------------------
+// Reference code, extended Hamming as the specification gives it
+// ----------------------------------------------------------------------------
+
+int Position(int data_bit) {
+  int position = 2;
+  int count = -1;
+  while (count < data_bit) {
+    position++;
+    if (position & (position - 1)) count++;
+  }
+  return position;
+}
+
+int HammingBits(int data_w) { return data_w == 64 ? 7 : 6; }
+
+uint32_t Encode(uint64_t data, int data_w) {
+  const int hamming = HammingBits(data_w);
+  uint32_t check = 0;
+  for (int bit = 0; bit < data_w; bit++) {
+    if ((data >> bit) & 1) check ^= static_cast<uint32_t>(Position(bit));
+  }
+  int parity = __builtin_popcountll(data) + __builtin_popcount(check);
+  return check | (static_cast<uint32_t>(parity & 1) << hamming);
+}
+
+// Syndrome as ECC_INFO reports it: position in the low bits, parity in bit 7
+uint32_t Syndrome(uint64_t data, uint32_t check, int data_w) {
+  const int hamming = HammingBits(data_w);
+  const uint32_t low_mask = (1u << hamming) - 1;
+  uint32_t low = (Encode(data, data_w) ^ check) & low_mask;
+  int parity = (__builtin_popcountll(data) + __builtin_popcount(check)) & 1;
+  return low | (static_cast<uint32_t>(parity) << 7);
+}
+
+// ----------------------------------------------------------------------------
+// Harness
+// ----------------------------------------------------------------------------
+
+struct Seen {
+  bool scrub_done = false;
+  int scrub_count = 0;
+  bool event = false;
+  bool corrected = false;
+  bool uncorrectable = false;
+  bool tag = false;
+  bool poisoned = false;
+  int array = 0;
+  int way = 0;
+  uint32_t syndrome = 0;
+  uint64_t addr = 0;
+  int event_count = 0;
+  bool rsp = false;
+  int rsp_msg = 0;
+  bool rsp_dirty = false;
+  bool rsp_poison = false;
+  Line rsp_data{};
+  bool evict = false;
+  int evict_state = 0;
+  uint64_t evict_line = 0;
+  bool evict_poison = false;
+  bool inv = false;
+  uint64_t inv_line = 0;
+  bool inj_used = false;
+  bool done = false;
+  bool amo_rsp = false;
+  bool amo_poison = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : seed_(seed) {}
+
+  int Run() {
+    struct Case {
+      const char* name;
+      void (Bench::*body)();
+    };
+    const Case cases[] = {
+        {"data_single_scrub", &Bench::DataSingleScrub},
+        {"data_single_snoop", &Bench::DataSingleSnoop},
+        {"data_single_drain", &Bench::DataSingleDrain},
+        {"data_double_m", &Bench::DataDoubleM},
+        {"data_double_e", &Bench::DataDoubleE},
+        {"tag_near_fwdgetm", &Bench::TagNearFwdGetM},
+        {"tag_near_fwdgets", &Bench::TagNearFwdGetS},
+        {"tag_double_lost", &Bench::TagDoubleLost},
+        {"tag_lp_copy", &Bench::TagLpCopy},
+        {"poison_fill", &Bench::PoisonFill},
+        {"poison_amo", &Bench::PoisonAmo},
+        {"scrub_coalesce", &Bench::ScrubCoalesce},
+        {"scrub_disabled", &Bench::ScrubDisabled},
+    };
+    for (const Case& test : cases) {
+      const int before = errors_;
+      Reset();
+      (this->*test.body)();
+      std::printf("  %-20s %s\n", test.name, errors_ == before ? "pass" : "FAIL");
+    }
+    std::printf("%s: %lu checks, %d errors\n", errors_ == 0 ? "PASS" : "FAIL", checks_, errors_);
+    return errors_ == 0 ? 0 : 1;
+  }
+
+ private:
+  // --------------------------------------------------------------------------
+  // Clocking and observation
+  // --------------------------------------------------------------------------
+
+  void Check(bool ok, const std::string& what) {
+    checks_++;
+    if (!ok) {
+      errors_++;
+      std::printf("ERROR cycle %lu: %s\n", cycle_, what.c_str());
+    }
+  }
+
+  void Observe() {
+    if (dut_.scrub_done_o) {
+      seen_.scrub_done = true;
+      seen_.scrub_count++;
+    }
+    const bool event = dut_.event_corrected_o || dut_.event_uncorrectable_o || dut_.event_tag_o ||
+                       dut_.event_poisoned_o;
+    if (event) {
+      if (!seen_.event) {
+        seen_.array = dut_.event_array_o;
+        seen_.way = dut_.event_way_o;
+        seen_.syndrome = dut_.event_syndrome_o;
+        seen_.addr = dut_.event_addr_o;
+      }
+      seen_.event = true;
+      seen_.event_count++;
+      seen_.corrected |= dut_.event_corrected_o;
+      seen_.uncorrectable |= dut_.event_uncorrectable_o;
+      seen_.tag |= dut_.event_tag_o;
+      seen_.poisoned |= dut_.event_poisoned_o;
+    }
+    if (dut_.rsp_valid_o) {
+      seen_.rsp = true;
+      seen_.rsp_msg = dut_.rsp_msg_o;
+      seen_.rsp_dirty = dut_.rsp_dirty_o;
+      seen_.rsp_poison = dut_.rsp_poison_o;
+      for (int word = 0; word < kWords; word++) {
+        seen_.rsp_data[word] = static_cast<uint64_t>(dut_.rsp_data_o[2 * word]) |
+                               (static_cast<uint64_t>(dut_.rsp_data_o[2 * word + 1]) << 32);
+      }
+    }
+    if (dut_.evict_valid_o) {
+      seen_.evict = true;
+      seen_.evict_state = dut_.evict_state_o;
+      seen_.evict_line = dut_.evict_line_o;
+      seen_.evict_poison = dut_.evict_poison_o;
+    }
+    if (dut_.inv_valid_o) {
+      seen_.inv = true;
+      seen_.inv_line = dut_.inv_line_o;
+    }
+    if (dut_.inj_used_o) seen_.inj_used = true;
+    if (dut_.done_valid_o) seen_.done = true;
+    if (dut_.amo_rsp_valid_o) {
+      seen_.amo_rsp = true;
+      seen_.amo_poison = dut_.amo_rsp_poison_o;
+    }
+  }
+
+  void Tick() {
+    dut_.eval();
+    Observe();
+    dut_.clk_i = 1;
+    dut_.eval();
+    dut_.clk_i = 0;
+    dut_.eval();
+    cycle_++;
+  }
+
+  void Idle(int cycles) {
+    for (int cycle = 0; cycle < cycles; cycle++) Tick();
+  }
+
+  void Reset() {
+    dut_.clk_i = 0;
+    dut_.rst_ni = 0;
+    dut_.reserve_granted_i = 1;
+    dut_.reserve_wb_i = 0;
+    dut_.amo_mshr_ready_i = 1;
+    dut_.scrub_en_i = 1;
+    dut_.eval();
+    Idle(3);
+    dut_.rst_ni = 1;
+    Idle(2);
+    seen_ = Seen{};
+    drain_idx_ = 0;
+  }
+
+  template <typename Ready>
+  void WaitFor(Ready ready, const char* what) {
+    for (int cycle = 0; cycle < kWaitLimit; cycle++) {
+      dut_.eval();
+      if (ready()) {
+        Tick();
+        return;
+      }
+      Tick();
+    }
+    Check(false, std::string("timeout on ") + what);
+  }
+
+  // --------------------------------------------------------------------------
+  // Operations
+  // --------------------------------------------------------------------------
+
+  static uint64_t LineOf(uint64_t tag, int set) { return (tag << kSetW) | static_cast<uint64_t>(set); }
+
+  Line MakeLine(uint64_t base) {
+    Line line{};
+    for (int word = 0; word < kWords; word++) line[word] = base * 0x9e3779b97f4a7c15ull + word;
+    return line;
+  }
+
+  void Arm(int array, uint64_t flip, uint32_t check_flip) {
+    dut_.inj_arm_i = 1;
+    dut_.inj_array_i = array;
+    dut_.inj_flip_i = flip;
+    dut_.inj_check_i = check_flip;
+  }
+
+  void Install(uint64_t line, int grant, const Line& data, bool poison = false) {
+    dut_.inst_valid_i = 1;
+    dut_.inst_mshr_i = 1;
+    dut_.inst_line_i = line;
+    dut_.inst_grant_i = grant;
+    dut_.inst_upgrade_i = 0;
+    dut_.inst_sb_head_i = 0;
+    dut_.inst_amo_i = 0;
+    dut_.inst_poison_i = poison;
+    for (int word = 0; word < kWords; word++) {
+      dut_.inst_data_i[2 * word] = static_cast<uint32_t>(data[word]);
+      dut_.inst_data_i[2 * word + 1] = static_cast<uint32_t>(data[word] >> 32);
+    }
+    WaitFor([this] { return dut_.inst_ready_o; }, "install");
+    dut_.inst_valid_i = 0;
+    dut_.inst_poison_i = 0;
+    Idle(6);
+    dut_.inj_arm_i = 0;
+  }
+
+  void Snoop(uint64_t line, int msg) {
+    dut_.snp_valid_i = 1;
+    dut_.snp_idx_i = 2;
+    dut_.snp_msg_i = msg;
+    dut_.snp_line_i = line;
+    WaitFor([this] { return dut_.snp_ready_o; }, "snoop");
+    dut_.snp_valid_i = 0;
+    Idle(8);
+  }
+
+  void Drain(uint64_t line, uint64_t mask, const Line& data) {
+    dut_.drain_valid_i = 1;
+    dut_.drain_idx_i = drain_idx_++ & 15;
+    dut_.drain_line_i = line;
+    dut_.drain_mask_i = mask;
+    for (int word = 0; word < kWords; word++) {
+      dut_.drain_data_i[2 * word] = static_cast<uint32_t>(data[word]);
+      dut_.drain_data_i[2 * word + 1] = static_cast<uint32_t>(data[word] >> 32);
+    }
+    WaitFor([this] { return dut_.drain_ready_o; }, "drain");
+    dut_.drain_valid_i = 0;
+    Idle(8);
+    dut_.inj_arm_i = 0;
+  }
+
+  void ScrubRequest(int set, int way, bool tag_error = false, uint32_t syndrome = 0) {
+    dut_.scrub_valid_i = 1;
+    dut_.scrub_set_i = set;
+    dut_.scrub_way_i = way;
+    dut_.scrub_tag_error_i = tag_error;
+    dut_.scrub_syndrome_i = syndrome;
+    Tick();
+    dut_.scrub_valid_i = 0;
+  }
+
+  // Array read through load pipe 0: the word of one bank and the matching way
+  struct Read {
+    bool hit = false;
+    int way = 0;
+    int state = 0;
+    uint64_t word = 0;
+    uint32_t check = 0;
+    bool poison = false;
+    uint64_t stored_tag = 0;
+    uint32_t tag_check = 0;
+  };
+
+  Read Load(uint64_t line, int bank) {
+    dut_.ld_valid_i = 1;
+    dut_.ld_line0_i = line;
+    dut_.ld_bank0_i = bank;
+    dut_.ld_lq0_i = 0;
+    dut_.eval();
+    Check(dut_.ld_gnt_o & 1, "load bank granted");
+    Tick();
+    dut_.ld_valid_i = 0;
+    dut_.eval();
+    Read read;
+    read.hit = dut_.ld_matches0_o == 1;
+    read.state = dut_.ld_state0_o;
+    read.word = dut_.ld_word0_o;
+    read.check = dut_.ld_check0_o;
+    read.poison = dut_.ld_poison0_o;
+    for (int way = 0; way < kWays; way++) {
+      const uint64_t tag = TagOf(way);
+      const int state = (dut_.ld_states0_o >> (2 * way)) & 3;
+      if (state != kStateI && LineOf(tag, static_cast<int>(line & 63)) == line) {
+        read.way = way;
+        read.stored_tag = tag;
+        read.tag_check = static_cast<uint32_t>((dut_.ld_tag_checks0_o >> (7 * way)) & 0x7f);
+      }
+    }
+    Tick();
+    return read;
+  }
+
+  uint64_t TagOf(int way) {
+    uint64_t tag = 0;
+    for (int bit = 0; bit < kTagW; bit++) {
+      const int index = way * kTagW + bit;
+      tag |= static_cast<uint64_t>((dut_.ld_tags0_o[index / 32] >> (index % 32)) & 1) << bit;
+    }
+    return tag;
+  }
+
+  // Way of a line from the load-pipe copy, which the test keeps clean
+  int WayOf(uint64_t line) {
+    Read read = Load(line, 0);
+    Check(read.hit, "line present");
+    return read.way;
+  }
+
+  // --------------------------------------------------------------------------
+  // Cases
+  // --------------------------------------------------------------------------
+
+  // A single flipped data bit, found by a load, is rewritten by the scrub
+  void DataSingleScrub() {
+    const uint64_t line = LineOf(0x123456, 5);
+    const Line data = MakeLine(1);
+    Arm(kArrayData, 1ull << 17, 0);
+    Install(line, kStateM, data);
+    Check(seen_.inj_used, "injection taken by the install");
+
+    Read bad = Load(line, 0);
+    Check(bad.word == (data[0] ^ (1ull << 17)), "flipped bit stored");
+    Check(bad.check == Encode(data[0], 64), "check bits of the clean word");
+    const uint32_t expect = Syndrome(bad.word, bad.check, 64);
+    Check(expect == (0x80u | static_cast<uint32_t>(Position(17))), "reference syndrome");
+
+    seen_ = Seen{};
+    ScrubRequest(5, bad.way);
+    Idle(10);
+    Check(seen_.scrub_count == 1, "one scrub done");
+    Check(seen_.corrected && !seen_.uncorrectable, "corrected event");
+    Check(seen_.event_count == 1, "one event");
+    Check(seen_.array == kArrayData, "data array logged");
+    Check(seen_.way == bad.way, "way logged");
+    Check(seen_.syndrome == expect, "syndrome logged");
+    Check(seen_.addr == (line << 6), "word address logged");
+
+    Read good = Load(line, 0);
+    Check(good.word == data[0] && Syndrome(good.word, good.check, 64) == 0, "word clean after scrub");
+    Check(good.state == kStateM, "line still in M");
+
+    seen_ = Seen{};
+    ScrubRequest(5, bad.way);
+    Idle(10);
+    Check(seen_.scrub_count == 1 && !seen_.event, "second scrub finds nothing");
+  }
+
+  // A snoop corrects in line, and the answer carries the right data
+  void DataSingleSnoop() {
+    const uint64_t line = LineOf(0x0badc0, 9);
+    const Line data = MakeLine(2);
+    Arm(kArrayData, 0, 0x04);
+    Install(line, kStateM, data);
+    Read bad = Load(line, 0);
+    Check(bad.check == (Encode(data[0], 64) ^ 0x04), "check bit flipped");
+
+    seen_ = Seen{};
+    Snoop(line, kSnpFwdGetS);
+    Check(seen_.rsp && seen_.rsp_msg == kRspSnoopData && seen_.rsp_dirty, "dirty SnoopData");
+    Check(seen_.rsp_data == data, "corrected answer data");
+    Check(!seen_.rsp_poison, "no poison");
+    Check(seen_.corrected && seen_.syndrome == 0x84, "corrected check bit logged");
+
+    Read good = Load(line, 0);
+    Check(good.state == kStateS, "downgraded to S");
+    Check(Syndrome(good.word, good.check, 64) == 0, "word written back clean");
+  }
+
+  // A byte store merges into the corrected word and writes it whole
+  void DataSingleDrain() {
+    const uint64_t line = LineOf(0x00cafe, 12);
+    const Line data = MakeLine(3);
+    Install(line, kStateM, data);
+    Line store{};
+    store[2] = 0xabull << 8;
+    Arm(kArrayData, 1ull << 40, 0);
+    Drain(line, 1ull << (2 * 8 + 1), store);
+    Check(seen_.inj_used && seen_.done, "drain written with the injection");
+    Read bad = Load(line, 2);
+    const uint64_t merged = (data[2] & ~(0xffull << 8)) | store[2];
+    Check(bad.word == (merged ^ (1ull << 40)), "merged word with the flip");
+
+    seen_ = Seen{};
+    store[2] = 0x5aull << 16;
+    Drain(line, 1ull << (2 * 8 + 2), store);
+    const uint64_t merged2 = (merged & ~(0xffull << 16)) | store[2];
+    Read good = Load(line, 2);
+    Check(good.word == merged2, "second store merged into the corrected word");
+    Check(Syndrome(good.word, good.check, 64) == 0, "word clean");
+    Check(seen_.corrected && seen_.addr == ((line << 6) | 16), "drain logged the word");
+  }
+
+  // Two flipped bits in an M line poison it, and the snoop carries the poison
+  void DataDoubleM() {
+    const uint64_t line = LineOf(0x777777, 20);
+    const Line data = MakeLine(4);
+    Arm(kArrayData, 0x3ull << 5, 0);
+    Install(line, kStateM, data);
+    const int way = WayOf(line);
+
+    seen_ = Seen{};
+    ScrubRequest(20, way);
+    Idle(10);
+    Check(seen_.uncorrectable && seen_.poisoned && !seen_.tag, "uncorrectable and poisoned");
+    Check(!seen_.evict, "M line kept");
+    Read read = Load(line, 0);
+    Check(read.hit && read.state == kStateM && read.poison, "line poisoned in M");
+
+    seen_ = Seen{};
+    Snoop(line, kSnpFwdGetM);
+    Check(seen_.rsp && seen_.rsp_msg == kRspSnoopData && seen_.rsp_dirty && seen_.rsp_poison,
+          "poisoned dirty SnoopData");
+  }
+
+  // Two flipped bits in an E line drop it with PutE
+  void DataDoubleE() {
+    const uint64_t line = LineOf(0x2468ac, 33);
+    const Line data = MakeLine(5);
+    Arm(kArrayData, 0, 0x81);
+    Install(line, kStateE, data);
+    const int way = WayOf(line);
+
+    seen_ = Seen{};
+    dut_.reserve_wb_i = 5;
+    ScrubRequest(33, way);
+    Idle(10);
+    Check(seen_.uncorrectable && !seen_.poisoned, "uncorrectable logged");
+    Check(seen_.evict && seen_.evict_state == kStateE && seen_.evict_line == line, "PutE eviction");
+    Check(seen_.inv && seen_.inv_line == line, "invalidation broadcast");
+    Read read = Load(line, 0);
+    Check(!read.hit, "line dropped");
+  }
+
+  // One flipped bit in the update pipe's tag of an M line: FwdGetM still hits
+  void TagNearFwdGetM() {
+    const uint64_t line = LineOf(0x0f0f0f, 40);
+    const Line data = MakeLine(6);
+    Arm(kArrayTagUp, 1ull << 30, 0);
+    Install(line, kStateM, data);
+    Check(seen_.inj_used, "tag injection taken");
+
+    seen_ = Seen{};
+    Snoop(line, kSnpFwdGetM);
+    Check(seen_.rsp && seen_.rsp_msg == kRspSnoopData && seen_.rsp_dirty, "FwdGetM answered dirty");
+    Check(seen_.rsp_data == data, "dirty data sent");
+    Read read = Load(line, 0);
+    Check(!read.hit, "line invalidated");
+  }
+
+  // FwdGetS hits through the flip, and the scrub it asks for rewrites the tag
+  void TagNearFwdGetS() {
+    const uint64_t line = LineOf(0x1f1f1f, 41);
+    const Line data = MakeLine(7);
+    Arm(kArrayTagUp, 0, 0x10);
+    Install(line, kStateM, data);
+
+    seen_ = Seen{};
+    Snoop(line, kSnpFwdGetS);
+    Idle(10);
+    Check(seen_.rsp && seen_.rsp_msg == kRspSnoopData, "FwdGetS answered with data");
+    Check(seen_.scrub_count == 1, "scrub asked for and done");
+    Check(seen_.corrected && seen_.array == kArrayTagUp && seen_.syndrome == 0x90,
+          "tag error logged by the scrub");
+
+    seen_ = Seen{};
+    Snoop(line, kSnpInv);
+    Idle(10);
+    Check(seen_.scrub_count == 0 && !seen_.event, "tag clean after the scrub");
+  }
+
+  // Two flipped bits in the update pipe's tag: the way is lost
+  void TagDoubleLost() {
+    const uint64_t line = LineOf(0x3c3c3c, 50);
+    const Line data = MakeLine(8);
+    Arm(kArrayTagUp, 0x5ull << 8, 0);
+    Install(line, kStateM, data);
+    const int way = WayOf(line);
+
+    seen_ = Seen{};
+    Snoop(line, kSnpFwdGetS);
+    Idle(10);
+    Check(seen_.rsp && seen_.rsp_msg == kRspSnoopAck, "snoop misses the lost line");
+    Check(seen_.scrub_count == 1, "scrub asked for the bad way");
+    Check(seen_.uncorrectable && seen_.tag, "way loss logged");
+    Check(seen_.way == way && seen_.array == kArrayTagUp, "way and array logged");
+    Check(!seen_.evict, "no Put");
+    Read read = Load(line, 0);
+    Check(!read.hit, "way invalidated in the load copy");
+
+    seen_ = Seen{};
+    Snoop(line, kSnpFwdGetM);
+    Check(seen_.rsp && seen_.rsp_msg == kRspSnoopAck, "later FwdGetM answers SnoopAck");
+  }
+
+  // An error in a load pipe's copy is repaired from the update pipe's copy
+  void TagLpCopy() {
+    const uint64_t line = LineOf(0x4d4d4d, 60);
+    const Line data = MakeLine(9);
+    Arm(kArrayTagLp, 1ull << 3, 0);
+    Install(line, kStateE, data);
+    Read bad = Load(line, 0);
+    Check(!bad.hit, "exact compare misses the flipped copy");
+    int way = -1;
+    uint32_t syndrome = 0;
+    for (int candidate = 0; candidate < kWays; candidate++) {
+      const int state = (dut_.ld_states0_o >> (2 * candidate)) & 3;
+      if (state == kStateI) continue;
+      const uint64_t tag = TagOf(candidate);
+      const uint32_t check = static_cast<uint32_t>((dut_.ld_tag_checks0_o >> (7 * candidate)) & 0x7f);
+      syndrome = Syndrome(tag, check, kTagW);
+      if (tag == ((line >> kSetW) ^ (1ull << 3))) way = candidate;
+    }
+    Check(way >= 0 && syndrome == (0x80u | static_cast<uint32_t>(Position(3))), "copy flipped");
+
+    seen_ = Seen{};
+    ScrubRequest(60, way < 0 ? 0 : way, true, syndrome);
+    Idle(10);
+    Check(seen_.corrected && seen_.array == kArrayTagLp && seen_.syndrome == syndrome,
+          "load copy error logged");
+    Read good = Load(line, 0);
+    Check(good.hit && Syndrome(good.stored_tag, good.tag_check, kTagW) == 0, "copy rewritten");
+  }
+
+  // A poisoned fill is kept poisoned and answered with poison
+  void PoisonFill() {
+    const uint64_t line = LineOf(0x5e5e5e, 7);
+    Install(line, kStateM, MakeLine(10), true);
+    Check(seen_.poisoned && !seen_.corrected && !seen_.uncorrectable, "poisoned fill logged");
+    Check(seen_.addr == (line << 6) && seen_.syndrome == 0, "fill address logged");
+    Read read = Load(line, 0);
+    Check(read.hit && read.poison, "line poisoned");
+
+    seen_ = Seen{};
+    Snoop(line, kSnpFwdGetS);
+    Check(seen_.rsp && seen_.rsp_poison && seen_.rsp_msg == kRspSnoopData, "poisoned SnoopData");
+
+    const uint64_t clean = LineOf(0x5e5e5f, 7);
+    Install(clean, kStateM, MakeLine(11));
+    Check(!Load(clean, 0).poison, "clean fill not poisoned");
+  }
+
+  // An AMO on a poisoned line faults and writes nothing
+  void PoisonAmo() {
+    const uint64_t line = LineOf(0x6a6a6a, 8);
+    const Line data = MakeLine(12);
+    Install(line, kStateM, data, true);
+    seen_ = Seen{};
+    dut_.sq_valid_i = 1;
+    dut_.sq_op_i = 2;
+    dut_.sq_amo_i = 1;
+    dut_.sq_size_i = 3;
+    dut_.sq_pa_i = (line << 6) | 8;
+    dut_.sq_data_i = 5;
+    dut_.sq_pos_i = 1;
+    WaitFor([this] { return dut_.sq_ready_o; }, "atomic accepted");
+    dut_.sq_valid_i = 0;
+    bool done = false;
+    bool fault = false;
+    for (int cycle = 0; cycle < kWaitLimit && !done; cycle++) {
+      dut_.eval();
+      if (dut_.sq_done_valid_o) {
+        done = true;
+        fault = dut_.sq_done_exc_o;
+      }
+      Tick();
+    }
+    Check(done && fault, "AMO faults");
+    Check(seen_.amo_rsp && seen_.amo_poison, "poison answered");
+    Check(Load(line, 1).word == data[1], "nothing written");
+  }
+
+  // Requests for one way merge into one scrub
+  void ScrubCoalesce() {
+    const uint64_t line = LineOf(0x7b7b7b, 15);
+    Install(line, kStateS, MakeLine(13));
+    const int way = WayOf(line);
+    dut_.scrub_en_i = 0;
+    seen_ = Seen{};
+    for (int repeat = 0; repeat < 3; repeat++) ScrubRequest(15, way);
+    ScrubRequest(15, (way + 1) % kWays);
+    ScrubRequest(15, way);
+    Idle(10);
+    Check(seen_.scrub_count == 0, "no scrub while disabled");
+    dut_.scrub_en_i = 1;
+    Idle(20);
+    Check(seen_.scrub_count == 2, "two scrubs for two ways");
+  }
+
+  // While scrubs are disabled the error stays in the array
+  void ScrubDisabled() {
+    const uint64_t line = LineOf(0x0c0c0c, 16);
+    const Line data = MakeLine(14);
+    Arm(kArrayData, 1ull << 63, 0);
+    Install(line, kStateM, data);
+    const int way = WayOf(line);
+    dut_.scrub_en_i = 0;
+    seen_ = Seen{};
+    ScrubRequest(16, way);
+    Idle(20);
+    Check(!seen_.scrub_done && !seen_.event, "nothing while disabled");
+    Check(Load(line, 0).word == (data[0] ^ (1ull << 63)), "error still stored");
+    dut_.scrub_en_i = 1;
+    Idle(10);
+    Check(seen_.scrub_count == 1 && seen_.corrected, "scrub runs once enabled");
+    Check(Load(line, 0).word == data[0], "word corrected");
+  }
+
+  Vlgh_up_tb dut_;
+  uint32_t seed_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  uint64_t checks_ = 0;
+  int drain_idx_ = 0;
+  Seen seen_;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  if (argc > 1) seed = static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0));
+  std::printf("Update pipe error-correction test\n");
+  Bench bench(seed);
+  return bench.Run();
+}
