@@ -82,7 +82,7 @@ test or run.
      - With ECC, a byte store's check bits depend on the other bytes.
      - Medium
      - Partial-word drains read the word in U2, and U3 merges and encodes.
-     - ECC not built
+     - ``unit-up`` random drains and atomics on the ECC build, data_single_drain
    * - R10
      - A page fault is not cached, so a parked load walks forever.
      - High
@@ -127,7 +127,7 @@ test or run.
      - A correctable tag error makes a snoop replay forever.
      - High
      - Update-pipe operations correct in line.
-     - ECC not built
+     - ``unit-up`` data_single_snoop, data_double_m, data_double_e, tag_double_lost, tag_lp_copy
    * - R18
      - No privilege, SUM, MXR or satp inputs, and a walk joined across an
        ASID change.
@@ -193,7 +193,7 @@ test or run.
      - High
      - U2 compares the encoded request tag with each stored codeword and
        accepts a distance of one bit.
-     - ECC not built
+     - ``unit-up`` tag_near_fwdgetm and tag_near_fwdgets
    * - S5
      - A load reads a RAM row in the cycle U4 writes it and returns
        undefined data.

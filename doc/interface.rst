@@ -891,6 +891,9 @@ the error interrupt reports it.
 Only the update pipe logs, once per operation that finds an error. An error
 found by a load is logged by the scrub that repairs it, and an error in a load
 pipe's tag copy is logged with the syndrome and array that the load reported.
+An operation that matches a tag at distance one and asks for a scrub leaves
+the logging of that tag to the scrub, except an install, which rewrites the
+tag itself and logs it.
 The effect of one operation on the registers of section 8 is listed below.
 
 ====================================  =========================================
@@ -937,8 +940,10 @@ Array                   Write and flips
                         bits 14:8 on its 7 check bits. Bit 15 is ignored
 ======================  =======================================================
 
-A flip with both masks zero writes a clean codeword. One set bit in either
-mask gives a correctable error, and two set bits an uncorrectable one. A
+When both masks are zero, bit 0 of the data word or of the tag is flipped, so
+that arming alone places a correctable error. Otherwise one set bit in the two
+masks together gives a correctable error, and two set bits an uncorrectable
+one. A
 store drain of a single byte writes the whole word, so a test can place an
 error in any word by arming an injection and storing to that word.
 
@@ -955,7 +960,7 @@ Parameter          Effect when clear                           Unit built
 =================  ==========================================  =============
 STORE_SET_EN       No memory-dependence predictor              No
 PREFETCH_EN        No stride prefetcher                        No
-ECC_EN             No check bits and no ECC registers          No
+ECC_EN             No check bits and no ECC registers          Yes
 MISALIGN_EN        Misaligned accesses fault                   No
 =================  ==========================================  =============
 

@@ -45,49 +45,51 @@ module lgh_dcache
   typedef logic [PLRU_W-1:0] plru_t;
 
   // Bank arbitration
-  logic       [     BANKS-1:0]                      up_claim;
-  logic       [      LP_N-1:0]                      lp_eligible;
-  logic       [      LP_N-1:0]                      lp_gnt;
-  logic                                             lp_conflict;
-  logic                                             lp1_older;
-  logic       [      LP_N-1:0][BANKS-1:0]           lp_on_bank;
-  set_idx_t   [     BANKS-1:0]                      bank_set;
-  logic       [     BANKS-1:0][ WAYS-1:0]           bank_rd_en;
-  logic       [     BANKS-1:0][ WAYS-1:0]           bank_wr_en;
-  logic       [     BANKS-1:0][ XLEN-1:0]           bank_wr_mask;
-  logic       [     BANKS-1:0][ WAYS-1:0][XLEN-1:0] bank_rd_data;
+  logic            [     BANKS-1:0]                      up_claim;
+  logic            [      LP_N-1:0]                      lp_eligible;
+  logic            [      LP_N-1:0]                      lp_gnt;
+  logic                                                  lp_conflict;
+  logic                                                  lp1_older;
+  logic            [      LP_N-1:0][BANKS-1:0]           lp_on_bank;
+  set_idx_t        [     BANKS-1:0]                      bank_set;
+  logic            [     BANKS-1:0][ WAYS-1:0]           bank_rd_en;
+  logic            [     BANKS-1:0][ WAYS-1:0]           bank_wr_en;
+  logic            [     BANKS-1:0][ XLEN-1:0]           bank_wr_mask;
+  logic            [     BANKS-1:0][ WAYS-1:0][XLEN-1:0] bank_rd_data;
 
   // Tag copies
-  logic       [TAG_COPIES-1:0]                      tag_rd_en;
-  set_idx_t   [TAG_COPIES-1:0]                      tag_rd_set;
-  tag_row_t   [TAG_COPIES-1:0]                      tag_rd_row;
-  logic                                             tag_wr_en;
-  tag_row_t                                         tag_wr_mask;
-  tag_entry_t [TAG_COPIES-1:0]                      tag_wr_entry;
+  logic            [TAG_COPIES-1:0]                      tag_rd_en;
+  set_idx_t        [TAG_COPIES-1:0]                      tag_rd_set;
+  tag_row_t        [TAG_COPIES-1:0]                      tag_rd_row;
+  logic                                                  tag_wr_en;
+  tag_row_t                                              tag_wr_mask;
+  tag_entry_t      [TAG_COPIES-1:0]                      tag_wr_entry;
 
   // Check bits and injection
-  way_data_check_t [BANKS-1:0]                      bank_rd_check;
-  line_check_t                                      wr_check;
-  line_data_t                                       wr_data;
-  tag_check_t                                       wr_tag_check;
-  logic       [     BANKS-1:0]                      bank_written;
-  logic       [     BANKS-1:0]                      inject_bank;
-  logic                                             inject_data;
-  logic       [TAG_COPIES-1:0]                      inject_tag;
+  way_data_check_t [     BANKS-1:0]                      bank_rd_check;
+  line_check_t                                           wr_check;
+  line_data_t                                            wr_data;
+  tag_check_t                                            wr_tag_check;
+  logic            [     BANKS-1:0]                      bank_written;
+  logic            [     BANKS-1:0]                      inject_bank;
+  logic                                                  inject_data;
+  logic            [TAG_COPIES-1:0]                      inject_tag;
+  xlen_t                                                 data_flip;
+  tag_t                                                  tag_flip;
 
   // Read registers
-  set_idx_t   [      LP_N-1:0]                      lp_set_q;
-  bank_idx_t  [      LP_N-1:0]                      lp_bank_q;
-  logic       [      LP_N-1:0]                      lp_collide_q;
-  set_idx_t                                         up_tag_set_q;
-  way_idx_t                                         up_data_way_q;
+  set_idx_t        [      LP_N-1:0]                      lp_set_q;
+  bank_idx_t       [      LP_N-1:0]                      lp_bank_q;
+  logic            [      LP_N-1:0]                      lp_collide_q;
+  set_idx_t                                              up_tag_set_q;
+  way_idx_t                                              up_data_way_q;
 
   // State and pseudo-LRU flops
-  coh_state_e [      SETS-1:0][ WAYS-1:0]           state_q;
-  logic       [      SETS-1:0][ WAYS-1:0]           poison_q;
-  plru_t      [      SETS-1:0]                      plru_q;
-  plru_t      [      SETS-1:0]                      plru_d;
-  logic       [      SETS-1:0]                      plru_en;
+  coh_state_e      [      SETS-1:0][ WAYS-1:0]           state_q;
+  logic            [      SETS-1:0][ WAYS-1:0]           poison_q;
+  plru_t           [      SETS-1:0]                      plru_q;
+  plru_t           [      SETS-1:0]                      plru_d;
+  logic            [      SETS-1:0]                      plru_en;
 
   // --------------------------------------------------------------------------
   // Write overlap
@@ -186,6 +188,18 @@ module lgh_dcache
 
   assign dc_regs_inject_used_o = inject_data || (|inject_tag);
 
+  // With both masks zero, bit 0 of the data or tag is flipped
+  always_comb begin
+    data_flip = regs_dc_inject_i.flip;
+    if ((regs_dc_inject_i.flip == '0) && (regs_dc_inject_i.check_flip == '0)) begin
+      data_flip = xlen_t'(1);
+    end
+    tag_flip = regs_dc_inject_i.flip[TAG_W-1:0];
+    if ((tag_flip == '0) && (regs_dc_inject_i.check_flip[ECC_TAG_CHK_W-1:0] == '0)) begin
+      tag_flip = tag_t'(1);
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_encode
     word_check_t word_check;
 
@@ -201,7 +215,7 @@ module lgh_dcache
     end
 
     assign wr_data[bank*XLEN+:XLEN] = up_dc_wr_u4_i.data[bank*XLEN+:XLEN] ^
-        (inject_bank[bank] ? regs_dc_inject_i.flip : '0);
+        (inject_bank[bank] ? data_flip : '0);
     assign wr_check[bank] = word_check ^ (inject_bank[bank] ? regs_dc_inject_i.check_flip : '0);
   end
 
@@ -223,7 +237,7 @@ module lgh_dcache
         tag_wr_entry[copy] = tag_entry_t'({up_dc_wr_u4_i.tag, wr_tag_check});
         if (inject_tag[copy]) begin
           tag_wr_entry[copy] = tag_wr_entry[copy] ^ tag_entry_t'({
-            regs_dc_inject_i.flip[TAG_W-1:0], regs_dc_inject_i.check_flip[ECC_TAG_CHK_W-1:0]
+            tag_flip, regs_dc_inject_i.check_flip[ECC_TAG_CHK_W-1:0]
           });
         end
       end
@@ -293,11 +307,11 @@ module lgh_dcache
       tag_rd_en[pipe]  = lp_dc_req_la_i[pipe].valid;
       tag_rd_set[pipe] = lp_dc_req_la_i[pipe].set;
     end
-    tag_rd_en[UP_COPY]                          = up_dc_tag_rd_u0_i.valid;
-    tag_rd_set[UP_COPY]                         = up_dc_tag_rd_u0_i.set;
+    tag_rd_en[UP_COPY] = up_dc_tag_rd_u0_i.valid;
+    tag_rd_set[UP_COPY] = up_dc_tag_rd_u0_i.set;
 
-    tag_wr_en                                   = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we;
-    tag_wr_mask                                 = '0;
+    tag_wr_en = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we;
+    tag_wr_mask = '0;
     tag_wr_mask[up_dc_wr_u4_i.way*TAG_ENTRY_W+:TAG_ENTRY_W] = '1;
   end
 
@@ -360,8 +374,7 @@ module lgh_dcache
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       for (int way = 0; way < WAYS; way++) begin
-        dc_lp_rd_lt_o[pipe].tag[way] =
-            tag_rd_row[pipe][way*TAG_ENTRY_W+TAG_CHK_W+:TAG_W];
+        dc_lp_rd_lt_o[pipe].tag[way] = tag_rd_row[pipe][way*TAG_ENTRY_W+TAG_CHK_W+:TAG_W];
         dc_lp_rd_lt_o[pipe].state[way] = state_q[lp_set_q[pipe]][way];
         dc_lp_rd_lt_o[pipe].data[way] = bank_rd_data[lp_bank_q[pipe]][way];
         dc_lp_rd_lt_o[pipe].tag_check[way] = '0;
@@ -383,12 +396,11 @@ module lgh_dcache
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      dc_up_tag_u1_o.tag[way] = tag_rd_row[UP_COPY][way*TAG_ENTRY_W+TAG_CHK_W+:TAG_W];
+      dc_up_tag_u1_o.tag[way]   = tag_rd_row[UP_COPY][way*TAG_ENTRY_W+TAG_CHK_W+:TAG_W];
       dc_up_tag_u1_o.state[way] = state_q[up_tag_set_q][way];
       dc_up_tag_u1_o.check[way] = '0;
       if (ECC_EN) begin
-        dc_up_tag_u1_o.check[way] =
-            tag_check_t'(tag_rd_row[UP_COPY][way*TAG_ENTRY_W+:TAG_ENTRY_W]);
+        dc_up_tag_u1_o.check[way] = tag_check_t'(tag_rd_row[UP_COPY][way*TAG_ENTRY_W+:TAG_ENTRY_W]);
       end
       dc_up_tag_u1_o.poison[way] = poison_q[up_tag_set_q][way];
     end

@@ -44,11 +44,11 @@ module lgh_ecc_dec
   assign in_range    = 32'(position) <= LAST_POS;
 
   always_comb begin
-    syndrome_o                = '0;
-    syndrome_o[HAM_W-1:0]     = position;
-    syndrome_o[ECC_SYN_W-1]   = parity_fail;
-    correctable_o             = parity_fail && in_range;
-    uncorrectable_o           = (!parity_fail && (position != '0)) || (parity_fail && !in_range);
+    syndrome_o              = '0;
+    syndrome_o[HAM_W-1:0]   = position;
+    syndrome_o[ECC_SYN_W-1] = parity_fail;
+    correctable_o           = parity_fail && in_range;
+    uncorrectable_o         = (!parity_fail && (position != '0)) || (parity_fail && !in_range);
     for (int unsigned data_bit = 0; data_bit < DATA_W; data_bit++) begin
       data_o[data_bit] = data_i[data_bit] ^
           (parity_fail && (32'(position) == ecc_position(data_bit)));

@@ -11,10 +11,10 @@ module lgh_ecc_scrub
     input logic clk_i,
     input logic rst_ni,
 
-    input  ecc_scrub_req_t [REQ_N-1:0] scrub_req_i,
-    output logic                       scrub_valid_o,
-    output ecc_scrub_req_t             scrub_head_o,
-    input  logic                       scrub_pop_i
+    input  scrub_req_t [REQ_N-1:0] scrub_req_i,
+    output logic                   scrub_valid_o,
+    output scrub_req_t             scrub_head_o,
+    input  logic                   scrub_pop_i
 );
 
   // verilog_format: off
@@ -23,13 +23,13 @@ module lgh_ecc_scrub
 
   typedef logic [PTR_W-1:0] ptr_t;
 
-  ecc_scrub_req_t [SCRUB_N-1:0] entry_q;
-  ecc_scrub_req_t [SCRUB_N-1:0] entry_d;
-  ptr_t                         head_q;
-  ptr_t                         head_d;
-  ptr_t                         tail_q;
-  ptr_t                         tail_d;
-  logic                         merged;
+  scrub_req_t [SCRUB_N-1:0] entry_q;
+  scrub_req_t [SCRUB_N-1:0] entry_d;
+  ptr_t                     head_q;
+  ptr_t                     head_d;
+  ptr_t                     tail_q;
+  ptr_t                     tail_d;
+  logic                     merged;
 
   // Pop, then push each request that names no queued set and way
   always_comb begin

@@ -60,7 +60,7 @@ module lgh_load_pipe
     input  logic         mshr_lp_fill_poison_lm_i,
 
     // Scrub request
-    output ecc_scrub_req_t lp_up_scrub_o,
+    output scrub_req_t lp_up_scrub_o,
 
     // Writeback and result
     output lp_lq_wb_t  lp_lq_wb_lw_o,
@@ -581,6 +581,7 @@ module lgh_load_pipe
       .lt_valid_i              (lt_valid_q),
       .dc_lp_rd_lt_i           (dc_lp_rd_lt_i),
       .lm_valid_i              (lm_valid_q),
+      .lm_read_ok_i            (lm_pa_valid && !lm_q.park && !lm_q.fill),
       .lm_tag_i                (lm_tag_q),
       .lm_state_i              (lm_state_q),
       .lm_pa_tag_i             (lm_pa_q[PA_W-1:PAGE_OFF_W]),

@@ -21,6 +21,7 @@ module lgh_load_pipe_ecc
 
     // LM
     input  logic                       lm_valid_i,
+    input  logic                       lm_read_ok_i,
     input  logic [WAYS-1:0][TAG_W-1:0] lm_tag_i,
     input  logic [WAYS-1:0][      1:0] lm_state_i,
     input  tag_t                       lm_pa_tag_i,
@@ -30,33 +31,33 @@ module lgh_load_pipe_ecc
     output logic                       ecc_lm_tag_park_o,
 
     // LW
-    input  logic           lw_valid_i,
-    input  xlen_t          lw_data_i,
-    input  logic           lw_hit_i,
-    input  logic           lw_fill_i,
-    input  byte_mask_t     lw_uncovered_i,
-    input  set_idx_t       lw_set_i,
-    output logic           ecc_lw_park_o,
-    output logic           ecc_lw_fault_o,
-    output ecc_scrub_req_t lp_up_scrub_o
+    input  logic       lw_valid_i,
+    input  xlen_t      lw_data_i,
+    input  logic       lw_hit_i,
+    input  logic       lw_fill_i,
+    input  byte_mask_t lw_uncovered_i,
+    input  set_idx_t   lw_set_i,
+    output logic       ecc_lw_park_o,
+    output logic       ecc_lw_fault_o,
+    output scrub_req_t lp_up_scrub_o
 );
 
   // --------------------------------------------------------------------------
   // LM tag check
   // --------------------------------------------------------------------------
 
-  way_tag_check_t                       lm_tag_check_q;
-  way_data_check_t                      lm_data_check_q;
-  logic           [WAYS-1:0]            lm_poison_q;
-  tag_check_t                           pa_check;
-  logic           [WAYS-1:0]            way_valid;
-  logic           [WAYS-1:0]            tag_error;
-  logic           [WAYS-1:0][ECC_SYN_W-1:0] tag_syndrome;
-  logic                                 error_any;
-  way_idx_t                             error_way;
-  way_idx_t                             hit_way;
-  word_check_t                          hit_check;
-  logic                                 hit_poison;
+  way_tag_check_t                            lm_tag_check_q;
+  way_data_check_t                           lm_data_check_q;
+  logic            [WAYS-1:0]                lm_poison_q;
+  tag_check_t                                pa_check;
+  logic            [WAYS-1:0]                way_valid;
+  logic            [WAYS-1:0]                tag_error;
+  logic            [WAYS-1:0][ECC_SYN_W-1:0] tag_syndrome;
+  logic                                      error_any;
+  way_idx_t                                  error_way;
+  way_idx_t                                  hit_way;
+  word_check_t                               hit_check;
+  logic                                      hit_poison;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,30 +101,32 @@ module lgh_load_pipe_ecc
           .uncorrectable_o(uncorrectable)
       );
 
-      assign way_valid[way] = coh_state_e'(lm_state_i[way]) != COH_I;
-      assign tag_error[way] = way_valid[way] && (correctable || uncorrectable);
-      assign diff           = {lm_tag_i[way], lm_tag_check_q[way]} ^ {lm_pa_tag_i, pa_check};
-      assign below          = diff - 1'b1;
+      assign way_valid[way]     = coh_state_e'(lm_state_i[way]) != COH_I;
+      assign tag_error[way]     = lm_read_ok_i && way_valid[way] && (correctable || uncorrectable);
+      assign diff               = {lm_tag_i[way], lm_tag_check_q[way]} ^ {lm_pa_tag_i, pa_check};
+      assign below              = diff - 1'b1;
       assign ecc_lm_near_o[way] = way_valid[way] && ((diff & below) == '0);
     end
   end else begin : g_no_tag
-    assign pa_check      = '0;
-    assign way_valid     = '0;
+    assign pa_check  = '0;
+    assign way_valid = '0;
 
     // Without ECC only the poison flags are used
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_tag;
-    assign unused_tag = ^{lm_tag_i, lm_state_i, lm_pa_tag_i, lm_tag_check_q, pa_check, way_valid};
+    assign unused_tag = ^{
+      lm_tag_i, lm_state_i, lm_pa_tag_i, lm_tag_check_q, pa_check, way_valid, lm_read_ok_i
+    };
     /* verilator lint_on UNUSEDSIGNAL */
-    assign tag_error     = '0;
-    assign tag_syndrome  = '0;
+    assign tag_error = '0;
+    assign tag_syndrome = '0;
     assign ecc_lm_near_o = '0;
   end
 
   always_comb begin
     error_any = |tag_error;
     error_way = '0;
-    hit_way   = '0;
+    hit_way = '0;
     hit_check = '0;
     hit_poison = 1'b0;
     for (int way = WAYS - 1; way >= 0; way--) begin
@@ -145,15 +148,15 @@ module lgh_load_pipe_ecc
   // LW data check
   // --------------------------------------------------------------------------
 
-  logic                 lw_error_any_q;
-  way_idx_t             lw_error_way_q;
-  logic [ECC_SYN_W-1:0] lw_error_syndrome_q;
-  way_idx_t             lw_hit_way_q;
-  word_check_t          lw_check_q;
-  logic                 lw_poison_q;
-  logic                 lw_fill_poison_q;
-  logic                 word_error;
-  logic                 from_array;
+  logic                        lw_error_any_q;
+  way_idx_t                    lw_error_way_q;
+  logic        [ECC_SYN_W-1:0] lw_error_syndrome_q;
+  way_idx_t                    lw_hit_way_q;
+  word_check_t                 lw_check_q;
+  logic                        lw_poison_q;
+  logic                        lw_fill_poison_q;
+  logic                        word_error;
+  logic                        from_array;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,13 +179,13 @@ module lgh_load_pipe_ecc
   end
 
   if (ECC_EN) begin : g_data
-    logic correctable;
-    logic uncorrectable;
+    logic                  correctable;
+    logic                  uncorrectable;
 
     // The load never uses corrected data, it waits for the scrub
     /* verilator lint_off UNUSEDSIGNAL */
-    xlen_t                fixed;
-    logic [ECC_SYN_W-1:0] syndrome;
+    xlen_t                 fixed;
+    logic  [ECC_SYN_W-1:0] syndrome;
     /* verilator lint_on UNUSEDSIGNAL */
 
     lgh_ecc_dec #(
@@ -206,10 +209,10 @@ module lgh_load_pipe_ecc
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  assign from_array     = lw_valid_i && lw_hit_i && !lw_fill_i && (|lw_uncovered_i);
+  assign from_array = lw_valid_i && lw_hit_i && !lw_fill_i && (|lw_uncovered_i);
   assign ecc_lw_fault_o = (from_array && lw_poison_q) ||
       (lw_fill_i && lw_fill_poison_q && (|lw_uncovered_i));
-  assign ecc_lw_park_o  = from_array && !lw_poison_q && word_error;
+  assign ecc_lw_park_o = from_array && !lw_poison_q && word_error;
 
   // --------------------------------------------------------------------------
   // Scrub request

@@ -177,7 +177,7 @@ module lgh_lsu
   up_dc_rd_t   up_dc_data_rd_u1;
   line_data_t  dc_up_data_u2;
   line_check_t                  dc_up_check_u2;
-  ecc_scrub_req_t [LP_N-1:0]    lp_up_scrub;
+  scrub_req_t [LP_N-1:0]    lp_up_scrub;
   logic                         up_lq_scrub_done_u4;
   logic         [LP_N-1:0]      mshr_lp_fill_poison_lm;
   up_dc_wr_t   up_dc_wr_u4;

@@ -941,6 +941,10 @@ package lgh_pkg;
   typedef logic [BANKS-1:0][ECC_DATA_CHK_W-1:0]   line_check_t;
   typedef logic [WAYS-1:0][ECC_TAG_CHK_W-1:0]     way_tag_check_t;
   typedef logic [WAYS-1:0][ECC_DATA_CHK_W-1:0]    way_data_check_t;
+  typedef logic [ECC_SYN_W-1:0]                   ecc_syn_t;
+  typedef logic [WAYS-1:0][ECC_SYN_W-1:0]         way_syn_t;
+  typedef logic [BANKS-1:0][ECC_SYN_W-1:0]        bank_syn_t;
+  typedef logic [BANKS-1:0]                       bank_mask_t;
 
   // Scrub of one way, asked for by a load pipe or the update pipe
   typedef struct packed {
@@ -949,8 +953,8 @@ package lgh_pkg;
     way_idx_t             way;
     logic                 tag_error;
     ecc_array_e           array;
-    logic [ECC_SYN_W-1:0] syndrome;
-  } ecc_scrub_req_t;
+    ecc_syn_t             syndrome;
+  } scrub_req_t;
 
   // Hamming check bits needed for a data width, parity bit excluded
   function automatic int unsigned ecc_hamming_w(int unsigned data_w);

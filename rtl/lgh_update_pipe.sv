@@ -62,10 +62,10 @@ module lgh_update_pipe
     output plru_touch_t up_dc_touch_u4_o,
 
     // Scrubs and error events
-    input  logic                      regs_up_scrub_en_i,
-    input  ecc_scrub_req_t [LP_N-1:0] lp_up_scrub_i,
-    output logic                      up_lq_scrub_done_u4_o,
-    output ecc_event_t                up_regs_event_u4_o
+    input  logic                  regs_up_scrub_en_i,
+    input  scrub_req_t [LP_N-1:0] lp_up_scrub_i,
+    output logic                  up_lq_scrub_done_u4_o,
+    output ecc_event_t            up_regs_event_u4_o
 );
 
   // verilog_format: off
@@ -107,8 +107,8 @@ module lgh_update_pipe
     sb_idx_t     sb_idx;
     line_mask_t  store_mask;
     line_data_t  data;
-    logic [BANKS-1:0] rd_banks;
-    ecc_scrub_req_t   scrub;
+    bank_mask_t  rd_banks;
+    scrub_req_t  scrub;
   } up_op_t;
 
   // U1 decision carried to U3
@@ -124,7 +124,7 @@ module lgh_update_pipe
     logic       poison;
     logic       tag_error;
     logic       tag_bad;
-    logic [ECC_SYN_W-1:0] tag_syndrome;
+    ecc_syn_t   tag_syndrome;
     logic       other_error;
     way_idx_t   other_way;
   } up_look_t;
@@ -167,9 +167,9 @@ module lgh_update_pipe
   logic        [STARVE_W-1:0] starve_q;
   up_op_t                     u1_d;
   logic                       scrub_valid;
-  ecc_scrub_req_t             scrub_head;
-  ecc_scrub_req_t [LP_N:0]    scrub_req;
-  ecc_scrub_req_t             u4_scrub_req_q;
+  scrub_req_t                 scrub_head;
+  scrub_req_t  [      LP_N:0] scrub_req;
+  scrub_req_t                 u4_scrub_req_q;
   line_mask_t                 partial_mask;
   logic        [   BANKS-1:0] partial_banks;
 
@@ -190,7 +190,7 @@ module lgh_update_pipe
   tag_t        [    WAYS-1:0] look_tag_fixed;
   logic        [    WAYS-1:0] look_tag_error;
   logic        [    WAYS-1:0] look_tag_bad;
-  logic        [    WAYS-1:0][ECC_SYN_W-1:0] look_tag_syndrome;
+  way_syn_t                   look_tag_syndrome;
   logic                       look_way_valid;
 
   // U2
@@ -202,7 +202,7 @@ module lgh_update_pipe
   line_data_t                 fixed_line;
   logic        [   BANKS-1:0] word_correctable;
   logic        [   BANKS-1:0] word_uncorrectable;
-  logic        [   BANKS-1:0][ECC_SYN_W-1:0] word_syndrome;
+  bank_syn_t                  word_syndrome;
   logic        [   BANKS-1:0] u2_checked;
   logic                       scrub_evict_u2;
   up_look_t                   u2_look_next;
@@ -218,7 +218,7 @@ module lgh_update_pipe
   wb_idx_t                    u3_wb_q;
   logic        [   BANKS-1:0] u3_fix_q;
   logic        [   BANKS-1:0] u3_bad_q;
-  logic        [   BANKS-1:0][ECC_SYN_W-1:0] u3_syndrome_q;
+  bank_syn_t                  u3_syn_q;
   logic                       atom_bad;
   logic                       atom_fault;
   logic                       line_stays;
@@ -229,7 +229,7 @@ module lgh_update_pipe
   line_mask_t                 word_mask;
   ecc_event_t                 u4_event_d;
   ecc_event_t                 u4_event_q;
-  ecc_scrub_req_t             u4_scrub_req_d;
+  scrub_req_t                 u4_scrub_req_d;
   logic                       u4_scrub_done_q;
   logic                       atom_word_size;
   logic                       atom_perform;
@@ -682,7 +682,7 @@ module lgh_update_pipe
       u3_wb_q     <= '0;
       u3_fix_q    <= '0;
       u3_bad_q    <= '0;
-      u3_syndrome_q <= '0;
+      u3_syn_q    <= '0;
     end else begin
       u3_q.valid <= u2_q.valid;
       if (u2_q.valid) begin
@@ -691,7 +691,7 @@ module lgh_update_pipe
         u3_rdata_q  <= fixed_line;
         u3_fix_q    <= word_correctable;
         u3_bad_q    <= word_uncorrectable;
-        u3_syndrome_q <= word_syndrome;
+        u3_syn_q    <= word_syndrome;
         u3_word_q   <= atom_word;
         u3_wb_hit_q <= coh_up_wb_match_u2_i.hit;
         u3_wb_q     <= coh_up_wb_match_u2_i.wb;
@@ -783,11 +783,11 @@ module lgh_update_pipe
 
   always_comb begin
     case (u3_q.kind)
-      KIND_SNOOP:          line_stays = u3_look_q.hit && (u3_q.snp_msg == SNP_FWDGETS);
+      KIND_SNOOP:            line_stays = u3_look_q.hit && (u3_q.snp_msg == SNP_FWDGETS);
       KIND_ATOM, KIND_DRAIN: line_stays = u3_look_q.perform;
-      KIND_INSTALL:        line_stays = u3_q.upgrade && u3_look_q.perform;
-      KIND_SCRUB:          line_stays = scrub_ok && !u3_look_q.evict;
-      default:             line_stays = 1'b0;
+      KIND_INSTALL:          line_stays = u3_q.upgrade && u3_look_q.perform;
+      KIND_SCRUB:            line_stays = scrub_ok && !u3_look_q.evict;
+      default:               line_stays = 1'b0;
     endcase
 
     // Whole words are written, including corrected ones the line keeps
@@ -857,7 +857,7 @@ module lgh_update_pipe
         u4_event_d.addr  = {u3_q.line, 6'b0};
         for (int bank = BANKS - 1; bank >= 0; bank--) begin
           if (u3_fix_q[bank] || u3_bad_q[bank]) begin
-            u4_event_d.syndrome = u3_syndrome_q[bank];
+            u4_event_d.syndrome = u3_syn_q[bank];
             u4_event_d.addr     = {u3_q.line, bank_idx_t'(bank), 3'b0};
           end
         end
@@ -870,7 +870,7 @@ module lgh_update_pipe
       u4_event_d.corrected     = u4_event_d.corrected || (|u3_fix_q) ||
           (scrub_ok && u3_q.scrub.tag_error);
       u4_event_d.uncorrectable = (|u3_bad_q) || lost_way;
-      u4_event_d.tag           = lost_way;
+      u4_event_d.tag = lost_way;
       u4_event_d.poisoned      = poison_set ||
           ((u3_q.kind == KIND_INSTALL) && !u3_q.upgrade && u3_q.poison);
     end
@@ -996,19 +996,19 @@ module lgh_update_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      u4_busy_q      <= 1'b0;
-      u4_set_q       <= '0;
-      u4_wr_q        <= '0;
-      u4_evict_q     <= '0;
-      u4_inv_q       <= '0;
-      u4_installed_q <= '0;
-      u4_sb_done_q   <= '0;
-      u4_fill_q      <= '0;
-      u4_touch_q     <= '0;
-      u4_snp_q       <= '0;
-      u4_compack_q   <= '0;
-      u4_amo_q       <= '0;
-      u4_rdata_q     <= '0;
+      u4_busy_q       <= 1'b0;
+      u4_set_q        <= '0;
+      u4_wr_q         <= '0;
+      u4_evict_q      <= '0;
+      u4_inv_q        <= '0;
+      u4_installed_q  <= '0;
+      u4_sb_done_q    <= '0;
+      u4_fill_q       <= '0;
+      u4_touch_q      <= '0;
+      u4_snp_q        <= '0;
+      u4_compack_q    <= '0;
+      u4_amo_q        <= '0;
+      u4_rdata_q      <= '0;
       u4_event_q      <= '0;
       u4_scrub_req_q  <= '0;
       u4_scrub_done_q <= 1'b0;
@@ -1016,18 +1016,18 @@ module lgh_update_pipe
       u4_event_q      <= u4_event_d;
       u4_scrub_req_q  <= u4_scrub_req_d;
       u4_scrub_done_q <= u3_q.valid && (u3_q.kind == KIND_SCRUB);
-      u4_busy_q      <= u3_q.valid;
-      u4_set_q       <= u3_q.line[SET_W-1:0];
-      u4_wr_q        <= u4_wr_d;
-      u4_evict_q     <= u4_evict_d;
-      u4_inv_q       <= u4_inv_d;
-      u4_installed_q <= u4_installed_d;
-      u4_sb_done_q   <= u4_sb_done_d;
-      u4_fill_q      <= u4_fill_d;
-      u4_touch_q     <= u4_touch_d;
-      u4_snp_q       <= u4_snp_d;
-      u4_compack_q   <= u4_compack_d;
-      u4_amo_q       <= u4_amo_d;
+      u4_busy_q       <= u3_q.valid;
+      u4_set_q        <= u3_q.line[SET_W-1:0];
+      u4_wr_q         <= u4_wr_d;
+      u4_evict_q      <= u4_evict_d;
+      u4_inv_q        <= u4_inv_d;
+      u4_installed_q  <= u4_installed_d;
+      u4_sb_done_q    <= u4_sb_done_d;
+      u4_fill_q       <= u4_fill_d;
+      u4_touch_q      <= u4_touch_d;
+      u4_snp_q        <= u4_snp_d;
+      u4_compack_q    <= u4_compack_d;
+      u4_amo_q        <= u4_amo_d;
       if (u3_q.valid) begin
         u4_rdata_q <= u3_rdata_q;
       end
@@ -1079,9 +1079,9 @@ module lgh_update_pipe
     end
   end
 
-  assign up_coh_snp_rsp_u5_o = u5_snp_q;
-  assign up_coh_compack_u5_o = u5_compack_q;
-  assign up_amo_rsp_u5_o     = u5_amo_q;
+  assign up_coh_snp_rsp_u5_o   = u5_snp_q;
+  assign up_coh_compack_u5_o   = u5_compack_q;
+  assign up_amo_rsp_u5_o       = u5_amo_q;
 
   assign up_regs_event_u4_o    = u4_event_q;
   assign up_lq_scrub_done_u4_o = u4_scrub_done_q;

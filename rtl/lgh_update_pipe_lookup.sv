@@ -29,10 +29,10 @@ module lgh_update_pipe_lookup
     output logic         victim_ok_o,
 
     // Tag check of every way
-    output tag_t     [WAYS-1:0] tag_fixed_o,
-    output logic     [WAYS-1:0] tag_error_o,
-    output logic     [WAYS-1:0] tag_bad_o,
-    output logic     [WAYS-1:0][ECC_SYN_W-1:0] tag_syndrome_o
+    output tag_t [WAYS-1:0]                tag_fixed_o,
+    output logic [WAYS-1:0]                tag_error_o,
+    output logic [WAYS-1:0]                tag_bad_o,
+    output logic [WAYS-1:0][ECC_SYN_W-1:0] tag_syndrome_o
 );
 
   set_idx_t              set;
@@ -117,11 +117,11 @@ module lgh_update_pipe_lookup
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      way_line[way]   = {tag_fixed_o[way], set};
-      way_valid[way]  = coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I;
+      way_line[way] = {tag_fixed_o[way], set};
+      way_valid[way] = coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I;
       tag_error_o[way] = way_valid[way] && (tag_correctable[way] || tag_uncorrectable[way]);
-      tag_bad_o[way]   = way_valid[way] && tag_uncorrectable[way];
-      way_usable[way]  = way_valid[way] && !tag_bad_o[way];
+      tag_bad_o[way] = way_valid[way] && tag_uncorrectable[way];
+      way_usable[way] = way_valid[way] && !tag_bad_o[way];
       if (ECC_EN) begin
         way_hit[way] = way_valid[way] &&
             near({dc_up_tag_u1_i.tag[way], dc_up_tag_u1_i.check[way]} ^ {tag, tag_check});

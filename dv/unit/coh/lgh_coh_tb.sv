@@ -320,6 +320,7 @@ module lgh_coh_tb
       .mshr_lp_rsp_lw_o       (mshr_lp_rsp_lw),
       .lp_mshr_fill_rd_lm_i   (lp_mshr_fill_rd_lm),
       .mshr_lp_fill_data_lm_o (lp_fill_data_o),
+      .mshr_lp_fill_poison_lm_o(),
       .sb_mshr_req_valid_i    (sb_req_valid_i),
       .sb_mshr_req_i          (sb_mshr_req),
       .mshr_sb_req_ready_o    (sb_req_ready_o),

@@ -135,36 +135,36 @@ module lgh_up_tb
     output logic [  XLEN-1:0] ld_word1_o,
 
     // Error correction
-    input  logic                 inst_poison_i,
-    input  logic                 inj_arm_i,
-    input  logic [          1:0] inj_array_i,
-    input  logic [          7:0] inj_check_i,
-    input  logic [     XLEN-1:0] inj_flip_i,
-    output logic                 inj_used_o,
-    input  logic                 scrub_en_i,
-    input  logic                 scrub_valid_i,
-    input  logic [    SET_W-1:0] scrub_set_i,
-    input  logic [    WAY_W-1:0] scrub_way_i,
-    input  logic                 scrub_tag_error_i,
-    input  logic [          7:0] scrub_syndrome_i,
-    output logic                 scrub_done_o,
-    output logic                 event_corrected_o,
-    output logic                 event_uncorrectable_o,
-    output logic                 event_tag_o,
-    output logic                 event_poisoned_o,
-    output logic [          1:0] event_array_o,
-    output logic [    WAY_W-1:0] event_way_o,
-    output logic [          7:0] event_syndrome_o,
-    output logic [     PA_W-1:0] event_addr_o,
-    output logic                 rsp_poison_o,
-    output logic                 evict_poison_o,
-    output logic                 amo_rsp_poison_o,
-    output logic [          7:0] ld_check0_o,
-    output logic [          6:0] ld_tag_check0_o,
-    output logic                 ld_poison0_o,
+    input  logic                  inst_poison_i,
+    input  logic                  inj_arm_i,
+    input  logic [           1:0] inj_array_i,
+    input  logic [           7:0] inj_check_i,
+    input  logic [      XLEN-1:0] inj_flip_i,
+    output logic                  inj_used_o,
+    input  logic                  scrub_en_i,
+    input  logic                  scrub_valid_i,
+    input  logic [     SET_W-1:0] scrub_set_i,
+    input  logic [     WAY_W-1:0] scrub_way_i,
+    input  logic                  scrub_tag_error_i,
+    input  logic [           7:0] scrub_syndrome_i,
+    output logic                  scrub_done_o,
+    output logic                  event_corrected_o,
+    output logic                  event_uncorrectable_o,
+    output logic                  event_tag_o,
+    output logic                  event_poisoned_o,
+    output logic [           1:0] event_array_o,
+    output logic [     WAY_W-1:0] event_way_o,
+    output logic [           7:0] event_syndrome_o,
+    output logic [      PA_W-1:0] event_addr_o,
+    output logic                  rsp_poison_o,
+    output logic                  evict_poison_o,
+    output logic                  amo_rsp_poison_o,
+    output logic [           7:0] ld_check0_o,
+    output logic [           6:0] ld_tag_check0_o,
+    output logic                  ld_poison0_o,
     output logic [WAYS*TAG_W-1:0] ld_tags0_o,
-    output logic [WAYS*7-1:0]     ld_tag_checks0_o,
-    output logic [WAYS*2-1:0]     ld_states0_o
+    output logic [    WAYS*7-1:0] ld_tag_checks0_o,
+    output logic [    WAYS*2-1:0] ld_states0_o
 );
 
   logic                          up_coh_snp_ready;
@@ -212,7 +212,7 @@ module lgh_up_tb
   xlen_t         [LP_N-1:0]      ld_word;
   line_check_t                   dc_up_check_u2;
   ecc_inject_t                   inject;
-  ecc_scrub_req_t [LP_N-1:0]     lp_up_scrub;
+  scrub_req_t    [LP_N-1:0]      lp_up_scrub;
   ecc_event_t                    up_event;
   logic          [LP_N-1:0][7:0] ld_check;
   logic          [LP_N-1:0][6:0] ld_tag_check;
@@ -272,13 +272,13 @@ module lgh_up_tb
     inject.check_flip         = inj_check_i;
     inject.flip               = inj_flip_i;
 
-    lp_up_scrub                 = '0;
-    lp_up_scrub[0].valid        = scrub_valid_i;
-    lp_up_scrub[0].set          = scrub_set_i;
-    lp_up_scrub[0].way          = scrub_way_i;
-    lp_up_scrub[0].tag_error    = scrub_tag_error_i;
-    lp_up_scrub[0].array        = ECC_ARR_TAG_LP0;
-    lp_up_scrub[0].syndrome     = scrub_syndrome_i;
+    lp_up_scrub               = '0;
+    lp_up_scrub[0].valid      = scrub_valid_i;
+    lp_up_scrub[0].set        = scrub_set_i;
+    lp_up_scrub[0].way        = scrub_way_i;
+    lp_up_scrub[0].tag_error  = scrub_tag_error_i;
+    lp_up_scrub[0].array      = ECC_ARR_TAG_LP0;
+    lp_up_scrub[0].syndrome   = scrub_syndrome_i;
 
     ld_line                   = {ld_line1_i, ld_line0_i};
     ld_bank                   = {ld_bank1_i, ld_bank0_i};
@@ -363,20 +363,20 @@ module lgh_up_tb
   );
 
   lgh_dcache u_dc (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .lp_dc_req_la_i    (lp_dc_req_la),
-      .dc_lp_gnt_la_o    (ld_gnt_o),
-      .dc_lp_rd_lt_o     (dc_lp_rd_lt),
-      .lp_dc_touch_lm_i  ('0),
-      .up_dc_tag_rd_u0_i (up_dc_tag_rd_u0),
-      .dc_up_tag_u1_o    (dc_up_tag_u1),
-      .up_dc_data_rd_u1_i(up_dc_data_rd_u1),
-      .dc_up_data_u2_o   (dc_up_data_u2),
-      .dc_up_check_u2_o  (dc_up_check_u2),
-      .up_dc_wr_u4_i     (up_dc_wr_u4),
-      .up_dc_touch_u4_i  (up_dc_touch_u4),
-      .regs_dc_inject_i  (inject),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .lp_dc_req_la_i       (lp_dc_req_la),
+      .dc_lp_gnt_la_o       (ld_gnt_o),
+      .dc_lp_rd_lt_o        (dc_lp_rd_lt),
+      .lp_dc_touch_lm_i     ('0),
+      .up_dc_tag_rd_u0_i    (up_dc_tag_rd_u0),
+      .dc_up_tag_u1_o       (dc_up_tag_u1),
+      .up_dc_data_rd_u1_i   (up_dc_data_rd_u1),
+      .dc_up_data_u2_o      (dc_up_data_u2),
+      .dc_up_check_u2_o     (dc_up_check_u2),
+      .up_dc_wr_u4_i        (up_dc_wr_u4),
+      .up_dc_touch_u4_i     (up_dc_touch_u4),
+      .regs_dc_inject_i     (inject),
       .dc_regs_inject_used_o(inj_used_o)
   );
 
@@ -385,63 +385,63 @@ module lgh_up_tb
   // --------------------------------------------------------------------------
 
   always_comb begin
-    snp_ready_o         = up_coh_snp_ready;
-    rsp_valid_o         = up_coh_snp_rsp_u5.valid;
-    rsp_idx_o           = up_coh_snp_rsp_u5.idx;
-    rsp_msg_o           = up_coh_snp_rsp_u5.msg;
-    rsp_dirty_o         = up_coh_snp_rsp_u5.dirty;
-    rsp_from_wb_o       = up_coh_snp_rsp_u5.from_wb;
-    rsp_wb_o            = up_coh_snp_rsp_u5.wb;
-    rsp_data_o          = up_coh_snp_rsp_u5.data;
+    snp_ready_o           = up_coh_snp_ready;
+    rsp_valid_o           = up_coh_snp_rsp_u5.valid;
+    rsp_idx_o             = up_coh_snp_rsp_u5.idx;
+    rsp_msg_o             = up_coh_snp_rsp_u5.msg;
+    rsp_dirty_o           = up_coh_snp_rsp_u5.dirty;
+    rsp_from_wb_o         = up_coh_snp_rsp_u5.from_wb;
+    rsp_wb_o              = up_coh_snp_rsp_u5.wb;
+    rsp_data_o            = up_coh_snp_rsp_u5.data;
 
-    sq_done_pos_o       = amo_sq_done.sq;
-    sq_done_data_o      = amo_sq_done.data;
-    sq_done_exc_o       = amo_sq_done.exc.valid;
+    sq_done_pos_o         = amo_sq_done.sq;
+    sq_done_data_o        = amo_sq_done.data;
+    sq_done_exc_o         = amo_sq_done.exc.valid;
 
-    amo_req_valid_o     = amo_up_req_valid;
-    amo_req_kind_o      = amo_up_req.kind;
-    amo_req_op_o        = amo_up_req.amo;
-    amo_req_size_o      = amo_up_req.size;
-    amo_req_pa_o        = amo_up_req.pa;
-    amo_req_data_o      = amo_up_req.data;
-    amo_mshr_line_o     = amo_mshr_req.line;
-    amo_mshr_upgrade_o  = amo_mshr_req.upgrade;
-    hold_valid_o        = amo_up_hold.valid;
-    hold_line_o         = amo_up_hold.line;
-    hold_lr_o           = amo_up_hold.lr;
+    amo_req_valid_o       = amo_up_req_valid;
+    amo_req_kind_o        = amo_up_req.kind;
+    amo_req_op_o          = amo_up_req.amo;
+    amo_req_size_o        = amo_up_req.size;
+    amo_req_pa_o          = amo_up_req.pa;
+    amo_req_data_o        = amo_up_req.data;
+    amo_mshr_line_o       = amo_mshr_req.line;
+    amo_mshr_upgrade_o    = amo_mshr_req.upgrade;
+    hold_valid_o          = amo_up_hold.valid;
+    hold_line_o           = amo_up_hold.line;
+    hold_lr_o             = amo_up_hold.lr;
 
-    amo_rsp_valid_o     = up_amo_rsp_u5.valid;
-    amo_rsp_performed_o = up_amo_rsp_u5.performed;
-    amo_rsp_shared_o    = up_amo_rsp_u5.shared;
-    amo_rsp_data_o      = up_amo_rsp_u5.data;
+    amo_rsp_valid_o       = up_amo_rsp_u5.valid;
+    amo_rsp_performed_o   = up_amo_rsp_u5.performed;
+    amo_rsp_shared_o      = up_amo_rsp_u5.shared;
+    amo_rsp_data_o        = up_amo_rsp_u5.data;
 
-    installed_valid_o   = up_installed_u4.valid;
-    installed_mshr_o    = up_installed_u4.mshr;
-    compack_valid_o     = up_coh_compack_u5.valid;
-    compack_mshr_o      = up_coh_compack_u5.mshr;
+    installed_valid_o     = up_installed_u4.valid;
+    installed_mshr_o      = up_installed_u4.mshr;
+    compack_valid_o       = up_coh_compack_u5.valid;
+    compack_mshr_o        = up_coh_compack_u5.mshr;
 
-    fail_valid_o        = up_sb_fail_u2.valid;
-    fail_idx_o          = up_sb_fail_u2.idx;
-    fail_shared_o       = up_sb_fail_u2.shared;
-    done_valid_o        = up_sb_done_u4.valid;
-    done_idx_o          = up_sb_done_u4.idx;
+    fail_valid_o          = up_sb_fail_u2.valid;
+    fail_idx_o            = up_sb_fail_u2.idx;
+    fail_shared_o         = up_sb_fail_u2.shared;
+    done_valid_o          = up_sb_done_u4.valid;
+    done_idx_o            = up_sb_done_u4.idx;
 
-    reserve_wb_o        = up_coh_reserve_u0.wb && up_coh_reserve_u0.put;
-    reserve_compack_o   = up_coh_reserve_u0.compack;
-    release_valid_o     = up_coh_wb_release.valid;
-    release_wb_o        = up_coh_wb_release.wb;
-    evict_valid_o       = up_coh_evict_u4.valid;
-    evict_wb_o          = up_coh_evict_u4.wb;
-    evict_line_o        = up_coh_evict_u4.line;
-    evict_state_o       = up_coh_evict_u4.state;
-    evict_data_o        = up_coh_evict_u4.data;
-    wb_lookup_valid_o   = up_coh_wb_lookup_u2.valid;
-    wb_lookup_line_o    = up_coh_wb_lookup_u2.line;
-    inv_valid_o         = up_inv_u4.valid;
-    inv_line_o          = up_inv_u4.line;
-    fill_valid_o        = up_mshr_fill_upd_u4.valid;
-    fill_line_o         = up_mshr_fill_upd_u4.line;
-    fill_mask_o         = up_mshr_fill_upd_u4.mask;
+    reserve_wb_o          = up_coh_reserve_u0.wb && up_coh_reserve_u0.put;
+    reserve_compack_o     = up_coh_reserve_u0.compack;
+    release_valid_o       = up_coh_wb_release.valid;
+    release_wb_o          = up_coh_wb_release.wb;
+    evict_valid_o         = up_coh_evict_u4.valid;
+    evict_wb_o            = up_coh_evict_u4.wb;
+    evict_line_o          = up_coh_evict_u4.line;
+    evict_state_o         = up_coh_evict_u4.state;
+    evict_data_o          = up_coh_evict_u4.data;
+    wb_lookup_valid_o     = up_coh_wb_lookup_u2.valid;
+    wb_lookup_line_o      = up_coh_wb_lookup_u2.line;
+    inv_valid_o           = up_inv_u4.valid;
+    inv_line_o            = up_inv_u4.line;
+    fill_valid_o          = up_mshr_fill_upd_u4.valid;
+    fill_line_o           = up_mshr_fill_upd_u4.line;
+    fill_mask_o           = up_mshr_fill_upd_u4.mask;
 
     event_corrected_o     = up_event.corrected;
     event_uncorrectable_o = up_event.uncorrectable;
@@ -480,9 +480,9 @@ module lgh_up_tb
       for (int way = 0; way < WAYS; way++) begin
         if (dc_lp_rd_lt[pipe].state[way] != COH_I &&
             {dc_lp_rd_lt[pipe].tag[way], ld_line_q[pipe][SET_W-1:0]} == ld_line_q[pipe]) begin
-          ld_matches[pipe] = ld_matches[pipe] + 1'b1;
-          ld_state[pipe]   = dc_lp_rd_lt[pipe].state[way];
-          ld_word[pipe]    = dc_lp_rd_lt[pipe].data[way];
+          ld_matches[pipe]   = ld_matches[pipe] + 1'b1;
+          ld_state[pipe]     = dc_lp_rd_lt[pipe].state[way];
+          ld_word[pipe]      = dc_lp_rd_lt[pipe].data[way];
           ld_check[pipe]     = dc_lp_rd_lt[pipe].data_check[way];
           ld_tag_check[pipe] = dc_lp_rd_lt[pipe].tag_check[way];
           ld_poison[pipe]    = dc_lp_rd_lt[pipe].poison[way];
@@ -491,12 +491,12 @@ module lgh_up_tb
     end
   end
 
-  assign ld_matches0_o = ld_matches[0];
-  assign ld_matches1_o = ld_matches[1];
-  assign ld_state0_o   = ld_state[0];
-  assign ld_state1_o   = ld_state[1];
-  assign ld_word0_o    = ld_word[0];
-  assign ld_word1_o    = ld_word[1];
+  assign ld_matches0_o    = ld_matches[0];
+  assign ld_matches1_o    = ld_matches[1];
+  assign ld_state0_o      = ld_state[0];
+  assign ld_state1_o      = ld_state[1];
+  assign ld_word0_o       = ld_word[0];
+  assign ld_word1_o       = ld_word[1];
 
   // Pipe 0 read, for the error tests
   assign ld_check0_o      = ld_check[0];
