@@ -18,8 +18,19 @@ module lgh_ecc_dec
     output logic                 uncorrectable_o
 );
 
+  typedef logic [DATA_W-1:0][HAM_W-1:0] position_table_t;
+
+  function automatic position_table_t build_positions();
+    position_table_t table_value;
+    for (int unsigned data_bit = 0; data_bit < DATA_W; data_bit++) begin
+      table_value[data_bit] = HAM_W'(ecc_position(data_bit));
+    end
+    return table_value;
+  endfunction
+
   // verilog_format: off
-  localparam int unsigned LAST_POS = DATA_W + HAM_W;
+  localparam int unsigned     LAST_POS  = DATA_W + HAM_W;
+  localparam position_table_t POSITIONS = build_positions();
   // verilog_format: on
 
   logic [HAM_W-1:0] computed;
@@ -50,8 +61,7 @@ module lgh_ecc_dec
     correctable_o           = parity_fail && in_range;
     uncorrectable_o         = (!parity_fail && (position != '0)) || (parity_fail && !in_range);
     for (int unsigned data_bit = 0; data_bit < DATA_W; data_bit++) begin
-      data_o[data_bit] = data_i[data_bit] ^
-          (parity_fail && (32'(position) == ecc_position(data_bit)));
+      data_o[data_bit] = data_i[data_bit] ^ (parity_fail && (position == POSITIONS[data_bit]));
     end
   end
 

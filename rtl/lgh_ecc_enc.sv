@@ -14,16 +14,27 @@ module lgh_ecc_enc
     output logic [ CHK_W-1:0] check_o
 );
 
+  typedef logic [HAM_W-1:0][DATA_W-1:0] matrix_t;
+
+  // Row k selects the data bits whose codeword position has bit k set
+  function automatic matrix_t build_matrix();
+    matrix_t matrix;
+    matrix = '0;
+    for (int unsigned data_bit = 0; data_bit < DATA_W; data_bit++) begin
+      for (int unsigned check = 0; check < HAM_W; check++) begin
+        matrix[check][data_bit] = ((ecc_position(data_bit) >> check) & 1) != 0;
+      end
+    end
+    return matrix;
+  endfunction
+
+  localparam matrix_t MATRIX = build_matrix();
+
   logic [HAM_W-1:0] hamming;
 
   always_comb begin
-    hamming = '0;
-    for (int unsigned data_bit = 0; data_bit < DATA_W; data_bit++) begin
-      for (int unsigned check = 0; check < HAM_W; check++) begin
-        if (((ecc_position(data_bit) >> check) & 1) != 0) begin
-          hamming[check] = hamming[check] ^ data_i[data_bit];
-        end
-      end
+    for (int unsigned check = 0; check < HAM_W; check++) begin
+      hamming[check] = ^(data_i & MATRIX[check]);
     end
   end
 

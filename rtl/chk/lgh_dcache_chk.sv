@@ -9,7 +9,9 @@
 /* verilator lint_off SYNCASYNCNET */
 module lgh_dcache_chk
   import lgh_pkg::*;
-(
+#(
+    parameter bit ECC_EN = 1'b1
+) (
     input logic                  clk_i,
     input logic                  rst_ni,
     input lp_dc_req_t [LP_N-1:0] lp_dc_req_la_i,
@@ -30,6 +32,31 @@ module lgh_dcache_chk
   logic [WAYS-1:0] load_copies_match;
   logic [WAYS-1:0] update_copy_match;
   logic [LP_N-1:0] unique_tags;
+
+  typedef logic [ECC_TAG_CHK_W-2:0][TAG_W-1:0] tag_matrix_t;
+
+  function automatic tag_matrix_t build_matrix();
+    tag_matrix_t matrix;
+    matrix = '0;
+    for (int unsigned data_bit = 0; data_bit < TAG_W; data_bit++) begin
+      for (int unsigned check_bit = 0; check_bit < ECC_TAG_CHK_W - 1; check_bit++) begin
+        matrix[check_bit][data_bit] = ((ecc_position(data_bit) >> check_bit) & 1) != 0;
+      end
+    end
+    return matrix;
+  endfunction
+
+  localparam tag_matrix_t TAG_MATRIX = build_matrix();
+
+  // With ECC, a copy holding an injected error may differ from the others
+  function automatic logic tag_clean(tag_t tag, tag_check_t check);
+    tag_check_t computed;
+    for (int unsigned check_bit = 0; check_bit < ECC_TAG_CHK_W - 1; check_bit++) begin
+      computed[check_bit] = ^(tag & TAG_MATRIX[check_bit]);
+    end
+    computed[ECC_TAG_CHK_W-1] = ^{tag, computed[ECC_TAG_CHK_W-2:0]};
+    return !ECC_EN || (computed == check);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Bank grant
@@ -95,7 +122,10 @@ module lgh_dcache_chk
   // Only valid ways are compared, because never-written rows differ per copy
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      valid_way[way] = coh_state_e'(dc_lp_rd_lt_o[0].state[way]) != COH_I;
+      valid_way[way] = (coh_state_e'(dc_lp_rd_lt_o[0].state[way]) != COH_I) &&
+          tag_clean(dc_lp_rd_lt_o[0].tag[way], dc_lp_rd_lt_o[0].tag_check[way]) &&
+          tag_clean(dc_lp_rd_lt_o[1].tag[way], dc_lp_rd_lt_o[1].tag_check[way]) &&
+          tag_clean(dc_up_tag_u1_o.tag[way], dc_up_tag_u1_o.check[way]);
       load_copies_match[way] = !valid_way[way] ||
           (dc_lp_rd_lt_o[0].tag[way] == dc_lp_rd_lt_o[1].tag[way]);
       update_copy_match[way] = !valid_way[way] ||
@@ -123,7 +153,11 @@ module lgh_dcache_chk
         for (int second = first + 1; second < WAYS; second++) begin
           if (coh_state_e'(dc_lp_rd_lt_o[pipe].state[first]) != COH_I &&
               coh_state_e'(dc_lp_rd_lt_o[pipe].state[second]) != COH_I &&
-              dc_lp_rd_lt_o[pipe].tag[first] == dc_lp_rd_lt_o[pipe].tag[second]) begin
+              tag_clean(
+                  dc_lp_rd_lt_o[pipe].tag[first], dc_lp_rd_lt_o[pipe].tag_check[first]
+              ) && tag_clean(
+                  dc_lp_rd_lt_o[pipe].tag[second], dc_lp_rd_lt_o[pipe].tag_check[second]
+              ) && dc_lp_rd_lt_o[pipe].tag[first] == dc_lp_rd_lt_o[pipe].tag[second]) begin
             unique_tags[pipe] = 1'b0;
           end
         end
@@ -149,4 +183,4 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind lgh_dcache lgh_dcache_chk u_lgh_dcache_chk (.*);
+bind lgh_dcache lgh_dcache_chk #(.ECC_EN(ECC_EN)) u_lgh_dcache_chk (.*);
