@@ -843,8 +843,10 @@ copy                                  not chosen as a victim. A scrub is asked
                                       for, which invalidates it
 ====================================  =========================================
 
-An install that writes a way whose tag is uncorrectable overwrites it, and
-the loss of that way is logged like the scrub's invalidation.
+An uncorrectable word elsewhere in a line that an atomic or a store writes
+poisons the line as well. An install that writes a way whose tag is
+uncorrectable overwrites it, and the loss of that way is logged like the
+scrub's invalidation.
 
 10.6 Poison
 -----------
