@@ -97,6 +97,7 @@ struct Events {
   uint8_t  addr_idx   = 0;
   bool     drain      = false;
   bool     order_done = false;
+  bool     scrub      = false;
 };
 
 struct Replay {
@@ -168,7 +169,7 @@ bool WakeHit(uint8_t wake, uint8_t tag, const Events& ev) {
     case kWakeStoreData: return ev.std_valid && tag == ev.std_idx;
     case kWakeStoreAddr: return ev.addr_valid && !ev.addr_park && tag == ev.addr_idx;
     case kWakeDrain: return ev.drain;
-    case kWakeScrub: return true;
+    case kWakeScrub: return ev.scrub;
     default: return ev.order_done;
   }
 }
@@ -390,6 +391,7 @@ void Bench::Step() {
   ev.addr_idx   = static_cast<uint8_t>(Pick(4));
   ev.drain      = Chance(0.05);
   ev.order_done = Chance(0.05);
+  ev.scrub      = Chance(0.05);
 
   const bool     inv_valid = Chance(0.05);
   uint64_t       inv_line  = lines_[Pick(lines_.size())];
@@ -548,6 +550,7 @@ void Bench::Step() {
   dut_->up_lq_drain_done_u4_i = static_cast<uint8_t>((ev.drain << 4) | Pick(16));
   dut_->sq_lq_order_i         = static_cast<uint8_t>((order_valid << 7) | order_sq.Raw());
   dut_->sq_lq_ord_done_i      = ev.order_done;
+  dut_->up_lq_scrub_done_u4_i = ev.scrub;
 
   dut_->clk_i = 0;
   dut_->eval();
