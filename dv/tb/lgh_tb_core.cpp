@@ -58,6 +58,10 @@ uint64_t ProgramPc(const Phase& phase, size_t index) {
   return kPcBase + 4 * position;
 }
 
+std::vector<AccessPart> PhysicalParts(const ProgOp& op) {
+  return SplitAccess(op.pa, op.size, op.pa_second);
+}
+
 Core::Core(unsigned hart, const CoreConfig& config, uint64_t seed, Report* report)
     : hart_(hart), config_(config), random_(seed), report_(report) {}
 
@@ -549,11 +553,11 @@ void Core::LineLost(uint64_t line, uint64_t arrival) {
     if (!IsLoad(entry) || entry.committed) continue;
     const ProgOp&  op     = Op(entry);
     const bool     exempt = !older_load && !older_ordering;
-    const uint64_t first  = op.pa >> 6;
-    const uint64_t last   = (op.pa + op.size - 1) >> 6;
     older_load            = true;
     if (!entry.resulted || entry.exc.valid || entry.result_cycle >= arrival || exempt) continue;
-    if (first == line || last == line) entry.must_squash = true;
+    for (const auto& part : PhysicalParts(op))
+      if (part.address >> 6 == line || (part.address + part.size - 1) >> 6 == line)
+        entry.must_squash = true;
   }
 }
 
@@ -579,8 +583,16 @@ void Core::CheckResult(const Entry& entry) {
 
 Instr Core::ReferenceInstr(const ProgOp& op) const {
   switch (op.kind) {
-    case Kind::Load:  return MakeLoad(op.pa, op.dest, op.size, op.sign);
-    case Kind::Store: return MakeStore(op.pa, op.data, op.size);
+    case Kind::Load: {
+      Instr load          = MakeLoad(op.pa, op.dest, op.size, op.sign);
+      load.second_address = op.pa_second;
+      return load;
+    }
+    case Kind::Store: {
+      Instr store          = MakeStore(op.pa, op.data, op.size);
+      store.second_address = op.pa_second;
+      return store;
+    }
     case Kind::Amo:   return MakeAmo(static_cast<AmoOp>(op.amo), op.pa, op.data, op.dest, op.size);
     case Kind::Lr:    return MakeLr(op.pa, op.dest, op.size);
     case Kind::Sc:    return MakeSc(op.pa, op.data, op.dest, op.size);
@@ -603,33 +615,20 @@ void Core::CommitOne(Entry& entry) {
   record.address  = op.pa;
   record.size     = op.size;
   record.sequence = (static_cast<uint64_t>(phase_) << 32) | entry.index;
+  record.second_address = op.pa_second;
 
   if (op.kind == Kind::Load) {
     record.read_value = entry.value & SizeMask(op.size);
     if (op.dest >= 0) registers_[{phase_, op.dest}] = entry.value;
     if (reference_ && config_.check_values) {
-      uint64_t expected = 0;
-      if (op.pa % op.size == 0) {
-        expected = reference_->Execute(hart_, ReferenceInstr(op));
-      } else {
-        for (unsigned i = 0; i < op.size; i++)
-          expected |= reference_->Execute(hart_, MakeLoad(op.pa + i, -1, 1)) << (8 * i);
-        expected = Extend(expected, op.size, op.sign);
-      }
+      const uint64_t expected = reference_->Execute(hart_, ReferenceInstr(op));
       if (expected != entry.value)
         Fail(Describe(entry) + " at pa " + Hex(op.pa) + " returned " + Hex(entry.value) +
              ", expected " + Hex(expected));
     }
   } else {
     record.write_value = op.data & SizeMask(op.size);
-    if (reference_) {
-      if (op.pa % op.size == 0) {
-        reference_->Execute(hart_, ReferenceInstr(op));
-      } else {
-        for (unsigned i = 0; i < op.size; i++)
-          reference_->Execute(hart_, MakeStore(op.pa + i, (op.data >> (8 * i)) & 0xff, 1));
-      }
-    }
+    if (reference_) reference_->Execute(hart_, ReferenceInstr(op));
   }
   committed_.push_back(record);
 }

@@ -35,7 +35,8 @@ struct ProgOp {
 
   // Expected translation, filled by the test
   Exc      expect;
-  uint64_t pa = 0;
+  uint64_t pa        = 0;
+  uint64_t pa_second = 0;  // second half of a split access
 
   // Directed timing in cycles after dispatch, or -1 for random
   int issue_delay  = -1;
@@ -56,6 +57,9 @@ constexpr uint64_t kPcBase = 0x1000;
 // Instruction address of an operation, by default kPcBase plus four bytes per
 // position, so that every iteration of a loop body reuses its addresses
 uint64_t ProgramPc(const Phase& phase, size_t index);
+
+// Physical halves of a load or store, one part when it does not split
+std::vector<AccessPart> PhysicalParts(const ProgOp& op);
 
 // Flop outputs seen at the start of a cycle, and the comb outputs after
 struct CoreView {

@@ -569,7 +569,8 @@ void Harness::FinalChecks() {
     for (const Phase& phase : cores_[0]->Phases())
       for (const ProgOp& op : phase.ops)
         if (op.kind != Kind::Fence && op.kind != Kind::Sfence && !op.expect.valid)
-          for (unsigned i = 0; i < op.size; i++) touched_.insert(op.pa + i);
+          for (const auto& part : PhysicalParts(op))
+            for (unsigned i = 0; i < part.size; i++) touched_.insert(part.address + i);
     reference_->DrainAll(0);
     unsigned shown = 0;
     for (uint64_t byte : touched_) {

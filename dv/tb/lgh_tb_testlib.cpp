@@ -79,6 +79,7 @@ void Resolve(Phase* phase, const PageTables& tables) {
     const auto xlat  = tables.Translate(phase->ctx, op.va, op.size, StoreLike(op.kind), split);
     op.expect        = xlat.exc;
     op.pa            = xlat.pa;
+    op.pa_second     = xlat.pa_second;
   }
 }
 

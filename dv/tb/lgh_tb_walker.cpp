@@ -120,6 +120,27 @@ PageTables::Translation PageTables::Translate(const Ctx& ctx, uint64_t va, unsig
     return out;
   }
 
+  // A split access checks its first half, then its second half, and a fault
+  // names the first byte of the faulting half
+  const bool     split  = misalign_split && va % 8 + size > 8;
+  const uint64_t second = ((va >> 3) + 1) << 3;
+  for (uint64_t half : {va, second}) {
+    if (half == second && !split) break;
+    const Translation part = TranslateHalf(ctx, half, store);
+    if (part.exc.valid) {
+      out.exc = part.exc;
+      out.pa  = 0;
+      return out;
+    }
+    if (half == va) out.pa = part.pa;
+    else out.pa_second = part.pa;
+  }
+  return out;
+}
+
+PageTables::Translation PageTables::TranslateHalf(const Ctx& ctx, uint64_t va, bool store) const {
+  Translation out;
+  out.exc.tval = va;
   const bool translated = ctx.sv48 && ctx.priv != kPrivM;
   if (!translated) {
     if (va >> 56) {
@@ -137,32 +158,28 @@ PageTables::Translation PageTables::Translate(const Ctx& ctx, uint64_t va, unsig
     return out;
   }
 
-  // A split access translates each page on its own
-  const uint64_t last = va + size - 1;
-  for (uint64_t page_va : {va, last}) {
-    const Walk walk = DoWalk(ctx.asid, (page_va >> 12) & ((1ull << 36) - 1));
-    if (walk.result != kPtwOk) {
-      out.exc.valid = true;
-      out.exc.cause = walk.result == kPtwAccessFault ? (store ? kCauseStAccess : kCauseLdAccess)
-                                                     : (store ? kCauseStPage : kCauseLdPage);
-      return out;
-    }
-    const uint8_t perm     = walk.perm;
-    const bool    readable = (perm & kPermR) || (ctx.mxr && (perm & kPermX));
-    bool          fault    = !(perm & kPermA) || !readable;
-    if (store && (!(perm & kPermW) || !(perm & kPermD))) fault = true;
-    if (ctx.priv == kPrivU && !(perm & kPermU)) fault = true;
-    if (ctx.priv == kPrivS && (perm & kPermU) && !ctx.sum) fault = true;
-    if (fault) {
-      out.exc.valid = true;
-      out.exc.cause = store ? kCauseStPage : kCauseLdPage;
-      return out;
-    }
-    uint64_t pa = (walk.ppn << 12) | (page_va & 0xfff);
-    if (walk.size >= kPage2M) pa = (pa & ~0x1ff000ull) | (page_va & 0x1ff000ull);
-    if (walk.size == kPage1G) pa = (pa & ~0x3fe00000ull) | (page_va & 0x3fe00000ull);
-    if (page_va == va) out.pa = pa & kPaMask;
+  const Walk walk = DoWalk(ctx.asid, (va >> 12) & ((1ull << 36) - 1));
+  if (walk.result != kPtwOk) {
+    out.exc.valid = true;
+    out.exc.cause = walk.result == kPtwAccessFault ? (store ? kCauseStAccess : kCauseLdAccess)
+                                                   : (store ? kCauseStPage : kCauseLdPage);
+    return out;
   }
+  const uint8_t perm     = walk.perm;
+  const bool    readable = (perm & kPermR) || (ctx.mxr && (perm & kPermX));
+  bool          fault    = !(perm & kPermA) || !readable;
+  if (store && (!(perm & kPermW) || !(perm & kPermD))) fault = true;
+  if (ctx.priv == kPrivU && !(perm & kPermU)) fault = true;
+  if (ctx.priv == kPrivS && (perm & kPermU) && !ctx.sum) fault = true;
+  if (fault) {
+    out.exc.valid = true;
+    out.exc.cause = store ? kCauseStPage : kCauseLdPage;
+    return out;
+  }
+  uint64_t pa = (walk.ppn << 12) | (va & 0xfff);
+  if (walk.size >= kPage2M) pa = (pa & ~0x1ff000ull) | (va & 0x1ff000ull);
+  if (walk.size == kPage1G) pa = (pa & ~0x3fe00000ull) | (va & 0x3fe00000ull);
+  out.pa = pa & kPaMask;
   return out;
 }
 

@@ -31,7 +31,8 @@ class PageTables {
 
   struct Translation {
     Exc      exc;
-    uint64_t pa = 0;
+    uint64_t pa        = 0;
+    uint64_t pa_second = 0;  // second half of a split access
   };
 
   PageTables();
@@ -48,6 +49,7 @@ class PageTables {
                         bool misalign_split) const;
 
  private:
+  Translation TranslateHalf(const Ctx& ctx, uint64_t va, bool store) const;
   uint64_t Root(uint16_t asid);
   uint64_t RootOf(uint16_t asid) const;
   uint64_t TableFor(uint16_t asid, uint64_t va, unsigned level);

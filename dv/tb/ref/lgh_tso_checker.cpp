@@ -6,8 +6,10 @@
 #include "lgh_tso_checker.h"
 
 #include <algorithm>
+#include <deque>
 #include <queue>
 #include <sstream>
+#include <stdexcept>
 
 namespace lgh {
 
@@ -200,20 +202,33 @@ class Checker {
     for (unsigned hart = 0; hart < execution_.harts.size(); hart++) {
       const auto& ops = execution_.harts[hart];
       for (size_t index = 0; index < ops.size(); index++) {
-        const MemoryOp& op = ops[index];
-        events_.push_back({hart, index, &op});
-        const Event& event = events_.back();
+        const MemoryOp& whole = ops[index];
+        if (index > 0 && whole.sequence <= ops[index - 1].sequence)
+          return Fail(Verdict::BadInput, "sequence not increasing at " +
+                                             Describe(Event{hart, index, &whole}));
 
-        if (index > 0 && op.sequence <= ops[index - 1].sequence)
-          return Fail(Verdict::BadInput, "sequence not increasing at " + Describe(event));
-        if (!HasLocation(op)) continue;
+        std::vector<MemoryOp> split;
+        try {
+          split = SplitOp(whole);
+        } catch (const std::invalid_argument& error) {
+          return Fail(Verdict::BadInput, error.what());
+        }
+        for (const MemoryOp& part : split) {
+          parts_.push_back(part);
+          events_.push_back({hart, index, &parts_.back()});
+          const Event&    event = events_.back();
+          const MemoryOp& op    = *event.op;
+          if (!HasLocation(op)) continue;
 
-        const unsigned size = op.size;
-        if ((size != 1 && size != 2 && size != 4 && size != 8) || op.address % size != 0)
-          return Fail(Verdict::BadInput, "bad size or alignment at " + Describe(event));
-        const auto [location, inserted] = sizes_.emplace(op.address, size);
-        if (!inserted && location->second != size)
-          return Fail(Verdict::BadInput, "location accessed with two sizes at " + Describe(event));
+          const unsigned size = op.size;
+          if (size < 1 || op.address % kWordBytes + size > kWordBytes)
+            return Fail(Verdict::BadInput, "access crosses a word at " + Describe(event));
+          if (IsAtomic(op.kind) && op.address % size != 0)
+            return Fail(Verdict::BadInput, "misaligned atomic at " + Describe(event));
+          const auto [location, inserted] = sizes_.emplace(op.address, size);
+          if (!inserted && location->second != size)
+            return Fail(Verdict::BadInput, "location accessed with two sizes at " + Describe(event));
+        }
       }
     }
 
@@ -399,6 +414,7 @@ class Checker {
   }
 
   const Execution&                            execution_;
+  std::deque<MemoryOp>                        parts_;
   std::vector<Event>                          events_;
   std::map<uint64_t, unsigned>                sizes_;
   std::map<uint64_t, std::map<uint64_t, int>> writers_;
@@ -407,6 +423,21 @@ class Checker {
 };
 
 }  // namespace
+
+std::vector<MemoryOp> SplitOp(const MemoryOp& op) {
+  if (op.kind != OpKind::Load && op.kind != OpKind::Store) return {op};
+  std::vector<MemoryOp> parts;
+  for (const auto& part : SplitAccess(op.address, op.size, op.second_address)) {
+    MemoryOp half       = op;
+    half.address        = part.address;
+    half.size           = part.size;
+    half.read_value     = (op.read_value >> (8 * part.shift)) & SizeMask(part.size);
+    half.write_value    = (op.write_value >> (8 * part.shift)) & SizeMask(part.size);
+    half.second_address = 0;
+    parts.push_back(half);
+  }
+  return parts;
+}
 
 const char* ToString(Verdict verdict) {
   switch (verdict) {
@@ -446,10 +477,12 @@ bool DeriveCoherence(const Execution& execution, const std::vector<LineHistory>&
   std::map<std::pair<unsigned, uint64_t>, Pending>   pending;
   std::map<uint64_t, std::map<uint64_t, unsigned>>   locations;  // line -> address -> size
   for (unsigned hart = 0; hart < execution.harts.size(); hart++) {
-    for (const auto& op : execution.harts[hart]) {
-      if (!Writes(op)) continue;
-      pending[{hart, op.address}].values.push_back(op.write_value & SizeMask(op.size));
-      locations[op.address / kLineBytes * kLineBytes][op.address] = op.size;
+    for (const auto& whole : execution.harts[hart]) {
+      if (!Writes(whole)) continue;
+      for (const auto& op : SplitOp(whole)) {
+        pending[{hart, op.address}].values.push_back(op.write_value & SizeMask(op.size));
+        locations[op.address / kLineBytes * kLineBytes][op.address] = op.size;
+      }
     }
   }
 

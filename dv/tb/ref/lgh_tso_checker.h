@@ -27,7 +27,12 @@ struct MemoryOp {
   uint64_t write_value = 0;      // Store, Amo, Sc that succeeded
   bool     sc_success  = false;
   uint64_t sequence    = 0;      // ROB order, strictly increasing on a hart
+  uint64_t second_address = 0;   // physical second half of a split access, 0 for the next word
 };
+
+// A split load or store is checked as two accesses in program order, the
+// first half, then the second half, each with its own bytes of the values
+std::vector<MemoryOp> SplitOp(const MemoryOp& op);
 
 // Per address, the values written in coherence order (initial 0 left out)
 using CoherenceOrder = std::map<uint64_t, std::vector<uint64_t>>;

@@ -21,8 +21,8 @@ void CheckAccess(const Instr& instr) {
   const unsigned size = instr.size;
   if (size != 1 && size != 2 && size != 4 && size != 8)
     throw std::invalid_argument("access size must be 1, 2, 4 or 8: " + ToString(instr));
-  if (instr.address % size != 0)
-    throw std::invalid_argument("access is not naturally aligned: " + ToString(instr));
+  if (IsAtomic(instr.kind) && instr.address % size != 0)
+    throw std::invalid_argument("atomic access is not naturally aligned: " + ToString(instr));
   if (IsAtomic(instr.kind) && size != 4 && size != 8)
     throw std::invalid_argument("atomics are 4 or 8 bytes: " + ToString(instr));
 }
@@ -123,6 +123,21 @@ std::string ToString(const Instr& instr) {
   return text.str();
 }
 
+// ----------------------------------------------------------------------------
+// Split accesses
+// ----------------------------------------------------------------------------
+
+bool Splits(uint64_t address, unsigned size) { return address % kWordBytes + size > kWordBytes; }
+
+std::vector<AccessPart> SplitAccess(uint64_t address, unsigned size, uint64_t second_address) {
+  if (!Splits(address, size)) return {{address, size, 0}};
+  const unsigned first = kWordBytes - static_cast<unsigned>(address % kWordBytes);
+  if (second_address == 0) second_address = address + first;
+  if (second_address % kWordBytes != 0)
+    throw std::invalid_argument("second half does not start a word");
+  return {{address, first, 0}, {second_address, size - first, first}};
+}
+
 uint64_t Extend(uint64_t value, unsigned size, bool sign_extend) {
   value &= SizeMask(size);
   if (sign_extend && size < 8 && (value >> (8 * size - 1)) & 1) value |= ~SizeMask(size);
@@ -221,11 +236,17 @@ uint64_t TsoMemory::Perform(unsigned hart, const Instr& instr, bool sc_fail) {
   auto&          state = harts_.at(hart);
   const unsigned size  = instr.size;
   switch (instr.kind) {
-    case OpKind::Load:
-      return Extend(Forward(hart, instr.address, size), size, instr.sign_extend);
+    case OpKind::Load: {
+      uint64_t value = 0;
+      for (const auto& part : SplitAccess(instr.address, size, instr.second_address))
+        value |= Forward(hart, part.address, part.size) << (8 * part.shift);
+      return Extend(value, size, instr.sign_extend);
+    }
 
     case OpKind::Store:
-      state.buffer.push_back({instr.address, size, instr.value & SizeMask(size)});
+      for (const auto& part : SplitAccess(instr.address, size, instr.second_address))
+        state.buffer.push_back(
+            {part.address, part.size, (instr.value >> (8 * part.shift)) & SizeMask(part.size)});
       return 0;
 
     case OpKind::Fence:
@@ -336,9 +357,11 @@ struct SearchState {
   TsoMemory                          memory;
   std::vector<size_t>                pc;
   std::vector<std::vector<uint64_t>> registers;
+  std::vector<uint64_t>              held;  // split load first half, bit 63 set while held
 
   std::vector<uint64_t> Key() const {
     std::vector<uint64_t> key(pc.begin(), pc.end());
+    key.insert(key.end(), held.begin(), held.end());
     for (const auto& file : registers) key.insert(key.end(), file.begin(), file.end());
     memory.AppendKey(&key);
     return key;
@@ -352,7 +375,8 @@ class Enumerator {
 
   std::set<Outcome> Run() {
     const unsigned harts = static_cast<unsigned>(program_.harts.size());
-    SearchState    start{TsoMemory(harts), std::vector<size_t>(harts, 0), {}};
+    SearchState    start{TsoMemory(harts), std::vector<size_t>(harts, 0), {},
+                         std::vector<uint64_t>(harts, 0)};
     for (const auto& thread : program_.harts)
       start.registers.emplace_back(RegisterCount(thread), 0);
     Visit(start);
@@ -395,7 +419,27 @@ class Enumerator {
   }
 
   void Step(const SearchState& state, unsigned hart, const Instr& instr, bool sc_fail) {
-    SearchState    next   = state;
+    SearchState next = state;
+
+    // The halves of a split load are two steps, so that other harts run between them
+    if (instr.kind == OpKind::Load && Splits(instr.address, instr.size)) {
+      const auto parts = SplitAccess(instr.address, instr.size, instr.second_address);
+      uint64_t&  held  = next.held[hart];
+      if (!(held >> 63)) {
+        held = 1ull << 63 | next.memory.ReadPart(hart, parts[0].address, parts[0].size);
+        Visit(next);
+        return;
+      }
+      const uint64_t value = (held & ~(1ull << 63)) |
+                             next.memory.ReadPart(hart, parts[1].address, parts[1].size)
+                                 << (8 * parts[1].shift);
+      held = 0;
+      if (instr.dest >= 0) next.registers[hart][instr.dest] = Extend(value, instr.size, instr.sign_extend);
+      next.pc[hart]++;
+      Visit(next);
+      return;
+    }
+
     const uint64_t result = next.memory.Perform(hart, instr, sc_fail);
     if (instr.dest >= 0) next.registers[hart][instr.dest] = result;
     next.pc[hart]++;

@@ -32,6 +32,7 @@ struct Instr {
   uint64_t value       = 0;      // store data, AMO operand, SC data
   int      dest        = -1;     // register written, or -1
   bool     sign_extend = false;  // plain loads only
+  uint64_t second_address = 0;   // second half of a split access, 0 for the next word
 };
 
 Instr MakeLoad(uint64_t address, int dest, unsigned size = 8, bool sign_extend = false);
@@ -43,6 +44,28 @@ Instr MakeSc(uint64_t address, uint64_t value, int dest, unsigned size = 8);
 
 bool IsAtomic(OpKind kind);
 std::string ToString(const Instr& instr);
+
+// ----------------------------------------------------------------------------
+// Split accesses
+// ----------------------------------------------------------------------------
+
+constexpr unsigned kWordBytes = 8;
+
+// One single-copy atomic part of a plain load or store. Shift is the position
+// of its first byte in the access value, in bytes.
+struct AccessPart {
+  uint64_t address;
+  unsigned size;
+  unsigned shift;
+};
+
+bool Splits(uint64_t address, unsigned size);
+
+// A load or store that crosses the end of its 8-byte word is performed as two
+// accesses, the first half up to the end of the word, then the second half.
+// Second_address places the second half elsewhere, as a page crossing can.
+std::vector<AccessPart> SplitAccess(uint64_t address, unsigned size,
+                                    uint64_t second_address = 0);
 
 // ----------------------------------------------------------------------------
 // Memory system
@@ -78,6 +101,11 @@ class TsoMemory {
 
   // In-order executor step: drain when the instruction needs it, then perform
   uint64_t Execute(unsigned hart, const Instr& instr);
+
+  // Bytes of one part as the hart sees them, its own buffer first
+  uint64_t ReadPart(unsigned hart, uint64_t address, unsigned size) const {
+    return Forward(hart, address, size);
+  }
 
   uint64_t ReadMemory(uint64_t address, unsigned size) const;
   void WriteMemory(uint64_t address, unsigned size, uint64_t value);

@@ -220,14 +220,21 @@ void TestSingleHart() {
                                      nullptr);
   Expect(results == std::vector<uint64_t>({0, 3, 0, 3, 7}), "RunSingleHart results");
 
-  // Misaligned and oversized accesses are refused
+  // Misaligned atomics and oversized accesses are refused
   bool refused = false;
   try {
-    run(MakeLoad(0x102, 0, 4));
+    run(MakeAmo(AmoOp::Add, 0x104, 1, 0, 8));
   } catch (const std::invalid_argument&) {
     refused = true;
   }
-  Expect(refused, "misaligned load refused");
+  Expect(refused, "misaligned AMO refused");
+  refused = false;
+  try {
+    run(MakeLr(0x102, 0, 4));
+  } catch (const std::invalid_argument&) {
+    refused = true;
+  }
+  Expect(refused, "misaligned LR refused");
   refused = false;
   try {
     run(MakeAmo(AmoOp::Add, 0x100, 1, 0, 2));
@@ -684,6 +691,191 @@ void TestRandomExecutions() {
 }
 
 // ----------------------------------------------------------------------------
+// Split accesses
+// ----------------------------------------------------------------------------
+
+bool SamePart(const AccessPart& part, uint64_t address, unsigned size, unsigned shift) {
+  return part.address == address && part.size == size && part.shift == shift;
+}
+
+void TestSplitRule() {
+  for (unsigned size : {2u, 4u, 8u})
+    for (unsigned offset = 0; offset < 8; offset++) {
+      const uint64_t address = 0x1000 + offset;
+      const auto     parts   = SplitAccess(address, size);
+      const bool     split   = offset + size > 8;
+      const std::string what = "split of size " + std::to_string(size) + " at offset " +
+                               std::to_string(offset);
+      Expect(Splits(address, size) == split, what + " decided");
+      if (!split) {
+        Expect(parts.size() == 1 && SamePart(parts[0], address, size, 0), what);
+        continue;
+      }
+      Expect(parts.size() == 2 && SamePart(parts[0], address, 8 - offset, 0) &&
+                 SamePart(parts[1], 0x1008, size - (8 - offset), 8 - offset),
+             what);
+    }
+  const auto remote = SplitAccess(0x1ffd, 8, 0x7000);
+  Expect(remote.size() == 2 && SamePart(remote[0], 0x1ffd, 3, 0) &&
+             SamePart(remote[1], 0x7000, 5, 3),
+         "second half placed in another page");
+}
+
+void TestSplitSingleHart() {
+  TsoMemory memory(1);
+  auto      run = [&memory](const Instr& instr) { return memory.Execute(0, instr); };
+
+  // Within a word and across words, lines and a remapped page
+  run(MakeStore(0x101, 0xa1a2, 2));
+  ExpectValue(run(MakeLoad(0x100, 0, 4)), 0x00a1a200, "ld4 over a misaligned halfword");
+  run(MakeStore(0x10d, 0x8877665544332211, 8));
+  ExpectValue(run(MakeLoad(0x10d, 0, 8)), 0x8877665544332211, "split ld8 forwarded from a split st8");
+  ExpectValue(run(MakeLoad(0x10e, 0, 4, true)), 0x55443322, "split ld4 inside a split st8");
+  ExpectValue(run(MakeLoad(0x10f, 0, 2, true)), 0x4433, "split ld2 sign bit clear");
+  ExpectValue(run(MakeLoad(0x114, 0, 1, true)), 0xffffffffffffff88, "last byte of the store");
+  run(MakeStore(0x13e, 0xc3c2c1c0, 4));
+  ExpectValue(run(MakeLoad(0x13e, 0, 4, true)), 0xffffffffc3c2c1c0, "split ld4 across a line");
+  Instr page_store          = MakeStore(0x1ffc, 0x0807060504030201, 8);
+  page_store.second_address = 0x7000;
+  run(page_store);
+  Instr page_load          = MakeLoad(0x1ffe, 0, 8);
+  page_load.second_address = 0x7000;
+  ExpectValue(run(page_load), 0x0000080706050403, "split ld8 across a remapped page");
+  run(MakeFence());
+  ExpectValue(memory.ReadMemory(0x1ffc, 4), 0x04030201, "first half in its page");
+  ExpectValue(memory.ReadMemory(0x7000, 4), 0x08070605, "second half in the other page");
+  ExpectValue(memory.ReadMemory(0x2000, 4), 0, "nothing after the first page");
+
+  // A split store takes two buffer entries, drained first half first
+  memory.Perform(0, MakeStore(0x20b, 0x1111222233334444, 8));
+  memory.DrainOne(0);
+  ExpectValue(memory.ReadMemory(0x208, 8), 0x2233334444000000, "first half drained alone");
+  ExpectValue(memory.ReadMemory(0x210, 8), 0, "second half still buffered");
+  Expect(memory.DrainOne(0) && memory.BufferEmpty(0), "second half drained next");
+  ExpectValue(memory.ReadMemory(0x210, 8), 0x111122, "second half written");
+}
+
+Program SplitProgram(std::vector<Instr> writer, std::vector<Instr> reader) {
+  Program program;
+  program.harts = {std::move(writer), std::move(reader)};
+  return program;
+}
+
+std::set<uint64_t> FirstRegisterValues(const std::set<Outcome>& outcomes, size_t reg) {
+  std::set<uint64_t> values;
+  for (const auto& outcome : outcomes) values.insert(outcome.registers[1].at(reg));
+  return values;
+}
+
+void TestSplitEnumeration() {
+  // Word loads in order never see the second half without the first
+  const auto in_order = EnumerateOutcomes(
+      SplitProgram({MakeStore(0x1004, 0x0000000200000001, 8)},
+                   {MakeLoad(0x1008, 0, 4), MakeLoad(0x1004, 1, 4)}));
+  bool second_without_first = false, first_without_second = false;
+  for (const auto& outcome : in_order) {
+    const auto& registers = outcome.registers[1];
+    second_without_first |= registers[0] == 2 && registers[1] == 0;
+    first_without_second |= registers[0] == 0 && registers[1] == 1;
+  }
+  Expect(!second_without_first, "split store: second half seen without the first");
+  Expect(first_without_second, "split store: first half alone never seen");
+
+  // A split load against a single-copy word store sees either value of each half
+  const auto torn = FirstRegisterValues(
+      EnumerateOutcomes(SplitProgram({MakeStore(0x1004, 0x0000000200000001, 8)},
+                                     {MakeLoad(0x1004, 0, 8)})),
+      0);
+  Expect(torn == std::set<uint64_t>({0, 1, 0x200000000, 0x200000001}),
+         "split load of a split store: four values");
+
+  // Second half written first: the first half new with the second half old is forbidden
+  const auto reversed = FirstRegisterValues(
+      EnumerateOutcomes(SplitProgram({MakeStore(0x1008, 0xb, 4), MakeStore(0x1004, 0xa, 4)},
+                                     {MakeLoad(0x1004, 0, 8)})),
+      0);
+  Expect(reversed == std::set<uint64_t>({0, 0xb00000000, 0xb0000000a}),
+         "split load after reversed word stores");
+
+  // Within a word the access stays single-copy atomic
+  const auto whole = FirstRegisterValues(
+      EnumerateOutcomes(SplitProgram({MakeStore(0x1001, 0x0201, 2)}, {MakeLoad(0x1000, 0, 4)})), 0);
+  Expect(whole == std::set<uint64_t>({0, 0x020100}), "misaligned halfword in one word");
+}
+
+MemoryOp Sized(MemoryOp op, unsigned size) {
+  op.size = size;
+  return op;
+}
+
+void TestSplitChecker() {
+  const uint64_t split = 0x1004;
+  const MemoryOp store = St(split, 0x0000000200000001);
+
+  ExpectVerdict("split store, first half seen alone",
+                MakeExecution({{store}, {Sized(Ld(split + 4, 0), 4), Sized(Ld(split, 1), 4)}},
+                              {{split, {1}}, {split + 4, {2}}}),
+                Verdict::Pass);
+  ExpectVerdict("split store, second half seen alone",
+                MakeExecution({{store}, {Sized(Ld(split + 4, 2), 4), Sized(Ld(split, 0), 4)}},
+                              {{split, {1}}, {split + 4, {2}}}),
+                Verdict::Tso);
+  ExpectVerdict("split load, second half newer",
+                MakeExecution({{store}, {Ld(split, 0x0000000200000000)}},
+                              {{split, {1}}, {split + 4, {2}}}),
+                Verdict::Pass);
+  const std::vector<MemoryOp> reversed = {Sized(St(split + 4, 0xb), 4), Sized(St(split, 0xa), 4)};
+  ExpectVerdict("split load, first half newer than a second half written first",
+                MakeExecution({reversed, {Ld(split, 0xa)}}, {{split, {0xa}}, {split + 4, {0xb}}}),
+                Verdict::Tso);
+  ExpectVerdict("split load, both halves new",
+                MakeExecution({reversed, {Ld(split, 0x0000000b0000000a)}},
+                              {{split, {0xa}}, {split + 4, {0xb}}}),
+                Verdict::Pass);
+
+  // Own split store forwarded per byte, then overwritten by the other hart
+  ExpectVerdict("split store forwarded to its own hart",
+                MakeExecution({{store, Ld(split, 0x0000000200000001)},
+                               {Sized(St(split + 4, 3), 4)}},
+                              {{split, {1}}, {split + 4, {3, 2}}}),
+                Verdict::Pass);
+
+  // Second half in another page
+  MemoryOp page = St(0x1ffc, 0x0000000600000005);
+  page.second_address = 0x7000;
+  MemoryOp page_load = Ld(0x1ffc, 0x0000000600000005);
+  page_load.second_address = 0x7000;
+  ExpectVerdict("split across a remapped page",
+                MakeExecution({{page}, {Sized(Ld(0x7000, 6), 4), page_load}},
+                              {{0x1ffc, {5}}, {0x7000, {6}}}),
+                Verdict::Pass);
+  ExpectVerdict("split across a remapped page, second half alone",
+                MakeExecution({{page}, {Sized(Ld(0x7000, 6), 4), Sized(Ld(0x1ffc, 0), 4)}},
+                              {{0x1ffc, {5}}, {0x7000, {6}}}),
+                Verdict::Tso);
+
+  // Coherence of the two halves of a store across lines, from two epochs each
+  const uint64_t line = 0x8000;
+  Execution execution = MakeExecution(
+      {{St(line + 0x3c, 0x0000000200000001)}, {St(line + 0x3c, 0x0000000400000003)}}, {});
+  auto epoch = [](unsigned hart, unsigned offset, uint8_t value) {
+    OwnershipEpoch result{hart, {}};
+    result.data[offset] = value;
+    return result;
+  };
+  const std::vector<LineHistory> lines = {
+      {line, {epoch(0, 0x3c, 1), epoch(1, 0x3c, 3)}},
+      {line + 0x40, {epoch(1, 0, 4), epoch(0, 0, 2)}}};
+  CoherenceOrder coherence;
+  std::string    error;
+  Expect(DeriveCoherence(execution, lines, &coherence, &error), "split epochs: " + error);
+  Expect(coherence[line + 0x3c] == std::vector<uint64_t>({1, 3}), "split epochs: first half");
+  Expect(coherence[line + 0x40] == std::vector<uint64_t>({4, 2}), "split epochs: second half");
+  execution.coherence = coherence;
+  ExpectVerdict("split stores whose halves order differently", execution, Verdict::Pass);
+}
+
+// ----------------------------------------------------------------------------
 // Ownership epochs by hand
 // ----------------------------------------------------------------------------
 
@@ -728,6 +920,10 @@ int main() {
     TestCandidates();
     TestEpochs();
     TestRandomExecutions();
+    TestSplitRule();
+    TestSplitSingleHart();
+    TestSplitEnumeration();
+    TestSplitChecker();
   } catch (const std::exception& error) {
     std::printf("FAIL exception: %s\n", error.what());
     failures++;
