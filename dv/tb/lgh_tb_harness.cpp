@@ -454,6 +454,7 @@ void Harness::Tick() {
              Hex(access.req.addr) + " answered " + Hex(rsp.rdata) + " error " +
              std::to_string(rsp.error) + ", expected " + Hex(access.expect) + " error " +
              std::to_string(access.expect_error));
+      if (access.on_data) access.on_data(rsp.rdata);
     }
   } else if (!reg_accepted_.empty() && reg_accepted_.front() + 1 <= cycle_) {
     Fail("no register response in the cycle after the accept");

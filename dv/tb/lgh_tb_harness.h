@@ -48,6 +48,7 @@ struct RegAccess {
   uint64_t expect     = 0;
   bool     expect_error = false;
   uint64_t mask         = ~0ull;
+  std::function<void(uint64_t)> on_data;  // receives the read data
 };
 
 // Image of every block output, with payloads masked where undefined

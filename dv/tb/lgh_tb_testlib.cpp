@@ -244,6 +244,12 @@ RegAccess Write(uint8_t address, uint64_t data) { return {{true, address, data},
 
 RegAccess Bad(bool write, uint8_t address) { return {{write, address, 0}, true, 0, true}; }
 
+RegAccess Capture(uint8_t address, std::function<void(uint64_t)> on_data) {
+  RegAccess access = {{false, address, 0}, false, 0, false};
+  access.on_data   = std::move(on_data);
+  return access;
+}
+
 std::vector<RegAccess> RegisterChecks() {
   const uint64_t feature = (0x4c474831ull << 32) | kFeatureBits;
   return {Read(0x00, feature), Read(0x08, ControlReset())};

@@ -6,6 +6,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <vector>
 
@@ -97,6 +98,8 @@ uint64_t               ControlReset();
 RegAccess              Read(uint8_t address, uint64_t expect, uint64_t mask = ~0ull);
 RegAccess              Write(uint8_t address, uint64_t data);
 RegAccess              Bad(bool write, uint8_t address);
+// An unchecked read whose data goes to a callback
+RegAccess              Capture(uint8_t address, std::function<void(uint64_t)> on_data);
 std::vector<RegAccess> RegisterChecks();
 
 }  // namespace lgh
