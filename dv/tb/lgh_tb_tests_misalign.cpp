@@ -324,7 +324,10 @@ bool RunMisalignSnoop(TestRun* run, bool first_line) {
     }
   });
   bool ok = harness.Run();
-  if (home.Recalls() < 20) report.Fail(harness.Cycle(), "fewer than 20 recalls were injected");
+
+  // Without the split unit the loads fault before there is anything to recall
+  if (kMisalignSplit && home.Recalls() < 20)
+    report.Fail(harness.Cycle(), "fewer than 20 recalls were injected");
   CheckFaults(&harness, &report, 2);
   CheckSplitCommits(&harness, &report, 2, count / 2);
   std::printf("  reader squashes %llu\n",
@@ -380,7 +383,8 @@ bool TestMisalignFlush(TestRun* run) {
               static_cast<unsigned long long>(core.Stats().flushes),
               static_cast<unsigned long long>(core.Stats().squashes));
   if (core.Stats().flushes < 10) report.Fail(harness.Cycle(), "fewer than 10 flushes");
-  if (home.Recalls() < 20) report.Fail(harness.Cycle(), "fewer than 20 recalls were injected");
+  if (kMisalignSplit && home.Recalls() < 20)
+    report.Fail(harness.Cycle(), "fewer than 20 recalls were injected");
   CheckFaults(&harness, &report, 1);
   CheckSplitCommits(&harness, &report, 1, count / 4);
   return Finish(run, &harness, &report, ok);
