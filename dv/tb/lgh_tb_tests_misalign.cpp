@@ -206,8 +206,8 @@ bool TestMisalignPageFault(TestRun* run) {
   tables.Map(1, top, kMappedPa + 0x1000, 0, kPermRw);
 
   struct Case {
-    uint64_t page_end;  // virtual address of the faulting page
-    uint8_t  load_cause;
+    uint64_t page_end;  // start of the faulting page
+    uint8_t  load_cause;  // 0 when the load does not fault
     uint8_t  store_cause;
   };
   const std::vector<Case> cases = {
@@ -217,16 +217,16 @@ bool TestMisalignPageFault(TestRun* run) {
       {top + 0x1000, kCauseLdPage, kCauseStPage},
   };
 
-  std::vector<ProgOp> ops;
-  std::vector<size_t> directed;
+  std::vector<ProgOp>                     ops;
+  std::vector<std::pair<size_t, uint8_t>> directed;  // position and cause
   for (unsigned round = 0; round < 2; round++)
     for (const Case& entry : cases)
       for (const Shape& shape : kCrossing) {
         const uint64_t va = entry.page_end - 8 + shape.offset;
         ops.push_back(LoadOp(va, shape.size, random.Chance(0.5)));
-        directed.push_back(ops.size() - 1);
+        directed.push_back({ops.size() - 1, entry.load_cause});
         ops.push_back(StoreOp(va, shape.size, RandomValue(&random)));
-        directed.push_back(ops.size() - 1);
+        directed.push_back({ops.size() - 1, entry.store_cause});
         ops.push_back(LoadOp(entry.page_end - 8, 8));
         if (entry.load_cause == 0) ops.push_back(LoadOp(entry.page_end, 8));
       }
@@ -246,13 +246,15 @@ bool TestMisalignPageFault(TestRun* run) {
 
   // The expectations must be the faults of the second half
   if (kMisalignSplit) {
-    for (size_t index : directed) {
+    for (const auto& [index, cause] : directed) {
       const ProgOp&  op     = translated.ops[index];
       const uint64_t second = (op.va | 7) + 1;
-      const bool     faults = op.kind == Kind::Store || second != readonly;
-      if (faults && !(op.expect.valid && op.expect.tval == second))
-        report.Fail(0, "expected fault of " + Hex(op.va) + " does not name the second half " +
-                           Hex(second));
+      const bool     right  = cause ? op.expect.valid && op.expect.cause == cause &&
+                                          op.expect.tval == second
+                                    : !op.expect.valid;
+      if (!right)
+        report.Fail(0, "expected outcome of " + Hex(op.va) + " is not cause " +
+                           std::to_string(cause) + " at the second half " + Hex(second));
     }
     for (const ProgOp& op : physical.ops)
       if (op.kind != Kind::Fence && !(op.expect.valid && op.expect.tval == limit))
