@@ -131,6 +131,10 @@ bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report, 
   return ok;
 }
 
+// Iterations overlap in the ROB, so the store address of the next iteration
+// can find its own violation before the squash of the previous one flushes
+// it. SSP_VIOL then counts more violations than squashes, so it is checked
+// against the squashes as a lower bound only.
 bool TestSspLoop(TestRun* run) {
   Report         report;
   const unsigned iterations = 32;
@@ -145,8 +149,8 @@ bool TestSspLoop(TestRun* run) {
   if (PredictorBuilt()) {
     if (on.squashes > 2)
       fail("predictor on: " + std::to_string(on.squashes) + " squashes, at most 2 allowed");
-    if (off.viol != off.squashes || on.viol != on.squashes)
-      fail("SSP_VIOL does not rise by the number of squashes");
+    if (off.viol < off.squashes || on.viol < on.squashes)
+      fail("SSP_VIOL rose by less than the number of squashes");
     if (off.waits != 0) fail("SSP_WAITS rose with the predictor disabled");
     if (on.waits + 3 < iterations)
       fail("predictor on: SSP_WAITS rose by only " + std::to_string(on.waits));
@@ -251,8 +255,8 @@ bool TestSspRelease(TestRun* run) {
   }
 
   if (PredictorBuilt()) {
-    Expect(&report, &harness, waited.squashes == 0,
-           "loads predicted to wait were still squashed");
+    Expect(&report, &harness, waited.squashes == 0 && waited.viol == 0,
+           "loads predicted to wait were still squashed or counted as violations");
     Expect(&report, &harness, waited.waits == waits,
            "SSP_WAITS rose by " + std::to_string(waited.waits) + ", expected " +
                std::to_string(waits));
@@ -348,8 +352,8 @@ bool TestSspSweep(TestRun* run) {
     Expect(&report, &harness, loop.squashes >= 1 && loop.squashes <= 2,
            "after the sweep the loop took " + std::to_string(loop.squashes) +
                " squashes, expected 1 or 2 to retrain a cleared SSIT");
-    Expect(&report, &harness, loop.viol == loop.squashes,
-           "SSP_VIOL does not rise by the number of squashes");
+    Expect(&report, &harness, loop.viol >= loop.squashes,
+           "SSP_VIOL rose by less than the number of squashes");
   } else {
     Expect(&report, &harness, loop.squashes == pairs,
            "predictor not built: " + std::to_string(loop.squashes) +
