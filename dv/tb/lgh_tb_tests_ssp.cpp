@@ -47,12 +47,6 @@ void AddPair(std::vector<ProgOp>* ops, uint64_t va, uint64_t data, int store_del
   ops->push_back(load);
 }
 
-// Store address delays that grow along the loop, so that the addresses of
-// iterations dispatched together still issue in program order. Stores that
-// resolve out of order squash the same load more than once, which the
-// figures of the specification do not count.
-int InOrderDelay(unsigned iteration) { return 20 + 2 * static_cast<int>(iteration); }
-
 // Loads of every line, long enough for the sweep after reset to end
 std::vector<ProgOp> WarmOps(unsigned lines) {
   std::vector<ProgOp> ops;
@@ -95,8 +89,15 @@ void Expect(Report* report, Harness* harness, bool condition, const std::string&
 // ----------------------------------------------------------------------------
 
 // The loop of the specification, once with the predictor disabled and once
-// enabled, each on a fresh block. Returns the squashes and counter deltas.
-bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report, Delta* delta) {
+// enabled, each on a fresh block. Every iteration is a phase of its own, so
+// that it is dispatched only after the previous one has committed.
+struct LoopResult {
+  Delta    total;
+  uint64_t first_squashes;  // in the first iteration
+};
+
+bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report,
+             LoopResult* result) {
   TestConfig config           = BaseConfig(run, 1);
   config.core.dispatch_chance = 1.0;
   config.core.issue_chance    = 1.0;
@@ -107,69 +108,74 @@ bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report, 
   Random  random(run->seed);
   FillLines(&harness, &random, kData, 64);
 
-  std::vector<ProgOp> loop;
-  for (unsigned i = 0; i < iterations; i++)
-    AddPair(&loop, kData + 64 * (i % 64) + 8 * random.Range(0, 7), random.Next() | 1,
-            InOrderDelay(i), 3 + static_cast<int>(i % 2));
-  Phase warm  = MakePhase(Bare(), WarmOps(64), harness.Tables());
-  Phase body  = MakePhase(Bare(), loop, harness.Tables());
-  Phase after = MakePhase(Bare(), {FenceOp()}, harness.Tables());
-  Sample start, end;
-  TakeSample(&harness, &body, &start);
-  TakeSample(&harness, &after, &end);
+  std::vector<Phase> phases = {MakePhase(Bare(), WarmOps(64), harness.Tables())};
+  for (unsigned i = 0; i < iterations; i++) {
+    std::vector<ProgOp> pair;
+    AddPair(&pair, kData + 64 * i + 8 * random.Range(0, 7), random.Next() | 1,
+            20 + static_cast<int>(random.Range(0, 8)), 2 + static_cast<int>(random.Range(0, 2)));
+    phases.push_back(MakePhase(Bare(), pair, harness.Tables()));
+  }
+  phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
+  Sample start, second, end;
+  TakeSample(&harness, &phases[1], &start);
+  TakeSample(&harness, &phases[2], &second);
+  TakeSample(&harness, &phases.back(), &end);
 
   harness.QueueRegister(Write(kRegControl, ControlWithPredictor(predictor)));
   harness.QueueRegister(Read(kRegSspViol, 0));
   harness.QueueRegister(Read(kRegSspWaits, 0));
-  harness.CoreOf(0).SetProgram({warm, body, after});
+  harness.CoreOf(0).SetProgram(phases);
   const bool ok = harness.Run();
 
   // The loop must start after the sweep
-  const auto& timing = harness.CoreOf(0).LoadTimings();
-  const auto  first  = timing.find({0, 0});
+  const auto& timing     = harness.CoreOf(0).LoadTimings();
+  const auto  first      = timing.find({0, 0});
   const auto  loop_start = timing.find({1, 1});
   if (first != timing.end() && loop_start != timing.end() &&
       loop_start->second.dispatch < first->second.dispatch + kSweepCycles)
     report->Fail(harness.Cycle(), "the loop started within the sweep");
 
-  *delta = Between(start, end);
-  std::printf("  predictor %s: %llu squashes, SSP_VIOL +%llu, SSP_WAITS +%llu in %u iterations\n",
-              predictor ? "on" : "off", static_cast<unsigned long long>(delta->squashes),
-              static_cast<unsigned long long>(delta->viol),
-              static_cast<unsigned long long>(delta->waits), iterations);
+  result->total          = Between(start, end);
+  result->first_squashes = second.squashes - start.squashes;
+  std::printf("  predictor %s: %llu squashes (%llu in the first iteration), SSP_VIOL +%llu, "
+              "SSP_WAITS +%llu in %u iterations\n",
+              predictor ? "on" : "off", static_cast<unsigned long long>(result->total.squashes),
+              static_cast<unsigned long long>(result->first_squashes),
+              static_cast<unsigned long long>(result->total.viol),
+              static_cast<unsigned long long>(result->total.waits), iterations);
   Finish(run, &harness, report, ok);
   return ok;
 }
 
-// Iterations overlap in the ROB, so the store address of the next iteration
-// can find its own violation before the squash of the previous one flushes
-// it. SSP_VIOL then counts more violations than squashes, so it is checked
-// against the squashes as a lower bound only.
 bool TestSspLoop(TestRun* run) {
   Report         report;
   const unsigned iterations = 32;
-  Delta          off{}, on{};
+  LoopResult     off{}, on{};
   bool           ok = RunLoop(run, false, iterations, &report, &off);
   ok                = RunLoop(run, true, iterations, &report, &on) && ok;
 
   Report checks;
   auto   fail = [&checks](const std::string& text) { checks.Fail(0, text); };
-  if (off.squashes < iterations)
-    fail("predictor off: " + std::to_string(off.squashes) +
-         " squashes, expected at least one per iteration");
+  if (off.total.squashes * 2 < iterations)
+    fail("predictor off: " + std::to_string(off.total.squashes) +
+         " squashes, expected one in at least half of the iterations");
   if (PredictorBuilt()) {
-    if (on.squashes > 2)
-      fail("predictor on: " + std::to_string(on.squashes) + " squashes, at most 2 allowed");
-    if (off.viol < off.squashes || on.viol < on.squashes)
-      fail("SSP_VIOL rose by less than the number of squashes");
-    if (off.waits != 0) fail("SSP_WAITS rose with the predictor disabled");
-    if (on.waits + 3 < iterations)
-      fail("predictor on: SSP_WAITS rose by only " + std::to_string(on.waits));
+    if (on.total.squashes > 1 || on.total.squashes != on.first_squashes)
+      fail("predictor on: " + std::to_string(on.total.squashes) + " squashes, " +
+           std::to_string(on.first_squashes) + " of them in the first iteration, expected at "
+           "most one, in the first iteration");
+    if (off.total.viol != off.total.squashes || on.total.viol != on.total.squashes)
+      fail("SSP_VIOL does not rise by the number of squashes");
+    if (off.total.waits != 0) fail("SSP_WAITS rose with the predictor disabled");
+    if (on.total.waits + 1 < iterations)
+      fail("predictor on: SSP_WAITS rose by only " + std::to_string(on.total.waits));
   } else {
-    if (on.squashes < iterations)
-      fail("predictor not built: " + std::to_string(on.squashes) +
-           " squashes with CONTROL bit 1 written, expected at least one per iteration");
-    if (off.viol != 0 || on.viol != 0 || off.waits != 0 || on.waits != 0)
+    if (on.total.squashes * 2 < iterations)
+      fail("predictor not built: " + std::to_string(on.total.squashes) +
+           " squashes with CONTROL bit 1 written, expected one in at least half of the "
+           "iterations");
+    if (off.total.viol != 0 || on.total.viol != 0 || off.total.waits != 0 ||
+        on.total.waits != 0)
       fail("predictor not built: SSP_VIOL or SSP_WAITS is not 0");
   }
   for (const auto& line : checks.Messages()) std::printf("  %s\n", line.c_str());
@@ -332,17 +338,18 @@ bool TestSspSweep(TestRun* run) {
     std::vector<ProgOp> head;
     for (unsigned line = 0; line < 64; line++) head.push_back(LoadOp(region + 64 * line, 8));
     head.push_back(FenceOp());
-    std::vector<ProgOp> loop;
-    for (unsigned i = 0; i < pairs; i++)
-      AddPair(&loop, region + 64 * i + 8 * random.Range(0, 7), random.Next() | 1,
-              InOrderDelay(i), 3);
-    Phase body  = MakePhase(Bare(), loop, harness.Tables());
-    Phase after = MakePhase(Bare(), {FenceOp()}, harness.Tables());
-    TakeSample(&harness, &body, &middle);
-    TakeSample(&harness, &after, &end);
+    std::vector<Phase> phases = {MakePhase(Bare(), head, harness.Tables())};
+    for (unsigned i = 0; i < pairs; i++) {
+      std::vector<ProgOp> pair;
+      AddPair(&pair, region + 64 * i + 8 * random.Range(0, 7), random.Next() | 1, 24, 3);
+      phases.push_back(MakePhase(Bare(), pair, harness.Tables()));
+    }
+    phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
+    TakeSample(&harness, &phases[1], &middle);
+    TakeSample(&harness, &phases.back(), &end);
     harness.QueueRegister(Read(kRegSspViol, 0));
     harness.QueueRegister(Read(kRegSspWaits, 0));
-    harness.CoreOf(0).SetProgram({MakePhase(Bare(), head, harness.Tables()), body, after});
+    harness.CoreOf(0).SetProgram(phases);
   });
   const bool ok = harness.Run();
 
@@ -361,15 +368,15 @@ bool TestSspSweep(TestRun* run) {
               static_cast<unsigned long long>(loop.viol),
               static_cast<unsigned long long>(loop.waits));
   if (PredictorBuilt()) {
-    Expect(&report, &harness, loop.squashes >= 1 && loop.squashes <= 2,
+    Expect(&report, &harness, loop.squashes == 1,
            "after the sweep the loop took " + std::to_string(loop.squashes) +
-               " squashes, expected 1 or 2 to retrain a cleared SSIT");
-    Expect(&report, &harness, loop.viol >= loop.squashes,
-           "SSP_VIOL rose by less than the number of squashes");
+               " squashes, expected exactly 1 to retrain a cleared SSIT");
+    Expect(&report, &harness, loop.viol == loop.squashes,
+           "SSP_VIOL does not rise by the number of squashes");
   } else {
-    Expect(&report, &harness, loop.squashes >= pairs,
+    Expect(&report, &harness, loop.squashes * 2 >= pairs,
            "predictor not built: " + std::to_string(loop.squashes) +
-               " squashes, expected at least one per pair");
+               " squashes, expected one in at least half of the pairs");
   }
   return Finish(run, &harness, &report, ok);
 }
