@@ -392,7 +392,7 @@ void Harness::Tick() {
   // Register accesses go to hart 0
   Instance& first = *instances_[0];
   first.reg_valid = false;
-  if (!reg_queue_.empty() && (first_cycle_ || random_.Chance(0.5))) {
+  if (!reg_queue_.empty() && (first_cycle_ || random_.Chance(config_.register_chance))) {
     first.reg_valid = true;
     first.reg       = reg_queue_.front().req;
     if (start[0].reg_ready) {

@@ -40,6 +40,7 @@ struct TestConfig {
   bool       single_reference = true;   // per-hart expected values
   bool       tso_check        = false;  // axiomatic check of the whole run
   unsigned   phase_skew_max   = 0;      // start skew of synchronized phases
+  double     register_chance  = 0.5;    // a queued register access is presented
 };
 
 struct RegAccess {

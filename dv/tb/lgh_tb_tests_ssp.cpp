@@ -62,11 +62,13 @@ struct Sample {
   uint64_t waits    = ~0ull;
 };
 
+// The reads must land before the first load of the phase can park, so every
+// test that samples presents register accesses without delay
 void TakeSample(Harness* harness, Phase* phase, Sample* sample) {
   phase->before = [harness, sample]() {
     sample->squashes = harness->CoreOf(0).Stats().squashes;
-    harness->QueueRegister(Capture(kRegSspViol, [sample](uint64_t data) { sample->viol = data; }));
     harness->QueueRegister(Capture(kRegSspWaits, [sample](uint64_t data) { sample->waits = data; }));
+    harness->QueueRegister(Capture(kRegSspViol, [sample](uint64_t data) { sample->viol = data; }));
   };
 }
 
@@ -101,6 +103,7 @@ bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report,
   TestConfig config           = BaseConfig(run, 1);
   config.core.dispatch_chance = 1.0;
   config.core.issue_chance    = 1.0;
+  config.register_chance      = 1.0;
 
   // Verilator accepts a new model only at time 0
   run->context->time(0);
@@ -194,6 +197,7 @@ bool TestSspRelease(TestRun* run) {
   TestConfig config           = BaseConfig(run, 1);
   config.core.dispatch_chance = 1.0;
   config.core.issue_chance    = 1.0;
+  config.register_chance      = 1.0;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   FillLines(&harness, &random, kData, 64);
@@ -308,6 +312,7 @@ bool TestSspSweep(TestRun* run) {
   config.shadow               = true;
   config.core.dispatch_chance = 1.0;
   config.core.issue_chance    = 1.0;
+  config.register_chance      = 1.0;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   FillLines(&harness, &random, kData, 64);
@@ -389,7 +394,7 @@ bool TestSspSweep(TestRun* run) {
 // short clear interval starts sweeps in mid-traffic
 bool TestSspTso(TestRun* run, unsigned harts, uint64_t interval) {
   Report     report;
-  TestConfig config       = BaseConfig(run, harts);
+  TestConfig config           = BaseConfig(run, harts);
   config.single_reference     = false;
   config.tso_check            = true;
   config.home                 = RecallingHome();
