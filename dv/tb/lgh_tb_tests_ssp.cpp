@@ -227,35 +227,34 @@ bool TestSspRelease(TestRun* run) {
     flush.push_back(FenceOp());
   }
 
-  // The store commits before its load is dispatched
-  std::vector<ProgOp> committed;
+  std::vector<Phase> phases = {MakePhase(Bare(), WarmOps(64), harness.Tables()),
+                               MakePhase(Bare(), train, harness.Tables()),
+                               MakePhase(Bare(), wait, harness.Tables()),
+                               MakePhase(Bare(), flush, harness.Tables())};
+
+  // The store commits before its load is dispatched, because a phase starts
+  // only on an empty ROB
+  const size_t committed = phases.size();
   for (unsigned i = 0; i < 8; i++) {
     const uint64_t va = address(i + 30);
     ProgOp store      = StoreOp(va, 8, random.Next() | 1);
     store.pc          = kStorePc;
     ProgOp load       = LoadOp(va, 8);
     load.pc           = kLoadPc;
-    committed.push_back(store);
-    committed.push_back(FenceOp());
-    committed.push_back(load);
+    phases.push_back(MakePhase(Bare(), {store}, harness.Tables()));
+    phases.push_back(MakePhase(Bare(), {load}, harness.Tables()));
   }
-  committed.push_back(FenceOp());
+  phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
 
-  std::vector<Phase> phases = {MakePhase(Bare(), WarmOps(64), harness.Tables()),
-                               MakePhase(Bare(), train, harness.Tables()),
-                               MakePhase(Bare(), wait, harness.Tables()),
-                               MakePhase(Bare(), flush, harness.Tables()),
-                               MakePhase(Bare(), committed, harness.Tables()),
-                               MakePhase(Bare(), {FenceOp()}, harness.Tables())};
   std::vector<Sample> samples(phases.size());
-  for (size_t phase = 2; phase < phases.size(); phase++)
+  for (size_t phase : {size_t{2}, size_t{3}, committed, phases.size() - 1})
     TakeSample(&harness, &phases[phase], &samples[phase]);
   harness.CoreOf(0).SetProgram(phases);
   const bool ok = harness.Run();
 
   const Delta waited  = Between(samples[2], samples[3]);
-  const Delta flushed = Between(samples[3], samples[4]);
-  const Delta after   = Between(samples[4], samples[5]);
+  const Delta flushed = Between(samples[3], samples[committed]);
+  const Delta after   = Between(samples[committed], samples.back());
   std::printf("  released by address: %llu squashes, %llu waits\n",
               static_cast<unsigned long long>(waited.squashes),
               static_cast<unsigned long long>(waited.waits));
