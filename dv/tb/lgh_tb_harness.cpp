@@ -394,7 +394,7 @@ void Harness::Tick() {
   // Register accesses go to hart 0
   Instance& first = *instances_[0];
   first.reg_valid = false;
-  if (!reg_queue_.empty() && (first_cycle_ || random_.Chance(0.5))) {
+  if (!reg_queue_.empty() && (first_cycle_ || random_.Chance(config_.register_chance))) {
     first.reg_valid = true;
     first.reg       = reg_queue_.front().req;
     if (start[0].reg_ready) {
@@ -459,6 +459,7 @@ void Harness::Tick() {
              Hex(access.req.addr) + " answered " + Hex(rsp.rdata) + " error " +
              std::to_string(rsp.error) + ", expected " + Hex(access.expect) + " error " +
              std::to_string(access.expect_error));
+      if (access.on_data) access.on_data(rsp.rdata);
     }
   } else if (!reg_accepted_.empty() && reg_accepted_.front() + 1 <= cycle_) {
     Fail("no register response in the cycle after the accept");
@@ -574,7 +575,8 @@ void Harness::FinalChecks() {
     for (const Phase& phase : cores_[0]->Phases())
       for (const ProgOp& op : phase.ops)
         if (op.kind != Kind::Fence && op.kind != Kind::Sfence && !op.expect.valid)
-          for (unsigned i = 0; i < op.size; i++) touched_.insert(op.pa + i);
+          for (const auto& part : PhysicalParts(op))
+            for (unsigned i = 0; i < part.size; i++) touched_.insert(part.address + i);
     reference_->DrainAll(0);
     unsigned shown = 0;
     for (uint64_t byte : touched_) {

@@ -40,6 +40,7 @@ struct TestConfig {
   bool       single_reference = true;   // per-hart expected values
   bool       tso_check        = false;  // axiomatic check of the whole run
   unsigned   phase_skew_max   = 0;      // start skew of synchronized phases
+  double     register_chance  = 0.5;    // a queued register access is presented
 };
 
 struct RegAccess {
@@ -49,6 +50,7 @@ struct RegAccess {
   bool     expect_error = false;
   uint64_t mask         = ~0ull;
   uint64_t* capture     = nullptr;  // read data, when set
+  std::function<void(uint64_t)> on_data;  // receives the read data
 };
 
 // Image of every block output, with payloads masked where undefined

@@ -79,6 +79,7 @@ void Resolve(Phase* phase, const PageTables& tables) {
     const auto xlat  = tables.Translate(phase->ctx, op.va, op.size, StoreLike(op.kind), split);
     op.expect        = xlat.exc;
     op.pa            = xlat.pa;
+    op.pa_second     = xlat.pa_second;
   }
 }
 
@@ -242,6 +243,12 @@ RegAccess Read(uint8_t address, uint64_t expect, uint64_t mask) {
 RegAccess Write(uint8_t address, uint64_t data) { return {{true, address, data}, false, 0, false}; }
 
 RegAccess Bad(bool write, uint8_t address) { return {{write, address, 0}, true, 0, true}; }
+
+RegAccess Capture(uint8_t address, std::function<void(uint64_t)> on_data) {
+  RegAccess access = {{false, address, 0}, false, 0, false};
+  access.on_data   = std::move(on_data);
+  return access;
+}
 
 std::vector<RegAccess> RegisterChecks() {
   const uint64_t feature = (0x4c474831ull << 32) | kFeatureBits;
