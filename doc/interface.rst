@@ -320,9 +320,10 @@ cache miss, an older store whose data has not arrived, an older uncompleted
 AMO, LR or SC to an overlapping address, or a synonym (two virtual addresses of
 one physical address) prevents a correct value.
 
-A load never waits for an older store whose address is unknown. When that
-store's address turns out to overlap the load after the load has returned its
-result, the load is squashed (section 5, rule 5).
+A load waits for an older store whose address is unknown only when the
+store-set predictor names that store (section 14). Otherwise it goes ahead,
+and when the store's address turns out to overlap the load after the load has
+returned its result, the load is squashed (section 5, rule 5).
 
 3.2 Stores
 ----------
@@ -976,18 +977,19 @@ error in any word by arming an injection and storing to that word.
 =================
 
 Four parameters of ``lgh_lsu`` select options. The default build sets all of
-them, and the minimal build clears all of them. In this release none of the
-four optional units is built, so both builds behave as the minimal build, the
-FEATURE register reads 0 in bits 3:0, and only CONTROL bit 3 is writable.
+them, and the minimal build clears all of them. Every option is built, so the
+default build reads 0xf in FEATURE bits 3:0 and the minimal build reads 0.
+The store-buffer ownership probes and the poison flag of each line are part of
+the base design and are present in both builds.
 
-=================  ==========================================  =============
-Parameter          Effect when clear                           Unit built
-=================  ==========================================  =============
-STORE_SET_EN       No memory-dependence predictor              Yes
-PREFETCH_EN        No stride prefetcher                        Yes
-ECC_EN             No check bits and no ECC registers          Yes
-MISALIGN_EN        Misaligned accesses fault                   Yes
-=================  ==========================================  =============
+=================  ==========================================
+Parameter          Effect when clear
+=================  ==========================================
+STORE_SET_EN       No memory-dependence predictor
+PREFETCH_EN        No stride prefetcher
+ECC_EN             No check bits and no ECC registers
+MISALIGN_EN        Misaligned accesses fault
+=================  ==========================================
 
 12. Performance
 ===============
