@@ -77,7 +77,7 @@ test or run.
      - The SSIT needs two macros per copy.
      - Medium
      - Eight macros for four copies.
-     - Predictor not built
+     - Yosys ``stat`` of ``lgh_ssp`` (eight ``fakeregfile_64x64``); ``unit-ssp``
    * - R9
      - With ECC, a byte store's check bits depend on the other bytes.
      - Medium
@@ -117,7 +117,7 @@ test or run.
      - A load split across two lines is tracked at one line address.
      - High
      - Split accesses hold two lines and masks.
-     - Misaligned split not built
+     - ``test-top`` misalign_inv_first, misalign_inv_second, misalign_forward and misalign_tso; ``unit-lq`` and ``unit-sq`` split cases
    * - R16
      - A hold armed during an AMO's Upgrade deadlocks against an Inv.
      - High
@@ -160,8 +160,9 @@ test or run.
    * - R23
      - A prefetch takes the MSHR that the SB head needs.
      - Low
-     - One MSHR is kept for the SB head.
-     - Prefetcher not built
+     - Prefetches and probes open an MSHR only while four are free and keep
+       one Get credit back.
+     - ``unit-coh`` pf_reserve, pf_one_credit and pf_random; ``test-top`` pf_streams
    * - R24
      - Two DTLB entries of different sizes overlap and a lookup hits both.
      - Low

@@ -28,6 +28,8 @@ unit-sq         Store queue, against a byte model of the youngest older store
 unit-lq         Load queue and store buffer, against queue and memory models
 unit-coh        Coherence controller with the MSHR file, against a home-node
                 model, an update-pipe model and requester models
+unit-ssp        Store-set predictor, against a C++ table model
+unit-prefetch   Stride prefetcher, against a stream and counter model
 test-top        Top-level tests of section 3 on the default and minimal builds
 test-soak       Longer random runs of the top-level tests (outside CI)
 model           Murphi models of the message protocol and the update pipe
@@ -63,6 +65,14 @@ unit-coh   Random traffic, slow credit return, slow PutAck with dirty
            victim in flight, the evictable-way refusal, CompAck credit
            starvation, reset in mid-traffic. The snoop wait is checked for
            every buffered snoop to the atomics line, held or not.
+           Prefetch and probe requests with the demand reserve, one Get
+           credit and held lines
+unit-ssp   Lookups of four slots a cycle, training, LFST clears by address,
+           flush and sweep, the periodic clear, waits named only for older
+           stores whose address is unknown
+unit-prefetch
+           Stream allocation and training, distance and degree, page ends,
+           issued, dropped and useful counts
 =========  ===================================================================
 
 3. Top-Level Tests
@@ -145,28 +155,49 @@ c_fill_replay               A replay reads a fill buffer
 c_squash_and_commit         A squash mark and a commit meet on one load
 ==========================  ===================================================
 
-5. Planned Cases
-================
+5. Option Cases
+===============
 
-The optional units are not built yet. The cases below are planned for them,
-and the rules they check are in the interface specification.
+The cases of the optional units and the tests that run them are listed below.
+Each test reads FEATURE and checks the not-built behaviour in the minimal
+build.
 
 ===========================  ==================================================
-Unit                         Case
+Unit                         Case and test
 ===========================  ==================================================
-ECC                          A correctable tag error in the update pipe's copy
-                             of a line in M, then a FwdGetM: the snoop must hit
-                             and send the data (S4)
-ECC                          Random byte, half and word stores with reads back,
-                             and an AMO on every opcode (R9)
-ECC                          Injected single and double errors in data and in
-                             each tag copy, under snoops (R17)
-Misaligned split             A line-crossing load with an Inv to each half and
-                             with a late older store to each half (R15)
-Misaligned split             A misaligned load crossing a page whose second
-                             half faults
-Prefetcher                   Random test with MSHR exhaustion (R23)
-Store-set predictor          SSIT macro count from ``make synth`` (R8)
+ECC                          Single-bit data error under a load, corrected,
+                             scrubbed and counted (``ecc_single_data``)
+ECC                          Double-bit data error in an S or E line and in an
+                             M line (``ecc_double_clean``, ``ecc_double_dirty``)
+ECC                          Single-bit tag error in the update pipe's copy of
+                             an M line, then a FwdGetM (S4, ``ecc_tag_update``
+                             and ``unit-up``), and in a load-pipe copy
+                             (``ecc_tag_load``)
+ECC                          Poisoned fill on both builds (``ecc_poison_fill``)
+ECC                          Random single-bit injections under multi-hart TSO
+                             traffic (``ecc_random_tso``)
+ECC                          Interrupt raise, mask and clear (``ecc_irq``)
+Misaligned split             Random split loads and stores on two harts with
+                             the TSO checker (``misalign_tso``)
+Misaligned split             Second-half faults of a load, a store and a walk
+                             (``misalign_page_fault``)
+Misaligned split             An Inv of either line between the halves, a split
+                             load forwarded from two stores, and a flush or
+                             squash between the halves (``misalign_inv_first``,
+                             ``misalign_inv_second``, ``misalign_forward``,
+                             ``misalign_flush``)
+Store-set predictor          Trained loop with the predictor off and on
+                             (``ssp_loop``), release by address, flush and
+                             commit (``ssp_release``), the sweep after reset
+                             (``ssp_sweep``), random runs (``ssp_tso_2``,
+                             ``ssp_tso_4``) and the unit test ``unit-ssp``
+Prefetcher and probes        Strided streams with the prefetcher off and on
+                             (``pf_streams``), a FENCE behind a full store
+                             buffer of misses (``pf_fence_probes``), lines
+                             held or taken by another hart (``pf_held_lines``,
+                             ``pf_taken_lines``), random streams with the TSO
+                             checker (``pf_tso_streams``), and the unit tests
+                             ``unit-prefetch``, ``unit-coh`` and ``unit-up``
 ===========================  ==================================================
 
 6. Mutants
