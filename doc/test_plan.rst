@@ -42,38 +42,37 @@ model           Murphi models of the message protocol and the update pipe
 The unit tests cover the cases below. Each one fails when a run reaches too
 few of its listed cases.
 
-=========  ===================================================================
-Target     Cases
-=========  ===================================================================
-unit-dtlb  Lookups on three ports, walker responses of every size, page and
-           access faults, joins, refused misses, overlapping installs of all
-           nine size pairs, every SFENCE.VMA form including a response in the
-           same cycle
-unit-up    Snoops of every kind, installs with and without victims, drains
-           with fail, cancel and rewind, head installs, Upgrades, writeback
-           hits, LR hold expiry, SC success and failure, the collide flag
-unit-sq    Forwarding from one and two stores, data and address in any
-           order, PA synonyms, every replay cause, hand-off order, FENCE,
-           AMO, SFENCE.VMA, walker park and replay, flushes, a full queue
-unit-lq    Dispatch, commit, flush at the tail of a full queue, every wake
-           cause, replay pick, squash marks and the oldest-load exemption,
-           commit winning over squash, SB merge, drain, rewind and install,
-           bursts of 2 to 8 stores to one line that must leave as one drain
-unit-coh   Random traffic, slow credit return, slow PutAck with dirty
-           evictions, LR hold, MSHR exhaustion, FwdGetM one cycle after a
-           grant, Get after its own Put, Inv during SM_A, requests for a
-           victim in flight, the evictable-way refusal, CompAck credit
-           starvation, reset in mid-traffic. The snoop wait is checked for
-           every buffered snoop to the atomics line, held or not.
-           Prefetch and probe requests with the demand reserve, one Get
-           credit and held lines
-unit-ssp   Lookups of four slots a cycle, training, LFST clears by address,
-           flush and sweep, the periodic clear, waits named only for older
-           stores whose address is unknown
-unit-prefetch
-           Stream allocation and training, distance and degree, page ends,
-           issued, dropped and useful counts
-=========  ===================================================================
+=============  ===============================================================
+Target         Cases
+=============  ===============================================================
+unit-dtlb      Lookups on three ports, walker responses of every size, page and
+               access faults, joins, refused misses, overlapping installs of all
+               nine size pairs, every SFENCE.VMA form including a response in the
+               same cycle
+unit-up        Snoops of every kind, installs with and without victims, drains
+               with fail, cancel and rewind, head installs, Upgrades, writeback
+               hits, LR hold expiry, SC success and failure, the collide flag
+unit-sq        Forwarding from one and two stores, data and address in any
+               order, PA synonyms, every replay cause, hand-off order, FENCE,
+               AMO, SFENCE.VMA, walker park and replay, flushes, a full queue
+unit-lq        Dispatch, commit, flush at the tail of a full queue, every wake
+               cause, replay pick, squash marks and the oldest-load exemption,
+               commit winning over squash, SB merge, drain, rewind and install,
+               bursts of 2 to 8 stores to one line that must leave as one drain
+unit-coh       Random traffic, slow credit return, slow PutAck with dirty
+               evictions, LR hold, MSHR exhaustion, FwdGetM one cycle after a
+               grant, Get after its own Put, Inv during SM_A, requests for a
+               victim in flight, the evictable-way refusal, CompAck credit
+               starvation, reset in mid-traffic. The snoop wait is checked for
+               every buffered snoop to the atomics line, held or not.
+               Prefetch and probe requests with the demand reserve, one Get
+               credit and held lines.
+unit-ssp       Lookups of four slots a cycle, training, LFST clears by address,
+               flush and sweep, the periodic clear, waits named only for older
+               stores whose address is unknown
+unit-prefetch  Stream allocation and training, distance and degree, page ends,
+               issued, dropped and useful counts
+=============  ===============================================================
 
 3. Top-Level Tests
 ==================
