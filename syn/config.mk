@@ -36,6 +36,11 @@ export SDC_FILE        = $(SYN_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Every unit is mapped by ABC on its own. Flattened, the block reaches ABC as
+# one network of about 500,000 generic gates, and the speed script did not
+# finish on it in 90 minutes. The largest unit (lgh_lq) has 85,000.
+export SYNTH_HIERARCHICAL = 1
+
 # An empty adder map skips full-adder extraction, and the platform default is
 # not applied.
 export ADDER_MAP_FILE     :=

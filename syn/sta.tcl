@@ -33,11 +33,16 @@ set sta_recovery_removal_checks_enabled 0
 # Size
 # ----------------------------------------------------------------------------
 
+# A hierarchical netlist also lists its unit instances, which have no
+# library cell and are skipped.
 set cell_count  0
 set macro_count 0
 set area        0.0
-foreach cell [get_cells *] {
+foreach cell [get_cells -hierarchical *] {
   set lib_cell [get_property $cell liberty_cell]
+  if {$lib_cell eq {}} {
+    continue
+  }
   set area [expr {$area + [get_property $lib_cell area]}]
   if {[string match fake* [get_name $lib_cell]]} {
     incr macro_count
@@ -87,6 +92,27 @@ foreach direction {input output} {
   }
 }
 
+# Worst setup path per unit, taken from the worst endpoints and named by
+# the instance that holds the endpoint. Ports are listed as the top level.
+proc unit_of {pin_name} {
+  set parts [split $pin_name /]
+  if {[llength $parts] < 3} {
+    return "(top)"
+  }
+  return [lindex $parts 0]
+}
+
+set unit_rows [dict create]
+foreach path [find_timing_paths -path_delay max -corner WC \
+                -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack] {
+  set endpoint [get_full_name [get_property $path endpoint]]
+  set unit [unit_of $endpoint]
+  if {![dict exists $unit_rows $unit]} {
+    dict set unit_rows $unit [list [get_property $path slack] \
+                                [get_full_name [get_property $path startpoint]] $endpoint]
+  }
+}
+
 set hold_slack {}
 foreach path [find_timing_paths -path_delay min -corner BC \
                 -group_path_count 1 -endpoint_path_count 1] {
@@ -129,6 +155,14 @@ puts $out [format "%10s  %-60s  %s" "Slack (ps)" "Startpoint" "Endpoint"]
 foreach row $setup_rows {
   lassign $row slack startpoint endpoint
   puts $out [format "%10.1f  %-60s  %s" $slack $startpoint $endpoint]
+}
+puts $out ""
+puts $out "Worst setup path per unit (WC), by the unit of the endpoint"
+puts $out ""
+puts $out [format "%10s  %-26s  %-60s  %s" "Slack (ps)" "Unit" "Startpoint" "Endpoint"]
+foreach unit [lsort [dict keys $unit_rows]] {
+  lassign [dict get $unit_rows $unit] slack startpoint endpoint
+  puts $out [format "%10.1f  %-26s  %-60s  %s" $slack $unit $startpoint $endpoint]
 }
 puts $out ""
 puts $out "Worst setup slack through each port bus (WC)"
