@@ -292,3 +292,44 @@ load finishes after reading the fill buffer, so a merged load never holds an
 MSHR until it commits.
 ``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
 matching entry to retire before it allocates an MSHR for the line.
+
+9. Storage
+==========
+
+The L1 data banks and the three tag copies are held in ``fakeregfile_64x64``
+macros behind ``lgh_ram_1r1w`` (64 data macros and 18 tag macros). The macro
+has 64 rows, one read port and one write port with a per-bit mask. Every other
+array is held in flops, because its accesses do not fit those ports. The large
+arrays are listed below with the accesses that rule out the macro.
+
+========================  ===============  =================================  =================================
+Storage                   Size (bits)      Accesses in one cycle              Reason for flops
+========================  ===============  =================================  =================================
+MSHR fill buffer          16 x 512         One 256-bit beat write, one        Three reads, one of them a whole
+                                           byte-masked U4 store write, two    line, and two writes
+                                           64-bit load reads (LM), one
+                                           whole-line install read
+SB line data and mask     16 x 576         One byte-masked merge write, the   Two whole-line reads, and the
+                                           drain and head lines read whole,   forwarding read takes a word of
+                                           and per load pipe one word of      every entry at once
+                                           every entry (LM)
+SB PA and VA lines        16 entries       Compared with both load pipes      Searched by address
+                                           (LT, LM)
+Writeback data            8 x 512          One whole-line write (U4), one     Two reads, and 8 rows fill an
+                                           whole-line snoop read and one      eighth of a macro
+                                           256-bit beat read
+Snoop answer data         4 x 512          One whole-line write (U5), one     Four rows
+                                           256-bit beat read
+LQ word and byte mask     64 x 61          Compared with every U4             Searched by address
+                                           invalidation and store-pipe
+                                           violation
+LQ replay fields          64 x 137         Two writes (one per load pipe at   Two writes, and a wake-up writes
+                                           LW), walk and fill wake-up writes  many entries at once
+                                           to many entries, two replay reads
+SQ VA, PA, mask and data  48 x 192         Searched by both forwarding        Searched by address, and three
+                                           units, head read for the SB        reads
+DTLB entries              48 x 105         Two load lookups and one store     Fully associative
+                                           lookup compare every entry
+L1 state and pseudo-LRU   64 x 16, 64 x 7  Three reads (two load pipes, U1),  Three reads, and the state resets
+                                           one U4 write and three touches     to Invalid
+========================  ===============  =================================  =================================
