@@ -427,10 +427,15 @@ module lgh_update_pipe
 
   // Line read of one way across every bank. The banks are claimed from the
   // operation alone, so the load grant does not wait for the tag compare.
+  // A data install reads only for its victim, so it reads the victim way even
+  // when it writes a hit or free way, which keeps that choice off the read.
   always_comb begin
     up_dc_data_rd_u1_o.valid = 1'b0;
     up_dc_data_rd_u1_o.set   = u1_q.line[SET_W-1:0];
-    up_dc_data_rd_u1_o.way   = u1_look.way;
+    up_dc_data_rd_u1_o.way   = look_hit_way;
+    if (u1_q.kind == KIND_INSTALL && !u1_q.upgrade) begin
+      up_dc_data_rd_u1_o.way = look_victim_way;
+    end
     up_dc_data_rd_u1_o.banks = '1;
     case (u1_q.kind)
       KIND_SNOOP:   up_dc_data_rd_u1_o.valid = u1_q.valid && (u1_q.snp_msg != SNP_INV);

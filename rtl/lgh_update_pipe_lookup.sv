@@ -32,7 +32,9 @@ module lgh_update_pipe_lookup
   logic       [WAYS-1:0] way_head;
   logic       [WAYS-1:0] first_choice;
   logic       [WAYS-1:0] second_choice;
-  logic       [WAYS-1:0] candidates;
+  way_idx_t              first_way;
+  way_idx_t              second_way;
+  way_idx_t              any_way;
   line_addr_t [WAYS-1:0] way_line;
 
   assign set = line_i[SET_W-1:0];
@@ -42,19 +44,21 @@ module lgh_update_pipe_lookup
   // Masked pseudo-LRU
   // --------------------------------------------------------------------------
 
-  // Follows the tree but turns away from a half that holds no candidate
+  // Follows the tree but turns away from a half that holds no candidate.
+  // Every node decision is formed at once and the path is selected last,
+  // because the choice arrives late from the tag compare.
   function automatic way_idx_t plru_pick(logic [PLRU_W-1:0] tree, logic [WAYS-1:0] choice);
     logic       upper;
-    logic       upper_pair;
-    logic       odd;
-    logic [3:0] half;
-    logic [1:0] pair;
-    upper      = tree[0] ? (|choice[7:4]) : !(|choice[3:0]);
-    half       = upper ? choice[7:4] : choice[3:0];
-    upper_pair = tree[1+upper] ? (|half[3:2]) : !(|half[1:0]);
-    pair       = upper_pair ? half[3:2] : half[1:0];
-    odd        = tree[3+{upper, upper_pair}] ? pair[1] : !pair[0];
-    return {upper, upper_pair, odd};
+    logic [1:0] upper_pair;
+    logic [3:0] odd;
+    upper = tree[0] ? (|choice[7:4]) : !(|choice[3:0]);
+    for (int half = 0; half < 2; half++) begin
+      upper_pair[half] = tree[1+half] ? (|choice[half*4+2+:2]) : !(|choice[half*4+:2]);
+    end
+    for (int pair = 0; pair < 4; pair++) begin
+      odd[pair] = tree[3+pair] ? choice[pair*2+1] : !choice[pair*2];
+    end
+    return {upper, upper_pair[upper], odd[{upper, upper_pair[upper]}]};
   endfunction
 
   // --------------------------------------------------------------------------
@@ -101,14 +105,16 @@ module lgh_update_pipe_lookup
     first_choice  = way_valid & ~way_barred & ~way_head;
     second_choice = way_valid & ~way_barred;
     victim_ok_o   = |second_choice;
+    first_way     = plru_pick(dc_up_tag_u1_i.plru, first_choice);
+    second_way    = plru_pick(dc_up_tag_u1_i.plru, second_choice);
+    any_way       = plru_pick(dc_up_tag_u1_i.plru, '1);
     if (|first_choice) begin
-      candidates = first_choice;
+      victim_way_o = first_way;
     end else if (|second_choice) begin
-      candidates = second_choice;
+      victim_way_o = second_way;
     end else begin
-      candidates = '1;
+      victim_way_o = any_way;
     end
-    victim_way_o = plru_pick(dc_up_tag_u1_i.plru, candidates);
   end
 
 endmodule
