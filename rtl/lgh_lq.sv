@@ -352,6 +352,8 @@ module lgh_lq
   logic [LP_N-1:0][SUB_W-1:0] pick_high;
   logic [LP_N-1:0]            pick_found;
   idx_t [LP_N-1:0]            pick_idx;
+  idx_t [LP_N-1:0]            pick_offset;
+  logic [LP_N-1:0]            pick_free;
   logic [LQ_N-1:0]            picked;
 
   always_comb begin
@@ -372,13 +374,19 @@ module lgh_lq
       pick_found[pipe] = |pick_request[pipe];
       pick_idx[pipe]   = |pick_upper[pipe] ? idx_t'({pick_high[pipe], PIPE_W'(pipe)})
                                            : idx_t'({pick_low[pipe], PIPE_W'(pipe)});
-      if (pick_found[pipe] && !free[pick_idx[pipe]]) picked[pick_idx[pipe]] = 1'b1;
+      pick_offset[pipe] = pick_idx[pipe] - head_q[LQ_IDX_W-1:0];
+      pick_free[pipe] = {1'b0, pick_offset[pipe]} < PTR_W'(core_lq_commit_i.ld_count) ||
+          (core_lq_flush_valid_i && {1'b0, pick_offset[pipe]} >= flush_offset);
+      if (pick_found[pipe] && !pick_free[pipe]) picked[pick_idx[pipe]] = 1'b1;
     end
   end
 
+  // The commit and flush test is made again on the picked entry alone, to keep
+  // the free vector of the whole queue off the path from the commit port to
+  // the replay request.
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      lq_lp_replay_soon_o[pipe] = pick_found[pipe] && !free[pick_idx[pipe]];
+      lq_lp_replay_soon_o[pipe] = pick_found[pipe] && !pick_free[pipe];
     end
   end
 
