@@ -73,21 +73,32 @@ foreach path [find_timing_paths -path_delay max -corner WC \
 }
 
 # Worst setup slack through each port bus, which is the budget a unit run
-# leaves to its neighbor beyond the port delay.
+# leaves to its neighbor beyond the port delay. The slack of every port bit is
+# read from the timing graph, and the worst bits are confirmed by a path search
+# from or to that bit alone, because an unused bit shows a slack with no path.
 set port_rows {}
 foreach direction {input output} {
   set buses [dict create]
   foreach port [get_ports *] {
     if {[get_property $port direction] eq $direction && [get_full_name $port] ne "clk_i"} {
-      dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
+      dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] \
+        [list [get_property $port slack_max] $port]
     }
   }
   set option [expr {$direction eq "input" ? "-from" : "-to"}]
   foreach bus [lsort [dict keys $buses]] {
-    foreach path [find_timing_paths -path_delay max -corner WC \
-                    $option [dict get $buses $bus] \
-                    -group_path_count 1 -endpoint_path_count 1] {
-      lappend port_rows [list $direction $bus [get_property $path slack]]
+    set tries 0
+    foreach bit [lsort -real -index 0 [dict get $buses $bus]] {
+      lassign $bit slack port
+      if {[incr tries] > 8} {
+        break
+      }
+      set paths [find_timing_paths -path_delay max -corner WC $option $port \
+                   -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $paths] > 0} {
+        lappend port_rows [list $direction $bus [get_property [lindex $paths 0] slack]]
+        break
+      }
     }
   }
 }
