@@ -41,6 +41,12 @@ export SYNTH_ARGS         = -noabc
 # finish on it in 90 minutes. The largest unit (lgh_lq) has 85,000.
 export SYNTH_HIERARCHICAL = 1
 
+# The area script of ABC maps the update pipe to the same critical delay as
+# the speed script (1,098 ps against 1,101 ps in the ABC estimate) in a fifth
+# of the time, which keeps the whole block within the hour on a shared
+# machine. Timing is repaired after placement in any case.
+export ABC_AREA           = 1
+
 # An empty adder map skips full-adder extraction, and the platform default is
 # not applied.
 export ADDER_MAP_FILE     :=
