@@ -33,14 +33,14 @@ set sta_recovery_removal_checks_enabled 0
 # Size
 # ----------------------------------------------------------------------------
 
-# A hierarchical netlist also lists its unit instances, which have no
-# library cell and are skipped.
+# A hierarchical netlist also lists its unit instances, whose library cell
+# reads as NULL, and they are skipped.
 set cell_count  0
 set macro_count 0
 set area        0.0
 foreach cell [get_cells -hierarchical *] {
   set lib_cell [get_property $cell liberty_cell]
-  if {$lib_cell eq {}} {
+  if {$lib_cell eq {} || $lib_cell eq "NULL"} {
     continue
   }
   set area [expr {$area + [get_property $lib_cell area]}]
