@@ -1017,7 +1017,10 @@ module lgh_update_pipe
     u4_evict_d.state = u3_look_q.victim_state;
     u4_evict_d.poison = u3_look_q.poison || (|u3_bad_q);
 
-    u4_inv_d.valid = u4_evict_d.valid || (u3_q.valid && (u3_q.kind == KIND_SNOOP) && snoop_kill);
+    // Every Inv and FwdGetM is broadcast, held or not, so a load forwarded
+    // from the SB after its line left for the writeback buffer is squashed
+    u4_inv_d.valid = u4_evict_d.valid ||
+        (u3_q.valid && (u3_q.kind == KIND_SNOOP) && (u3_q.snp_msg != SNP_FWDGETS));
     u4_inv_d.line = u4_evict_d.valid ? u4_evict_d.line : u3_q.line;
 
     u4_installed_d.valid = u3_q.valid && (u3_q.kind == KIND_INSTALL);
