@@ -378,7 +378,9 @@ The memory order is the order in which loads read their value and stores are
 performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
 
 1. A load that has executed but has not committed is squashed when its line
-   is invalidated (Inv, FwdGetM, a recall by the home) or evicted.
+   is invalidated (Inv, FwdGetM, a recall by the home) or evicted. An Inv or
+   FwdGetM counts as an invalidation also when the line is answered from the
+   writeback buffer or is not held.
    The check compares line addresses only and never compares data, so a line
    written back with its old value (ABA) still squashes.
 2. The oldest uncommitted load is exempt from rule 1 when no FENCE, AMO, LR or
