@@ -859,9 +859,9 @@ class Test {
       }
     }
 
-    // Invalidation broadcast
-    bool kill = live && op->kind == kKindSnoop && op->state != kStateI &&
-                op->result_state == kStateI;
+    // Invalidation broadcast, for every Inv and FwdGetM whether or not the
+    // line is held (rule 1)
+    bool kill = live && op->kind == kKindSnoop && op->snp_msg != kSnpFwdGetS;
     bool inv = kill || (install && op->evict);
     check(dut_.inv_valid_o == inv, "invalidation broadcast");
     if (inv && dut_.inv_valid_o) {
