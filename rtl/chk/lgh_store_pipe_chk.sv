@@ -15,6 +15,7 @@ module lgh_store_pipe_chk
     input logic          sp_core_issue_ready_o,
     input sq_replay_t    sq_sp_replay_sa_i,
     input logic          core_sp_issue_valid_i,
+    input mem_op_e       op_sa_i,
     input tlb_miss_t     sp_tlb_miss_sm_o,
     input tlb_miss_rsp_t tlb_sp_miss_sm_i,
     input sp_sq_wr_t     sp_sq_wr_sm_o,
@@ -34,6 +35,12 @@ module lgh_store_pipe_chk
   a_replay_blocks_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sq_sp_replay_sa_i.valid |-> !sp_core_issue_ready_o);
+
+  // An issue that names a FENCE is caught here, because the pipe would
+  // translate it and could report a fault for the FENCE many cycles later
+  a_issue_not_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_sp_issue_valid_i && sp_core_issue_ready_o |-> op_sa_i != MOP_FENCE);
 
   // --------------------------------------------------------------------------
   // SM outputs
@@ -101,6 +108,7 @@ bind lgh_store_pipe lgh_store_pipe_chk u_store_pipe_chk (
     .sp_core_issue_ready_o(sp_core_issue_ready_o),
     .sq_sp_replay_sa_i    (sq_sp_replay_sa_i),
     .core_sp_issue_valid_i(core_sp_issue_valid_i),
+    .op_sa_i              (op_sa),
     .sp_tlb_miss_sm_o     (sp_tlb_miss_sm_o),
     .tlb_sp_miss_sm_i     (tlb_sp_miss_sm_i),
     .sp_sq_wr_sm_o        (sp_sq_wr_sm_o),
