@@ -352,7 +352,8 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
     int index = -1;
     if (held_store_ >= 0) {
       for (size_t i = 0; i < rob_.size(); i++)
-        if (rob_[i].rob_id == held_store_ && !IsLoad(rob_[i]) && !rob_[i].addr_issued)
+        if (rob_[i].rob_id == held_store_ && !IsLoad(rob_[i]) && NeedsAddress(rob_[i]) &&
+            !rob_[i].addr_issued)
           index = static_cast<int>(i);
       if (index < 0) held_store_ = -1;
     }
@@ -422,6 +423,7 @@ void Core::FlushFrom(size_t index, size_t fetch, CoreDrive* drive) {
   drive->flush_sq    = index < rob_.size() ? rob_[index].sq_at : sq_tail_;
   for (size_t i = index; i < rob_.size(); i++) {
     if (rob_[i].committed) Fail("flush would remove committed " + Describe(rob_[i]));
+    if (rob_[i].rob_id == held_store_) held_store_ = -1;
     flushed_now_.push_back(rob_[i]);
   }
   rob_.erase(rob_.begin() + index, rob_.end());
