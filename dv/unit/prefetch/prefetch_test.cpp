@@ -288,7 +288,8 @@ void Bench::Step() {
   }
 
 
-  const bool ready = Chance(0.7);
+  // The update pipe takes a request only while one is presented
+  const bool ready = dut_->pf_up_req_valid_o && Chance(0.7);
   dut_->up_pf_req_ready_i = ready;
   dut_->clk_i = 0;
   dut_->eval();

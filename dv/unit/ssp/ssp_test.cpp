@@ -495,6 +495,22 @@ class Stimulus {
           sq_tail_ = Advance(sq_tail_, kSq);
         }
       }
+    } else if ((in.flush || !in.ready) && Chance(0.3)) {
+      // Slots presented while dispatch is refused must be ignored, also where
+      // their positions run past the tail onto the oldest entries
+      Pos lq = lq_tail_;
+      Pos sq = sq_tail_;
+      for (int slot = 0; slot < kSlots; slot++) {
+        Slot& disp = in.slot[slot];
+        disp.valid = true;
+        disp.op    = Chance(0.5) ? kOpLoad : kOpStore;
+        disp.pc    = disp.op == kOpLoad ? kLoadPcs[Range(0, static_cast<int>(kLoadPcs.size()) - 1)]
+                                        : kStorePcs[Range(0, static_cast<int>(kStorePcs.size()) - 1)];
+        disp.lq    = lq;
+        disp.sq    = sq;
+        if (disp.op == kOpLoad) lq = Advance(lq, kLq);
+        else sq = Advance(sq, kSq);
+      }
     }
 
     // Loads presented in LA, issued after their dispatch cycle
