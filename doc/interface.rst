@@ -810,8 +810,10 @@ bytes from a poisoned line faults (section 10.6) whatever the check finds.
 A scrub repairs one way of one set. Requests come from the load pipes and from
 update-pipe operations that leave an error behind. They wait in a scrub queue
 of 4 entries. A request for a set and way that is already queued is merged
-into that entry, so repeated errors in one line cost one scrub. A request that
-finds the queue full is dropped. Its load is still woken by the next scrub to
+into that entry, so repeated errors in one line cost one scrub. A request for
+the set and way of a scrub that has left the queue is merged into that scrub
+until the cycle after its U4, because the load read the way before the scrub
+wrote it. A request that finds the queue full is dropped. Its load is still woken by the next scrub to
 complete, replays and asks again.
 
 The update pipe takes scrubs below SB drains and above prefetch requests. A

@@ -6,15 +6,17 @@
 module lgh_ecc_scrub
   import lgh_pkg::*;
 #(
-    parameter int unsigned REQ_N = LP_N + 1
+    parameter int unsigned REQ_N    = LP_N + 1,
+    parameter int unsigned FLIGHT_N = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  scrub_req_t [REQ_N-1:0] scrub_req_i,
-    output logic                   scrub_valid_o,
-    output scrub_req_t             scrub_head_o,
-    input  logic                   scrub_pop_i
+    input  scrub_req_t [   REQ_N-1:0] scrub_req_i,
+    input  scrub_req_t [FLIGHT_N-1:0] scrub_flight_i,
+    output logic                      scrub_valid_o,
+    output scrub_req_t                scrub_head_o,
+    input  logic                      scrub_pop_i
 );
 
   // verilog_format: off
@@ -31,7 +33,9 @@ module lgh_ecc_scrub
   ptr_t                     tail_d;
   logic                     merged;
 
-  // Pop, then push each request that names no queued set and way
+  // Pop, then push each request that names no queued set and way. A request
+  // that names the head being popped or a scrub still in flight is merged as
+  // well, because its load read the way before that scrub wrote it back.
   always_comb begin
     entry_d = entry_q;
     head_d  = head_q;
@@ -45,8 +49,15 @@ module lgh_ecc_scrub
     for (int req = 0; req < REQ_N; req++) begin
       merged = 1'b0;
       for (int slot = 0; slot < SCRUB_N; slot++) begin
-        if (entry_d[slot].valid && (entry_d[slot].set == scrub_req_i[req].set) &&
+        if ((entry_d[slot].valid || entry_q[slot].valid) &&
+            (entry_d[slot].set == scrub_req_i[req].set) &&
             (entry_d[slot].way == scrub_req_i[req].way)) begin
+          merged = 1'b1;
+        end
+      end
+      for (int stage = 0; stage < FLIGHT_N; stage++) begin
+        if (scrub_flight_i[stage].valid && (scrub_flight_i[stage].set == scrub_req_i[req].set) &&
+            (scrub_flight_i[stage].way == scrub_req_i[req].way)) begin
           merged = 1'b1;
         end
       end

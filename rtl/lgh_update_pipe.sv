@@ -184,6 +184,9 @@ module lgh_update_pipe
   logic                       scrub_valid;
   scrub_req_t                 scrub_head;
   scrub_req_t  [      LP_N:0] scrub_req;
+  scrub_req_t  [         4:0] scrub_flight;
+  scrub_req_t                 u4_scrub_flight_q;
+  scrub_req_t                 u5_scrub_flight_q;
   scrub_req_t                 u4_scrub_req_q;
   line_mask_t                 partial_mask;
   logic        [   BANKS-1:0] partial_banks;
@@ -399,14 +402,41 @@ module lgh_update_pipe
   // Scrub queue
   assign scrub_req = {u4_scrub_req_q, lp_up_scrub_i};
 
+  // Scrubs from U1 to the cycle after U4, whose way a load may still report
+  function automatic scrub_req_t scrub_stage(logic valid, up_kind_e kind, scrub_req_t scrub);
+    scrub_req_t stage;
+    stage       = scrub;
+    stage.valid = valid && (kind == KIND_SCRUB);
+    return stage;
+  endfunction
+
+  assign scrub_flight = {
+    u5_scrub_flight_q,
+    u4_scrub_flight_q,
+    scrub_stage(u3_q.valid, u3_q.kind, u3_q.scrub),
+    scrub_stage(u2_q.valid, u2_q.kind, u2_q.scrub),
+    scrub_stage(u1_q.valid, u1_q.kind, u1_q.scrub)
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      u4_scrub_flight_q <= '0;
+      u5_scrub_flight_q <= '0;
+    end else begin
+      u4_scrub_flight_q <= scrub_flight[2];
+      u5_scrub_flight_q <= u4_scrub_flight_q;
+    end
+  end
+
   if (ECC_EN) begin : g_scrub
     lgh_ecc_scrub u_scrub (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .scrub_req_i  (scrub_req),
-        .scrub_valid_o(scrub_valid),
-        .scrub_head_o (scrub_head),
-        .scrub_pop_i  (src_accept[SRC_SCRUB])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .scrub_req_i   (scrub_req),
+        .scrub_flight_i(scrub_flight),
+        .scrub_valid_o (scrub_valid),
+        .scrub_head_o  (scrub_head),
+        .scrub_pop_i   (src_accept[SRC_SCRUB])
     );
   end else begin : g_no_scrub
     assign scrub_valid = 1'b0;
@@ -415,7 +445,7 @@ module lgh_update_pipe
     // Without ECC no check bits or scrub requests arrive
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_ecc;
-    assign unused_ecc = ^{scrub_req, dc_up_check_u2_i};
+    assign unused_ecc = ^{scrub_req, scrub_flight, dc_up_check_u2_i};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
