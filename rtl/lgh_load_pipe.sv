@@ -398,13 +398,18 @@ module lgh_load_pipe
   assign lm_live     = lm_valid_q && !(flush_valid && at_or_after(lm_q.lq, flush_lq));
   assign lm_pa_valid = !lm_q.exc.valid && !lm_tlb_miss_q;
 
-  // Tag compare and way select
+  // Tag compare and way select. With ECC only the codeword compare decides,
+  // since a flipped tag bit can turn a stored tag into that of another line.
   always_comb begin
     lm_way        = '0;
     lm_cache_data = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      lm_way_hit[way] = ((lm_state_q[way] != COH_I) &&
-          (lm_tag_q[way] == lm_pa_q[PA_W-1:PAGE_OFF_W])) || ecc_lm_near[way];
+      if (ECC_EN) begin
+        lm_way_hit[way] = ecc_lm_near[way];
+      end else begin
+        lm_way_hit[way] = (lm_state_q[way] != COH_I) &&
+            (lm_tag_q[way] == lm_pa_q[PA_W-1:PAGE_OFF_W]);
+      end
       if (lm_way_hit[way]) begin
         lm_way        = way_idx_t'(way);
         lm_cache_data = lm_cache_data | lm_data_q[way];

@@ -9,7 +9,9 @@
 /* verilator lint_off SYNCASYNCNET */
 module lgh_update_pipe_chk
   import lgh_pkg::*;
-(
+#(
+    parameter bit ECC_EN = 1'b1
+) (
     input logic          clk_i,
     input logic          rst_ni,
     input logic          coh_up_snp_valid_i,
@@ -62,6 +64,37 @@ module lgh_update_pipe_chk
   sb_idx_t             done_last_q;
   logic                handshake_count_ok;
 
+  typedef logic [ECC_TAG_CHK_W-2:0][TAG_W-1:0] tag_matrix_t;
+
+  function automatic tag_matrix_t build_matrix();
+    tag_matrix_t matrix;
+    matrix = '0;
+    for (int unsigned data_bit = 0; data_bit < TAG_W; data_bit++) begin
+      for (int unsigned check_bit = 0; check_bit < ECC_TAG_CHK_W - 1; check_bit++) begin
+        matrix[check_bit][data_bit] = ((ecc_position(data_bit) >> check_bit) & 1) != 0;
+      end
+    end
+    return matrix;
+  endfunction
+
+  localparam tag_matrix_t TAG_MATRIX = build_matrix();
+
+  function automatic tag_check_t tag_encode(tag_t tag);
+    tag_check_t check;
+    for (int unsigned check_bit = 0; check_bit < ECC_TAG_CHK_W - 1; check_bit++) begin
+      check[check_bit] = ^(tag & TAG_MATRIX[check_bit]);
+    end
+    check[ECC_TAG_CHK_W-1] = ^{tag, check[ECC_TAG_CHK_W-2:0]};
+    return check;
+  endfunction
+
+  // With ECC a way hits when its stored codeword is within one bit of the
+  // looked-up one, because a flipped bit can make a raw tag equal another's
+  function automatic logic tag_hit(tag_t stored, tag_check_t check, tag_t tag);
+    if (!ECC_EN) return stored == tag;
+    return $countones({stored, check} ^ {tag, tag_encode(tag)}) <= 1;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Stage occupancy
   // --------------------------------------------------------------------------
@@ -72,7 +105,7 @@ module lgh_update_pipe_chk
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       way_hit[way] = (coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I) &&
-          ({dc_up_tag_u1_i.tag[way], u1_line[SET_W-1:0]} == u1_line);
+          tag_hit(dc_up_tag_u1_i.tag[way], dc_up_tag_u1_i.check[way], u1_line[LINE_W-1:SET_W]);
       way_shared[way] = coh_state_e'(dc_up_tag_u1_i.state[way]) == COH_S;
     end
   end
@@ -220,7 +253,9 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind lgh_update_pipe lgh_update_pipe_chk u_lgh_update_pipe_chk (
+bind lgh_update_pipe lgh_update_pipe_chk #(
+    .ECC_EN(ECC_EN)
+) u_lgh_update_pipe_chk (
     .*,
     .u1_valid  (u1_q.valid),
     .u1_line   (u1_q.line),
