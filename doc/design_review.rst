@@ -192,9 +192,10 @@ test or run.
    * - S4
      - A correctable tag error makes a snoop miss a dirty line.
      - High
-     - U2 compares the encoded request tag with each stored codeword and
-       accepts a distance of one bit.
-     - ``unit-up`` tag_near_fwdgetm and tag_near_fwdgets
+     - The update pipe and the load pipes compare the encoded request tag
+       with each stored codeword and accept a distance of one bit.
+     - ``unit-up`` tag_near_fwdgetm and tag_near_fwdgets; ``test-top``
+       ecc_tag_update and ecc_tag_load
    * - S5
      - A load reads a RAM row in the cycle U4 writes it and returns
        undefined data.
