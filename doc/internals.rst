@@ -234,10 +234,11 @@ The SB drains its head and the entries behind it on ``sb_up_drain_*``.
 with ``shared`` set when the line is in S. The SB then rewinds to that entry
 and ignores the drains behind it. ``up_sb_done_u4`` names a drain or install
 that wrote an entry. The head's ownership request goes to the MSHR file on
-``sb_mshr_*`` with ``head`` set. Younger entries send no ownership request,
-because the SB does not see the array state and could ask for a line it
-already owns. ``sb_up_head_*`` always shows
-the head entry, so that an install flagged ``sb_head`` can perform its store.
+``sb_mshr_*`` with ``head`` set. While the head waits, up to eight younger
+entries each send one ownership probe on ``sb_up_probe_*`` into the update
+pipe, which asks the MSHR file for a non-binding GetM or Upgrade only when the
+line is not held in M or E. ``sb_up_head_*`` always shows the head entry, so
+that an install flagged ``sb_head`` can perform its store.
 
 ``lgh_amo`` attempts an atomic directly in the update pipe on
 ``amo_up_req_valid_o``, and ``amo_up_req_o`` stays stable while the atomic is
@@ -255,7 +256,9 @@ broadcast on ``up_inv_u4`` for the reserved line also clears it.
 ==================================================
 
 The update pipe takes, in priority order, ``coh_up_snp_*``, ``amo_up_req_*``,
-``mshr_up_install_*`` and ``sb_up_drain_*``. Each ready is *comb* in U0. U0
+``mshr_up_install_*``, ``sb_up_drain_*``, scrubs from its own scrub queue, and
+last the ownership probes (``sb_up_probe_*``) ahead of prefetches
+(``pf_up_req_*``), which are taken only when no other source has a request. Each ready is *comb* in U0. U0
 also asks ``up_coh_reserve_u0_o`` for what the operation may need and is
 granted *comb*. Every install reserves a CompAck credit, and a data install
 also reserves a writeback entry and a Put credit. Snoops, atomics and drains
