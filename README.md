@@ -32,77 +32,99 @@ verified with a C++ Verilator testbench.
 - 64-entry load queue with snoop and eviction squash of early loads and the
   store-to-load ordering check.
 - 48-entry store queue with byte-granular forwarding.
-- 16-line committed store buffer draining in program order.
+- 16-line committed store buffer draining in program order, with ownership
+  probes for up to eight entries behind a waiting head.
 - 48-entry DTLB with 4 KiB, 2 MiB and 1 GiB pages and eight walks in flight.
-- 32 KiB, 8-way, VIPT L1 with 8 banks and pseudo-LRU.
+- 32 KiB, 8-way, VIPT L1 with 8 banks and pseudo-LRU, and a poison flag per
+  line.
 - 16 MSHRs, MESI with transient states, 8-entry writeback buffer.
-- AMOs and LR/SC of the RV A extension.
+- AMOs and LR/SC of the RV A extension. An LR reservation holds off a snoop
+  for at most 32 cycles from the snoop's arrival.
+- Options, all built in the default build and removed by parameter:
+  - SECDED ECC on every data word and all three tag copies, with a tag
+    compare that tolerates one flipped bit, scrubbing, poison and error
+    injection (`ECC_EN`).
+  - Hardware misaligned loads and stores, free within an 8-byte word and
+    split into two halves across words, lines and pages (`MISALIGN_EN`).
+  - Store-set memory-dependence predictor with a 1,024-entry SSIT in RAM
+    macros and a 64-entry LFST (`STORE_SET_EN`).
+  - 16-stream stride prefetcher issuing non-binding GetS and GetM
+    (`PREFETCH_EN`).
 
 The specification is `doc/interface.rst`. The internal interfaces are in
-`doc/internals.rst`, the protocol models in `doc/protocol_model.rst`, and the
-review of the architecture in `doc/design_review.rst`. The register header is
-`rtl/lgh_regs.h`.
+`doc/internals.rst`, the protocol models in `doc/protocol_model.rst`, the test
+plan in `doc/test_plan.rst`, and the review of the architecture in
+`doc/design_review.rst`. The register header is `rtl/lgh_regs.h`.
 
 ## Use
 
-The test command, which CI runs through `.ci/run`, is
+The test command, which CI runs through `.ci/run` with the number of cores
+for `N`, is
 
 ```
-make lint test elab formal mutants
+make -j N --output-sync=target lint test elab formal mutants
 ```
 
 | Target | Contents |
 |---|---|
 | `lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default and minimal builds |
-| `test` | Reference-model self-test, the unit tests (`unit-dtlb`, `unit-up`, `unit-sq`, `unit-lq`, `unit-coh`) and the top-level tests (`test-top`) on both builds |
+| `test` | Reference-model self-test, the unit tests (`unit-dtlb`, `unit-up`, `unit-sq`, `unit-lq`, `unit-coh`, `unit-ssp`, `unit-prefetch`) and the top-level tests (`test-top`) on both builds, every test a make job of its own |
 | `elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `formal` | SymbiYosys proofs of store-buffer order and the coherence credit counters |
 | `mutants` | The enabled rows of the mutant table `dv/mutants/mutants.tsv` |
 | `model` | The Murphi models, checked with rumur (outside CI) |
-| `synth`, `pnr` | Synthesis and timing, and layout of one unit (`DESIGN=<unit>`), outside CI |
+| `synth` | Synthesis and timing of the whole block, each unit mapped on its own, or of one unit (`DESIGN=<unit>`), outside CI |
+| `pnr` | Layout of one unit through the stock OpenROAD flow, outside CI |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices, eqy, rumur, g++ and OpenROAD-flow-scripts with the ASAP7 platform.
+Yices, eqy, rumur, g++, ccache and OpenROAD-flow-scripts with the ASAP7
+platform. `.ci/run` installs ccache from Debian.
 
 ## Results
 
 Measured results are listed below with the make target that measured them.
+Top-level figures are from the default build unless the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding | `make test-top` (measure_load_to_use) |
-| Sustained loads per cycle | 1.6 | 1.81 | `make test-top` (measure_throughput) |
-| Snoop arrival to first answer beat | 48 cycles at most | 21 cycles worst in the top-level tests, 38 in the unit LR-hold test | `make test-top`, `make unit-coh` |
-| Top-level tests | all pass | 32 of 32 on each build | `make test-top` |
-| Line and branch coverage | 90% | 98.5% lines, 96.5% branches (top-level tests, default build and part of the minimal build) | `make coverage` |
-| Mutants | every enabled row killed, at most two waived | 26 enabled rows: 23 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Protocol models | under 5 minutes each | message model 152 s, pipeline model 293 s, no error found | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | Units timed alone before placement; see known issues | `make synth DESIGN=<unit>` |
+| L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding, on both builds | `make test-top` (measure_load_to_use) |
+| Sustained loads per cycle | 1.6 | 1.80 (1.78 in the minimal build) | `make test-top` (measure_throughput) |
+| Snoop arrival to first answer beat | 48 cycles at most | 37 cycles worst in the top-level tests (25 in the default build), 39 in the unit LR-hold test | `make test-top`, `make unit-coh` |
+| LR hold-off of a snoop from its arrival | 32 cycles at most | 30 cycles worst in the top-level tests, 29 in unit-coh | `make test-top`, `make unit-coh` |
+| Top-level tests | all pass | 61 of 61 on each build, none marked as a known failure | `make test-top` |
+| Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with the predictor on, 32 with it off | `make test-top` (ssp_loop) |
+| Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,820 cycles off, 390 and 7,718 on | `make test-top` (pf_streams) |
+| FENCE behind 16 store-buffer misses | misses overlap | 238 cycles mean, 259 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
+| Mutants | every enabled row killed, at most two waived | 42 rows: 40 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Protocol models | under 5 minutes each | message model 152 s, pipeline model 293 s, no error found (on the protocol before the options) | `make model` |
+| Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block before placement, each unit mapped on its own: worst setup -2,584 ps, worst hold +18.5 ps, 957,591 cells, 101 macros, 142,556 um2 | `make synth` |
+| Clean CI run | 10 minutes | 570 s on eight cores, from an empty HOME | `make -j 8 --output-sync=target lint test elab formal mutants` (`.ci/run`) |
 
-`make synth` synthesizes and times the whole block or one unit
-(`DESIGN=<unit>`), and `make pnr` takes one unit through the stock OpenROAD
-flow to routing. The whole block is past the size that routes in a session, so
-layout runs unit by unit from the same configuration and SDC in `syn/`.
-`make pnr DESIGN=lgh_store_pipe` routed an earlier revision of that unit with
-no DRC violation and positive setup and hold slack at both corners. The
-current revision has not been laid out.
+The whole block is past the size that routes in a session, so layout runs unit
+by unit from the same configuration and SDC in `syn/`. `make pnr
+DESIGN=lgh_store_pipe` routed an earlier revision of that unit with no DRC
+violation and positive setup and hold slack at both corners. The current
+revision has not been laid out.
 
 ## Known issues
 
-Every failing test, missed target and feature not yet built is listed below.
+Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Store-set predictor, stride prefetcher, ECC and misaligned split not built | The optional units come after the base path. Both builds behave as the minimal build, FEATURE reads 0 in bits 3:0, and every misaligned access faults |
-| Store-buffer ownership prefetch not built | Younger SB entries send no non-binding GetM. The SB does not see the array state and asked for lines it already owned, so the request needs a probe through the update pipe first |
-| An LR reservation may start holding a line on which a snoop already waits | The coherence controller reports a waiting snoop only for a line already held. The snoop still answers within the 48-cycle bound |
+| Whole-block timing before placement misses 425 MHz by 2,584 ps | The worst paths start at the update pipe's U4 write register and fan out without buffers into the check-bit encoders and write ports of the arrays (-2,584 ps), the load pipes' same-row checks (-2,241 ps) and the injection register (-2,192 ps). Each unit is mapped and buffered on its own, so nets between units wait for placement. The predictor (-434 ps, sweep into the SSIT read forwarding), the LQ (-361 ps), the update pipe's scrub queue (-301 ps) and the MSHR file (-98 ps) also fail. The block before the options measured -710 ps. Buffering these nets or registering the check bits in U4 has not been tried |
+| `lgh_update_pipe` with ECC misses 425 MHz alone by 690 ps | Timed alone with its ports at their budgets, before the synthesis fixes were merged. The path runs from the tag RAM through the tag decode and one-bit distance compare in U1, the victim choice and the way select, to the data-read way. A second attempt (a victim choice without the tag decoder, a shallower compare) reached -685 ps and was not kept. Storing the check bits of barred lines in the MSHR, or moving the data read to U2, is not yet tried (`make synth DESIGN=lgh_update_pipe`) |
+| A way lost to an uncorrectable tag error is not broadcast | Loads that executed on that line are not squashed by rule 1 |
+| The testbench home does not follow the section 10.7 obligation for a line lost to an uncorrectable tag error | No top-level test injects an uncorrectable tag error. The unit test `unit-up` covers it (tag_double_lost) |
+| The trained-loop figure of the store-set predictor holds for one loop iteration in flight | A load waits only for the youngest older store of its set, so with several iterations in flight and store addresses issued out of order up to 5 squashes were seen in 32 iterations |
+| A store-set lookup of an SSIT row that is being written may find no set | The RAM gives no read-during-write data, so only the written entry is forwarded and the other entries of the row read as empty for that lookup |
+| Write-stream prefetches rarely help store bursts | Probes and the SB head's own request claim those lines first |
+| The split-load latency of 9 cycles is derived from the pipeline | No test measures it |
 | No evictable way in a set | The update pipe then evicts the pseudo-LRU way and an assertion fires, instead of dropping and reissuing the install. The MSHR file's evictable-way refusal prevents the case |
-| Poison is not stored in the array | Without ECC a poisoned fill is installed as clean data |
 | Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
-| Unit timing before placement: `lgh_update_pipe` -169 ps, `lgh_lq` -17 ps | Both are port-to-port paths with 706 ps port budgets on each end. The block-level paths are estimated to pass but have not been timed |
-| Whole-block synthesis not completed | `make synth` on the whole block did not finish technology mapping within 90 minutes |
-| Coverage not in CI | One run takes about 40 minutes. In the coverage build litmus_mp and litmus_2p2w on seed 1 reached the 900 s test time-out, which 16 other reset seeds of the normal build do not reproduce. The cover points c_hold_expires, c_wb_data_split_by_snoop and c_takeover were not hit by the top-level tests |
+| The protocol models do not include the options | Prefetches and ownership probes send ordinary non-binding Gets, scrubs send ordinary Puts, and poison adds no state, so the models were not run again |
+| Coverage not in CI and not measured on this revision | One run took about 40 minutes on the revision before the options. The cover points c_hold_expires, c_wb_data_split_by_snoop and c_takeover were not hit by the top-level tests then |
 | Formal proofs cover the store buffer and the coherence credits only | The MSHR file, the load queue and the update pipe have no proof yet |
-| Mutant rows of the load pipe, store pipe, AGU and registers not enabled | Their only tests are the top-level tests, whose full rebuild per mutant does not fit the CI time |
-| Store-buffer coalescing is not checked by any test | Mutant m020, which stops coalescing, survives and is waived. The unit test checks the order and values of performed stores but not the occupancy of the buffer |
-| CI time above the ten-minute aim | Two full Verilator builds of the block and the mutant rebuilds dominate |
+| No top-level test holds a snoop for the whole 32-cycle LR limit | The worst hold-off seen is 30 cycles (`tso_atomics`, minimal build). `unit-coh` checks the bound on every held snoop |
+| Layout of this revision not run | `make pnr` was last run on an earlier store pipe |
+| CI time on a two-core machine not measured | A clean run of `.ci/run` from an empty HOME took 570 s of wall time on eight cores |
