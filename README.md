@@ -100,7 +100,7 @@ Top-level figures are from the default build unless the row says otherwise.
 | Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block before placement, each unit mapped on its own: worst setup -2,584 ps, worst hold +18.5 ps, 957,591 cells, 101 macros, 142,556 um2 | `make synth` |
 | Clean CI run | 10 minutes | 570 s on eight cores, from an empty HOME | `make -j 8 --output-sync=target lint test elab formal mutants` (`.ci/run`) |
 
-The whole block is past the size that routes in a session, so layout runs unit
+The whole block is past the 40,000 cells that route whole, so layout runs unit
 by unit from the same configuration and SDC in `syn/`. `make pnr
 DESIGN=lgh_store_pipe` routed an earlier revision of that unit with no DRC
 violation and positive setup and hold slack at both corners. The current
