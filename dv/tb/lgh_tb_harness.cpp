@@ -452,7 +452,6 @@ void Harness::Tick() {
       reg_waiting_.pop_front();
       reg_accepted_.erase(reg_accepted_.begin());
       const RegRsp& rsp = out[0].reg_rsp;
-      if (access.capture) *access.capture = rsp.rdata;
       if (rsp.error != access.expect_error ||
           (access.check_data && (rsp.rdata & access.mask) != access.expect))
         Fail("register " + std::string(access.req.write ? "write" : "read") + " at " +

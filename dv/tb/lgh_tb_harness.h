@@ -49,7 +49,6 @@ struct RegAccess {
   uint64_t expect     = 0;
   bool     expect_error = false;
   uint64_t mask         = ~0ull;
-  uint64_t* capture     = nullptr;  // read data, when set
   std::function<void(uint64_t)> on_data;  // receives the read data
 };
 

@@ -250,6 +250,25 @@ RegAccess Capture(uint8_t address, std::function<void(uint64_t)> on_data) {
   return access;
 }
 
+RegAccess Capture(uint8_t address, uint64_t* value) {
+  return Capture(address, [value](uint64_t data) { *value = data; });
+}
+
+ProgOp Settle(size_t accesses) {
+  ProgOp fence       = FenceOp();
+  fence.commit_delay = static_cast<int>(30 + 6 * accesses);
+  return fence;
+}
+
+Phase Registers(Harness* harness, std::vector<RegAccess> accesses, std::function<void()> also) {
+  Phase phase  = MakePhase(Bare(), {Settle(accesses.size())}, harness->Tables());
+  phase.before = [harness, accesses, also]() {
+    if (also) also();
+    for (const auto& access : accesses) harness->QueueRegister(access);
+  };
+  return phase;
+}
+
 std::vector<RegAccess> RegisterChecks() {
   const uint64_t feature = (0x4c474831ull << 32) | kFeatureBits;
   return {Read(0x00, feature), Read(0x08, ControlReset())};

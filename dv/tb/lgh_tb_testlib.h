@@ -100,6 +100,14 @@ RegAccess              Write(uint8_t address, uint64_t data);
 RegAccess              Bad(bool write, uint8_t address);
 // An unchecked read whose data goes to a callback
 RegAccess              Capture(uint8_t address, std::function<void(uint64_t)> on_data);
+// An unchecked read whose data is stored at value
+RegAccess              Capture(uint8_t address, uint64_t* value);
+
+// A FENCE that commits late enough for queued register accesses to finish
+ProgOp Settle(size_t accesses);
+// A phase of register accesses alone, with also run before they are queued
+Phase  Registers(Harness* harness, std::vector<RegAccess> accesses,
+                 std::function<void()> also = nullptr);
 std::vector<RegAccess> RegisterChecks();
 
 }  // namespace lgh

@@ -58,12 +58,6 @@ uint64_t Info(uint64_t array, uint64_t syndrome) { return array | syndrome << 8;
 // meant for a directed write
 uint64_t QuietControl() { return ControlReset() & ~1ull; }
 
-RegAccess Capture(uint8_t address, uint64_t* value) {
-  RegAccess access{{false, address, 0}, false, 0, false};
-  access.capture = value;
-  return access;
-}
-
 RegAccess Arm(uint64_t array, uint64_t check_flips) {
   return Write(kRegEccInject, 1 | array << 1 | check_flips << 8);
 }
@@ -71,23 +65,6 @@ RegAccess Arm(uint64_t array, uint64_t check_flips) {
 // ----------------------------------------------------------------------------
 // Phases
 // ----------------------------------------------------------------------------
-
-// A FENCE that commits late enough for queued register accesses to finish
-ProgOp Settle(size_t accesses) {
-  ProgOp fence       = FenceOp();
-  fence.commit_delay = static_cast<int>(30 + 6 * accesses);
-  return fence;
-}
-
-Phase Registers(Harness* harness, std::vector<RegAccess> accesses,
-                std::function<void()> also = nullptr) {
-  Phase phase  = MakePhase(Bare(), {Settle(accesses.size())}, harness->Tables());
-  phase.before = [harness, accesses, also]() {
-    if (also) also();
-    for (const auto& access : accesses) harness->QueueRegister(access);
-  };
-  return phase;
-}
 
 // Register accesses ahead of the operations, which start only after them
 Phase After(Harness* harness, std::vector<RegAccess> accesses, std::vector<ProgOp> ops) {

@@ -32,28 +32,6 @@ constexpr uint64_t kPage          = 4096;
 
 bool PrefetchBuilt() { return (kFeatureBits & 2) != 0; }
 
-RegAccess Capture(uint8_t address, uint64_t* value) {
-  RegAccess access{{false, address, 0}, false, 0, false};
-  access.capture = value;
-  return access;
-}
-
-ProgOp Settle(size_t accesses) {
-  ProgOp fence       = FenceOp();
-  fence.commit_delay = static_cast<int>(30 + 6 * accesses);
-  return fence;
-}
-
-Phase Registers(Harness* harness, std::vector<RegAccess> accesses,
-                std::function<void()> also = nullptr) {
-  Phase phase  = MakePhase(Bare(), {Settle(accesses.size())}, harness->Tables());
-  phase.before = [harness, accesses, also]() {
-    if (also) also();
-    for (const auto& access : accesses) harness->QueueRegister(access);
-  };
-  return phase;
-}
-
 bool Ownership(uint8_t msg) { return msg == kGetM || msg == kUpgrade; }
 bool IsGet(uint8_t msg) { return msg == kGetS || msg == kGetM || msg == kUpgrade; }
 
