@@ -380,7 +380,8 @@ performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
 1. A load that has executed but has not committed is squashed when its line
    is invalidated (Inv, FwdGetM, a recall by the home) or evicted. An Inv or
    FwdGetM counts as an invalidation also when the line is answered from the
-   writeback buffer or is not held.
+   writeback buffer or is not held. A way lost to an uncorrectable tag error
+   counts as an eviction of every line of its set (section 10.7).
    The check compares line addresses only and never compares data, so a line
    written back with its old value (ABA) still squashes.
 2. The oldest uncommitted load is exempt from rule 1 when no FENCE, AMO, LR or
@@ -907,7 +908,10 @@ minimal build as well.
 ----------------------------
 
 A way invalidated for an uncorrectable tag sends no Put, because its line
-address is unknown. The home still records the block as holding that line. A
+address is unknown. For the same reason the loss is treated as an eviction of
+every line of the set. Every executed, uncommitted load whose line lies in the
+set is squashed under rule 1, and an LR reservation on a line of the set is
+cleared. The home still records the block as holding that line. A
 later snoop to it is answered as for a line not held, with InvAck for Inv and
 SnoopAck for FwdGetS and FwdGetM. A later miss to it sends a Get. With
 ``ECC_EN`` the home must serve a Get from a block that it records as holding

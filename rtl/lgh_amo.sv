@@ -33,7 +33,8 @@ module lgh_amo
     // Hold against snoops
     output amo_hold_t   amo_coh_hold_o,
     input  line_event_t coh_amo_snp_wait_i,
-    input  line_event_t up_amo_inv_u4_i
+    input  line_event_t up_amo_inv_u4_i,
+    input  set_event_t  up_amo_lost_u4_i
 );
 
   localparam int unsigned HOLD_W = $clog2(LR_HOLD_CYCLES);
@@ -238,7 +239,8 @@ module lgh_amo
 
   assign snoop_waits = coh_amo_snp_wait_i.valid && (coh_amo_snp_wait_i.line == resv_line_q);
   assign hold_expired = snoop_waits && (hold_count_q == HOLD_W'(LR_HOLD_CYCLES - 1));
-  assign resv_killed = up_amo_inv_u4_i.valid && (up_amo_inv_u4_i.line == resv_line_q);
+  assign resv_killed = (up_amo_inv_u4_i.valid && (up_amo_inv_u4_i.line == resv_line_q)) ||
+      (up_amo_lost_u4_i.valid && (up_amo_lost_u4_i.set == resv_line_q[SET_W-1:0]));
   assign resv_live = resv_valid_q && !hold_expired && !resv_killed;
 
   // A new AMO or LR drops the old reservation, and an SC consumes it

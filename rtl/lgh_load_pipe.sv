@@ -53,6 +53,7 @@ module lgh_load_pipe
     input sp_bypass_t  sp_lp_bypass_sm_i,
     input sp_viol_t    sp_lp_viol_sm_i,
     input line_event_t up_lp_inv_u4_i,
+    input set_event_t  up_lp_lost_u4_i,
 
     // MSHR file
     output lp_mshr_req_t lp_mshr_req_lw_o,
@@ -112,8 +113,9 @@ module lgh_load_pipe
     return (store.wrap == limit.wrap) ? (store.idx < limit.idx) : (store.idx >= limit.idx);
   endfunction
 
-  function automatic logic inv_match(line_event_t inv, line_addr_t line);
-    return inv.valid && (inv.line == line);
+  // A lost way is known by its set alone, so it matches every line of the set
+  function automatic logic inv_match(line_event_t inv, set_event_t lost, line_addr_t line);
+    return (inv.valid && (inv.line == line)) || (lost.valid && (lost.set == line[SET_W-1:0]));
   endfunction
 
   // The store is older when the load sits at or after its lq_younger
@@ -350,6 +352,7 @@ module lgh_load_pipe
   logic        [WAYS-1:0][      1:0] lm_state_q;
   logic        [WAYS-1:0][ XLEN-1:0] lm_data_q;
   line_event_t                       lm_inv_q;
+  set_event_t                        lm_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,6 +371,7 @@ module lgh_load_pipe
       lm_state_q    <= '0;
       lm_data_q     <= '0;
       lm_inv_q      <= '0;
+      lm_lost_q     <= '0;
     end else if (lt_valid_q) begin
       lm_q          <= lt_ctl;
       lm_pa_q       <= lt_pa;
@@ -376,6 +380,7 @@ module lgh_load_pipe
       lm_state_q    <= dc_lp_rd_lt_i.state;
       lm_data_q     <= dc_lp_rd_lt_i.data;
       lm_inv_q      <= up_lp_inv_u4_i;
+      lm_lost_q     <= up_lp_lost_u4_i;
     end
   end
 
@@ -443,9 +448,9 @@ module lgh_load_pipe
 
   // Squash tracking, with the broadcast seen in LT checked here
   assign lm_inv_hit = inv_match(
-      lm_inv_q, lm_pa_q[PA_W-1:LINE_OFF_W]
+      lm_inv_q, lm_lost_q, lm_pa_q[PA_W-1:LINE_OFF_W]
   ) || inv_match(
-      up_lp_inv_u4_i, lm_pa_q[PA_W-1:LINE_OFF_W]
+      up_lp_inv_u4_i, up_lp_lost_u4_i, lm_pa_q[PA_W-1:LINE_OFF_W]
   );
   assign lm_viol_hit = viol_match(sp_lp_viol_sm_i, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask);
 
@@ -575,7 +580,8 @@ module lgh_load_pipe
     lw_wb.pa_valid = lw_pa_valid_q;
     lw_wb.pa = lw_pa_q;
     lw_wb.xlat = lw_q.xlat;
-    lw_wb.inv_hit = lw_inv_hit_q || inv_match(up_lp_inv_u4_i, lw_pa_q[PA_W-1:LINE_OFF_W]);
+    lw_wb.inv_hit = lw_inv_hit_q || inv_match(up_lp_inv_u4_i, up_lp_lost_u4_i,
+                                                 lw_pa_q[PA_W-1:LINE_OFF_W]);
     lw_wb.viol_hit = lw_viol_hit_q ||
         viol_match(sp_lp_viol_sm_i, lw_q.lq, lw_pa_q[PA_W-1:WORD_OFF_W], lw_q.mask);
     lw_wb.pass_mask = lw_q.mask;

@@ -30,6 +30,7 @@ module lgh_lq
 
     // Squash sources
     input line_event_t up_lq_inv_u4_i,
+    input set_event_t  up_lq_lost_u4_i,
     input sp_viol_t    sp_lq_viol_sm_i,
 
     // Wake-up events
@@ -361,6 +362,7 @@ module lgh_lq
       .lq_split_bytes_i   (bytes_q),
       .lq_split_fill_i    (fill_q),
       .up_split_inv_u4_i  (up_lq_inv_u4_i),
+      .up_split_lost_u4_i (up_lq_lost_u4_i),
       .sp_split_viol_sm_i (sp_lq_viol_sm_i),
       .split_lq_half_o    (split_half),
       .split_lq_held_o    (split_held),
@@ -584,9 +586,12 @@ module lgh_lq
     for (int entry = 0; entry < LQ_N; entry++) begin
       exempt[entry] = oldest_exempt && oldest_idx == idx_t'(entry);
 
-      inv_mark[entry] = up_lq_inv_u4_i.valid && exec_q[entry] && !exempt[entry] &&
-          (word_q[entry][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == up_lq_inv_u4_i.line ||
-           split_inv[entry]);
+      // A lost way squashes every load of its set, since its line is unknown
+      inv_mark[entry] = exec_q[entry] && !exempt[entry] && (split_inv[entry] ||
+          (up_lq_inv_u4_i.valid &&
+           word_q[entry][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == up_lq_inv_u4_i.line) ||
+          (up_lq_lost_u4_i.valid &&
+           word_q[entry][LINE_OFF_W-WORD_OFF_W+:SET_W] == up_lq_lost_u4_i.set));
 
       viol_mark[entry] = sp_lq_viol_sm_i.valid && exec_q[entry] &&
           {1'b0, head_offset[entry]} >= viol_offset &&

@@ -22,6 +22,7 @@ module lgh_lq_split
 
     // Squash sources
     input line_event_t up_split_inv_u4_i,
+    input set_event_t  up_split_lost_u4_i,
     input sp_viol_t    sp_split_viol_sm_i,
 
     // Entry state
@@ -101,8 +102,11 @@ module lgh_lq_split
     for (int entry = 0; entry < LQ_N; entry++) begin
       second_read[entry] = second_seen_q[entry] && (second_done_q[entry] || lq_split_fill_i[entry]);
 
-      split_lq_inv_o[entry] = up_split_inv_u4_i.valid && second_read[entry] &&
-          second_word_q[entry][WORD_ADDR_W-1:LINE_LO] == up_split_inv_u4_i.line;
+      split_lq_inv_o[entry] = second_read[entry] && (
+          (up_split_inv_u4_i.valid &&
+           second_word_q[entry][WORD_ADDR_W-1:LINE_LO] == up_split_inv_u4_i.line) ||
+          (up_split_lost_u4_i.valid &&
+           second_word_q[entry][LINE_LO+:SET_W] == up_split_lost_u4_i.set));
 
       split_lq_viol_o[entry] = sp_split_viol_sm_i.valid && (
           (lq_split_word_i[entry] == sp_split_viol_sm_i.second_pa &&

@@ -178,6 +178,7 @@ module lgh_lsu
   fill_update_t  up_mshr_fill_upd_u4;
   mshr_barred_t  mshr_up_barred;
   line_event_t   up_inv_u4;
+  set_event_t    up_lost_u4;
 
   // Cache arrays
   up_tag_rd_t  up_dc_tag_rd_u0;
@@ -260,6 +261,7 @@ module lgh_lsu
       .lq_lp_replay_la_o     (lq_lp_replay_la),
       .lp_lq_wb_lw_i         (lp_lq_wb_lw),
       .up_lq_inv_u4_i        (up_inv_u4),
+      .up_lq_lost_u4_i       (up_lost_u4),
       .sp_lq_viol_sm_i       (sp_viol_sm),
       .sp_lq_addr_sm_i       (sp_sq_wr_sm),
       .core_lq_std_valid_i   (core_lsu_std_valid_i),
@@ -429,6 +431,7 @@ module lgh_lsu
         .sp_lp_bypass_sm_i      (sp_lp_bypass_sm),
         .sp_lp_viol_sm_i        (sp_viol_sm),
         .up_lp_inv_u4_i         (up_inv_u4),
+        .up_lp_lost_u4_i        (up_lost_u4),
         .lp_mshr_req_lw_o       (lp_mshr_req_lw[pipe]),
         .mshr_lp_rsp_lw_i       (mshr_lp_rsp_lw[pipe]),
         .lp_mshr_fill_rd_lm_o   (lp_mshr_fill_rd_lm[pipe]),
@@ -568,6 +571,7 @@ module lgh_lsu
       .up_coh_victim_u2_o     (up_coh_victim_u2),
       .coh_up_wb_match_u2_i   (coh_up_wb_match_u2),
       .up_inv_u4_o            (up_inv_u4),
+      .up_lost_u4_o           (up_lost_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
       .dc_up_tag_u1_i         (dc_up_tag_u1),
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
@@ -602,7 +606,8 @@ module lgh_lsu
       .mshr_amo_req_ready_i(mshr_amo_req_ready),
       .amo_coh_hold_o      (amo_coh_hold),
       .coh_amo_snp_wait_i  (coh_amo_snp_wait),
-      .up_amo_inv_u4_i     (up_inv_u4)
+      .up_amo_inv_u4_i     (up_inv_u4),
+      .up_amo_lost_u4_i    (up_lost_u4)
   );
 
   // --------------------------------------------------------------------------

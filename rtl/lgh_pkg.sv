@@ -788,6 +788,12 @@ package lgh_pkg;
     line_addr_t line;
   } line_event_t;
 
+  // Way lost to an uncorrectable tag, known by its set alone
+  typedef struct packed {
+    logic     valid;
+    set_idx_t set;
+  } set_event_t;
+
   // Install of a granted line
   typedef struct packed {
     mshr_idx_t  mshr;

@@ -60,6 +60,7 @@ module lgh_update_pipe
     output line_event_t  up_coh_victim_u2_o,
     input  wb_match_t    coh_up_wb_match_u2_i,
     output line_event_t  up_inv_u4_o,
+    output set_event_t   up_lost_u4_o,
 
     // Cache arrays
     output up_tag_rd_t  up_dc_tag_rd_u0_o,
@@ -280,6 +281,7 @@ module lgh_update_pipe
   up_dc_wr_t                  u4_wr_q;
   evict_ctl_t                 u4_evict_q;
   line_event_t                u4_inv_q;
+  set_event_t                 u4_lost_q;
   mshr_event_t                u4_installed_q;
   up_sb_done_t                u4_sb_done_q;
   fill_ctl_t                  u4_fill_q;
@@ -1088,6 +1090,7 @@ module lgh_update_pipe
       u4_wr_q         <= '0;
       u4_evict_q      <= '0;
       u4_inv_q        <= '0;
+      u4_lost_q       <= '0;
       u4_installed_q  <= '0;
       u4_sb_done_q    <= '0;
       u4_fill_q       <= '0;
@@ -1108,6 +1111,7 @@ module lgh_update_pipe
       u4_wr_q         <= u4_wr_d;
       u4_evict_q      <= u4_evict_d;
       u4_inv_q        <= u4_inv_d;
+      u4_lost_q       <= '{valid: lost_way, set: u3_q.line[SET_W-1:0]};
       u4_installed_q  <= u4_installed_d;
       u4_sb_done_q    <= u4_sb_done_d;
       u4_fill_q       <= u4_fill_d;
@@ -1124,6 +1128,7 @@ module lgh_update_pipe
   assign up_dc_wr_u4_o     = u4_wr_q;
   assign up_dc_touch_u4_o  = u4_touch_q;
   assign up_inv_u4_o       = u4_inv_q;
+  assign up_lost_u4_o      = u4_lost_q;
   assign up_installed_u4_o = u4_installed_q;
   assign up_sb_done_u4_o   = u4_sb_done_q;
 

@@ -211,6 +211,7 @@ module lgh_up_tb
   line_event_t                   up_coh_victim_u2;
   wb_match_t                     coh_up_wb_match_u2;
   line_event_t                   up_inv_u4;
+  set_event_t                    up_lost_u4;
   up_tag_rd_t                    up_dc_tag_rd_u0;
   dc_up_tag_t                    dc_up_tag_u1;
   up_dc_rd_t                     up_dc_data_rd_u1;
@@ -355,6 +356,7 @@ module lgh_up_tb
       .up_coh_victim_u2_o     (up_coh_victim_u2),
       .coh_up_wb_match_u2_i   (coh_up_wb_match_u2),
       .up_inv_u4_o            (up_inv_u4),
+      .up_lost_u4_o           (up_lost_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
       .dc_up_tag_u1_i         (dc_up_tag_u1),
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
@@ -385,7 +387,8 @@ module lgh_up_tb
       .mshr_amo_req_ready_i(amo_mshr_ready_i),
       .amo_coh_hold_o      (amo_up_hold),
       .coh_amo_snp_wait_i  (coh_amo_snp_wait),
-      .up_amo_inv_u4_i     (up_inv_u4)
+      .up_amo_inv_u4_i     (up_inv_u4),
+      .up_amo_lost_u4_i    (up_lost_u4)
   );
 
   lgh_dcache u_dc (
