@@ -57,6 +57,20 @@ line in M, a snoop to it waits, and each step of a waiting snoop advances
 the hold count until the reservation is cleared. Neither hold starts on a
 line on which a snoop already waits.
 
+The options add three kinds of step. Prefetches and ownership probes send
+GetS, GetM and Upgrade as non-binding requests, only while an MSHR stays
+free for demand requests, and their installs perform no store. A scrub that
+finds an uncorrectable word in a clean line drops it with the Put of an
+eviction, and only when the line has no transaction open. A way lost to an
+uncorrectable tag is dropped with no message at all, which clears a
+reservation on it and leaves an Upgrade of the line outstanding. The home
+follows the obligations of the specification for such ways: it serves an
+Upgrade with data, serves a Get from the recorded owner as if that block
+held nothing, and takes the data from memory when the recorded owner
+answers a forwarded snoop with SnoopAck. An L1 accepts Data granting M for
+an Upgrade and installs it over its own copy when that copy is still
+valid.
+
 1.2 Properties
 --------------
 
@@ -109,6 +123,16 @@ The model leaves out the following, to keep the run within five minutes.
 - An install that needs a victim. At two lines and two ways an install always
   finds a free way, so the install with eviction is reached only in the
   one-way configuration of section 4.5.
+- Lost ways in the main run. A lost way at two lines takes the search past
+  the five-minute limit, so ``make model`` checks it in a second run of the
+  same model (``lgh_msg_lost``) with three harts, one line and at most two
+  lost ways, and the main run allows none.
+- Lost lines in M. Their data is lost by design and reported by the error
+  interrupt, so only S and E lines are lost in the model.
+- The Get credit that prefetches leave for demand requests. At one Get
+  credit per L1 a prefetch would never be sent, so only the MSHR reserve is
+  modelled. A prefetch or probe step is otherwise the demand step with a
+  stricter guard.
 
 2. Pipeline Model
 =================
@@ -190,25 +214,26 @@ The model leaves out the following.
 3. Results
 ==========
 
-The runs of ``make model`` are given in the following table. Both ran on
-one thread of a machine shared with other builds (load average 7 to 10 on
-eight cores), and the time includes the liveness pass that follows the
-search.
+The runs of ``make model`` are given in the following table. Each ran on one
+thread of a machine shared with other builds at a load average of 30 to 40
+on eight cores, so the wall-clock time is given with the processor time of
+the run. The time includes the liveness pass that follows the search.
 
-=========  ===========================  =======  ===========  =====  ==============
-Model      Size                         States   Rules fired  Time   Result
-=========  ===========================  =======  ===========  =====  ==============
-lgh_msg    2 harts, 2 lines, 2 ways     703,347  3,691,114    152 s  No error found
-lgh_pipe   4 lines in 2 sets of 1 way,  493,721  2,182,193    293 s  No error found
-           2 SB entries, 2 loads
-=========  ===========================  =======  ===========  =====  ==============
+=============  ===========================  =======  ===========  ========  =========  ==============
+Model          Size                         States   Rules fired  Wall      Processor  Result
+=============  ===========================  =======  ===========  ========  =========  ==============
+lgh_msg        2 harts, 2 lines, 2 ways     703,244  3,914,509    275 s     106 s      No error found
+lgh_msg_lost   3 harts, 1 line, 2 ways,     52,330   199,298      14 s      6 s        No error found
+               at most 2 lost ways
+lgh_pipe       4 lines in 2 sets of 1 way,  493,721  2,182,193    720 s     207 s      No error found
+               2 SB entries, 2 loads
+=============  ===========================  =======  ===========  ========  =========  ==============
 
-Both models finish within the five-minute limit with the items of sections
-1.3 and 2.3 left out, and the pipeline model is close to it on a loaded
-machine. In the run above the search of the message model took 112 s and
-that of the pipeline model 82 s. The rest is the liveness pass, which
-dominates the pipeline model because few of its states reach the end of a
-run during the search.
+Every run needs well under five minutes of processor time. On the loaded
+machine the pipeline model took 720 s of wall-clock time, against 293 s for
+the same state space on a machine at a load average of 7 to 10, so it stays
+at the limit only on a machine that is not shared. The update pipe keeps its
+stages U0 to U5 and its interlock window, so the pipeline model is unchanged.
 
 4. Findings and Decisions
 =========================
@@ -287,12 +312,33 @@ of lgh_coh, lgh_mshr and lgh_update_pipe.
 - A Put that the home has processed leaves the writeback entry holding data
   that is no longer current until PutAck arrives. The entry must not be used
   as a data source for anything but a snoop answered before the PutAck.
-- A SnoopAck from the recorded owner is a protocol error. The owner always
-  holds the line in the array or in the writeback buffer.
+- A SnoopAck from the recorded owner is answered from memory. The owner
+  holds the line in the array or in the writeback buffer unless the way was
+  lost to an uncorrectable tag, and such a line was clean.
 - The response-in channel needs no credit checks at the L1 because a
   response always has its MSHR or writeback entry.
 - After a failed drain of the SB head, no drain is issued until the head's
   line is held in E or M or its install has performed the store.
+
+4.7 Scrub Drops a Line With an Upgrade Outstanding
+--------------------------------------------------
+
+With the scrub drop allowed on any clean line, the message model fails the
+one-transaction check in 15 steps: a hart holds a line in S with its Upgrade
+queued at the home, a scrub finds an uncorrectable word and drops the line
+with PutS, and the MSHR entry and the writeback entry of one line are open
+together. The scrub therefore never drops a line that is barred by an
+Upgrade or GetM entry. It leaves the line to the install, whose data
+replaces the word, since the home serves every Upgrade with data.
+
+4.8 Way Lost Under an Upgrade
+-----------------------------
+
+A way lost to an uncorrectable tag while its Upgrade is outstanding leaves
+the MSHR entry in SM_A with no copy of the line. The home records the block
+as a sharer, and with UpgradeAck for a sharer the second run fails in 23
+steps on an UpgradeAck for a line that is not in S. The home therefore answers every Upgrade with data, and the L1 accepts Data
+granting M in SM_A. With both rules the second run finds no error.
 
 5. Directed Tests
 =================

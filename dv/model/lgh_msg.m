@@ -15,6 +15,7 @@ const
   PUT_CREDITS        : 1;
   ACK_CREDITS        : 1;
   HOLD_LIMIT         : 1;
+  ERROR_LIMIT        : 0;
 
 type
   Hart  : scalarset(HART_COUNT);
@@ -97,6 +98,7 @@ var
   home          : array[Line] of HomeLine;
   snoop_credits : array[Hart] of Credit;
   last_write    : array[Line] of Value;
+  errors_left   : 0..ERROR_LIMIT;
 
   request  : array[Hart] of array[Line] of Request;
   snoop    : array[Hart] of array[Line] of SnoopKind;
@@ -203,10 +205,9 @@ begin
   undefine home[l].memory;
 end;
 
--- Victim goes to the writeback buffer with its Put
-procedure evict(h : Hart; l : Line);
+-- Line goes to the writeback buffer with its Put
+procedure send_put(h : Hart; l : Line);
 begin
-  assert evictable(h, l) "victim not evictable";
   assert cache[h].put_credits > 0 "Put without credit";
   assert wbs_used(h) < WB_COUNT "writeback buffer overflow";
   assert request[h][l].kind = REQ_NONE "two requests for one line";
@@ -226,6 +227,12 @@ begin
   endif;
   cache[h].line[l].state := ARR_I;
   undefine cache[h].line[l].data;
+end;
+
+procedure evict(h : Hart; l : Line);
+begin
+  assert evictable(h, l) "victim not evictable";
+  send_put(h, l);
 end;
 
 procedure send_response(h : Hart; l : Line; k : RespOutKind; dirty : boolean;
@@ -388,6 +395,63 @@ ruleset h : Hart; l : Line do
     evict(h, l);
   end;
 
+  -- Prefetches and ownership probes send ordinary Gets, and only while an
+  -- MSHR stays free for demand requests
+  rule "prefetch GetS"
+    cache[h].live & line_free(h, l) & !valid(h, l)
+    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
+  ==>
+  begin
+    assert request[h][l].kind = REQ_NONE "two requests for one line";
+    cache[h].get_credits := cache[h].get_credits - 1;
+    cache[h].line[l].mshr := IS_D;
+    request[h][l].kind := GETS;
+  end;
+
+  rule "probe GetM"
+    cache[h].live & line_free(h, l) & !valid(h, l)
+    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
+  ==>
+  begin
+    assert request[h][l].kind = REQ_NONE "two requests for one line";
+    cache[h].get_credits := cache[h].get_credits - 1;
+    cache[h].line[l].mshr := IM_D;
+    request[h][l].kind := GETM;
+  end;
+
+  rule "probe Upgrade"
+    cache[h].live & line_free(h, l) & cache[h].line[l].state = ARR_S
+    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0 & may_bar(h)
+  ==>
+  begin
+    assert request[h][l].kind = REQ_NONE "two requests for one line";
+    cache[h].get_credits := cache[h].get_credits - 1;
+    cache[h].line[l].mshr := SM_A;
+    request[h][l].kind := UPGRADE;
+  end;
+
+  -- A scrub that drops a clean line with an uncorrectable word sends the
+  -- Put of an eviction, and only for a line with no transaction open, so
+  -- the eviction rule above covers it.
+
+  -- A way lost to an uncorrectable tag is dropped with no message, because
+  -- its line address is unknown. Only clean lines are modelled, since the
+  -- data of a lost M line is lost by design.
+  rule "lost way"
+    cache[h].live & (cache[h].line[l].state = ARR_S | cache[h].line[l].state = ARR_E)
+    & !amo_held(h, l) & errors_left > 0
+  ==>
+  begin
+    errors_left := errors_left - 1;
+    cache[h].line[l].state := ARR_I;
+    undefine cache[h].line[l].data;
+    if reserved(h, l) then
+      cache[h].resv_valid := false;
+      undefine cache[h].resv_line;
+      undefine cache[h].hold_count;
+    endif;
+  end;
+
   rule "AMO start"
     cache[h].live & !cache[h].amo_hold
     & cache[h].line[l].state = ARR_M & line_free(h, l)
@@ -476,7 +540,7 @@ begin
     assert cache[h].line[l].state = ARR_S "UpgradeAck for a line not in S";
     cache[h].line[l].state := ARR_M;
   else
-    assert ways_used(h) < WAY_COUNT "install without a free way";
+    assert valid(h, l) | ways_used(h) < WAY_COUNT "install without a free way";
     assert cache[h].line[l].fill = last_write[l] "stale fill data";
     cache[h].line[l].data := cache[h].line[l].fill;
     if g = GRANT_S then
@@ -499,7 +563,7 @@ ruleset h : Hart; l : Line do
 
   rule "install"
     cache[h].line[l].grant != GRANT_NONE & cache[h].ack_credits > 0
-    & (cache[h].line[l].grant = GRANT_UPGRADE | ways_used(h) < WAY_COUNT)
+    & (cache[h].line[l].grant = GRANT_UPGRADE | valid(h, l) | ways_used(h) < WAY_COUNT)
   ==>
   begin
     install(h, l);
@@ -511,7 +575,7 @@ ruleset h : Hart; l : Line; victim : Line do
 
   rule "install with eviction"
     cache[h].line[l].grant != GRANT_NONE & cache[h].line[l].grant != GRANT_UPGRADE
-    & cache[h].ack_credits > 0 & ways_used(h) = WAY_COUNT
+    & cache[h].ack_credits > 0 & ways_used(h) = WAY_COUNT & !valid(h, l)
     & evictable(h, victim) & wbs_used(h) < WB_COUNT
     & cache[h].put_credits > 0
   ==>
@@ -548,8 +612,8 @@ ruleset h : Hart; l : Line do
       endif;
       cache[h].line[l].grant := GRANT_UPGRADE;
     elsif k = DATA_M then
-      if cache[h].line[l].mshr != IM_D then
-        error "Data(M) outside IM_D";
+      if cache[h].line[l].mshr != IM_D & cache[h].line[l].mshr != SM_A then
+        error "Data(M) outside IM_D and SM_A";
       endif;
       cache[h].line[l].grant := GRANT_M;
       cache[h].line[l].fill := resp_in[h][l].data;
@@ -698,6 +762,13 @@ ruleset h : Hart; l : Line do
       if others_sharing(l, home[l].requester) = 0 then
         finish_acks(l);
       endif;
+    elsif k = SNOOP_ACK & home[l].phase = PH_SNOOP & home[l].owner = h then
+      -- The recorded owner lost the line, so memory still holds its data
+      if home[l].kind = GETS then
+        send_grant(l, DATA_S, home[l].memory, true);
+      else
+        send_grant(l, DATA_M, home[l].memory, true);
+      endif;
     elsif k = SNOOP_DATA then
       if home[l].phase != PH_SNOOP | home[l].owner != h then
         error "unexpected SnoopData";
@@ -713,7 +784,7 @@ ruleset h : Hart; l : Line do
         send_grant(l, DATA_M, resp_out[h][l].data, true);
       endif;
     else
-      error "SnoopAck from the recorded owner";
+      error "SnoopAck outside a forwarded snoop";
     endif;
 
     -- Snoop entry and its credit are freed with the response credit
@@ -758,17 +829,26 @@ ruleset l : Line do
     undefine home[l].queue[HART_COUNT - 1];
     home[l].queued := home[l].queued - 1;
 
-    -- An Upgrade from a hart that lost its copy is a GetM
-    if k = UPGRADE & !(home[l].dir = DIR_S & home[l].sharers[r]) then
+    -- A block may have lost its copy to a tag error without a Put, so an
+    -- Upgrade is served with data and a Get from the recorded owner is
+    -- served as if the block held nothing
+    if k = UPGRADE then
       k := GETM;
     endif;
     home[l].requester := r;
     home[l].kind := k;
+    if home[l].dir = DIR_O & home[l].owner = r then
+      home[l].dir := DIR_I;
+      undefine home[l].owner;
+    endif;
+    if home[l].dir = DIR_S & home[l].sharers[r] & k = GETS then
+      home[l].sharers[r] := false;
+      if others_sharing(l, r) = 0 then
+        home[l].dir := DIR_I;
+      endif;
+    endif;
 
     if home[l].dir = DIR_O then
-      if home[l].owner = r then
-        error "Get from the recorded owner";
-      endif;
       if k = GETS then
         send_snoop(home[l].owner, l, FWD_GETS);
       else
@@ -834,6 +914,8 @@ begin
     endfor;
   endfor;
 
+  errors_left := ERROR_LIMIT;
+
   -- Every line starts with the same value in memory
   for v : Value do
     for l : Line do
@@ -875,7 +957,8 @@ invariant "one transaction per line"
       & (cache[h].line[l].wb != WB_NONE -> cache[h].line[l].state = ARR_I)
       & ((cache[h].line[l].mshr = IS_D | cache[h].line[l].mshr = IM_D)
          -> cache[h].line[l].state = ARR_I)
-      & (cache[h].line[l].mshr = SM_A -> cache[h].line[l].state = ARR_S)
+      & (cache[h].line[l].mshr = SM_A
+         -> cache[h].line[l].state = ARR_S | cache[h].line[l].state = ARR_I)
     endforall
   endforall;
 

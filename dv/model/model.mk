@@ -5,7 +5,7 @@
 
 MODEL_DIR   := dv/model
 MODEL_BUILD := build/model
-MODEL_NAMES := lgh_msg lgh_pipe
+MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe
 MODEL_CC    := cc
 MODEL_FLAGS := -O2 -mcx16
 
@@ -17,6 +17,18 @@ model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES)))
 # did not reach its final report.
 $(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
 	@mkdir -p $(MODEL_BUILD)
+	rumur --threads 1 --colour off --output $@ $<
+
+# The message model again with ways lost to tag errors, at three harts and
+# one line, because two lines with a lost way exceed the five-minute limit
+$(MODEL_BUILD)/lgh_msg_lost.m: $(MODEL_DIR)/lgh_msg.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(  HART_COUNT  *: \)2;/\13;/' \
+	    -e 's/^\(  LINE_COUNT  *: \)2;/\11;/' \
+	    -e 's/^\(  ERROR_LIMIT  *: \)0;/\12;/' $< > $@
+	grep -q '^  ERROR_LIMIT *: 2;' $@
+
+$(MODEL_BUILD)/lgh_msg_lost.c: $(MODEL_BUILD)/lgh_msg_lost.m
 	rumur --threads 1 --colour off --output $@ $<
 
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
