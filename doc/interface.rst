@@ -835,7 +835,10 @@ uncorrectable                         with no Put (section 10.7)
 Correctable word                      The corrected word is written back
 Uncorrectable word, line in S or E    The line is evicted with PutS or PutE,
                                       and the invalidation is broadcast for
-                                      the ordering rules
+                                      the ordering rules. A line with an
+                                      Upgrade or GetM outstanding is left as
+                                      it is, because its install replaces the
+                                      data (section 10.7)
 Uncorrectable word, line in M         The line is poisoned and stays in M
 ====================================  =========================================
 
@@ -916,7 +919,9 @@ later snoop to it is answered as for a line not held, with InvAck for Inv and
 SnoopAck for FwdGetS and FwdGetM. A later miss to it sends a Get. With
 ``ECC_EN`` the home must serve a Get from a block that it records as holding
 the line as if the block held nothing, and it must take data from memory when
-the recorded owner answers SnoopAck. Data of a line that was in M is lost, and
+the recorded owner answers SnoopAck. An Upgrade is therefore answered with
+Data granting M, and the block installs that data over its copy of the line
+when the copy is still valid. Data of a line that was in M is lost, and
 the error interrupt reports it.
 
 10.8 Logging

@@ -224,6 +224,7 @@ module lgh_update_pipe
   bank_syn_t                  word_syndrome;
   logic        [   BANKS-1:0] u2_checked;
   logic                       scrub_evict_u2;
+  logic                       scrub_line_barred_u2;
   up_look_t                   u2_look_next;
 
   // U3 reads only part of the operation
@@ -710,9 +711,22 @@ module lgh_update_pipe
     end
   end
 
+  // A line with an Upgrade or GetM entry is left to its install, whose data
+  // replaces the word, because a Put beside that request would open a
+  // second transaction for the line
+  always_comb begin
+    scrub_line_barred_u2 = 1'b0;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      if (mshr_up_barred_i.valid[entry] &&
+          (mshr_up_barred_i.line[entry] == {u2_look_q.victim_tag, u2_q.line[SET_W-1:0]})) begin
+        scrub_line_barred_u2 = 1'b1;
+      end
+    end
+  end
+
   // A scrub drops a clean line with a word it cannot correct
   assign scrub_evict_u2 = u2_q.valid && (u2_q.kind == KIND_SCRUB) && (|word_uncorrectable) &&
-      ((u2_look_q.state == COH_S) || (u2_look_q.state == COH_E));
+      ((u2_look_q.state == COH_S) || (u2_look_q.state == COH_E)) && !scrub_line_barred_u2;
 
   always_comb begin
     u2_look_next = u2_look_q;
