@@ -986,6 +986,12 @@ one. A
 store drain of a single byte writes the whole word, so a test can place an
 error in any word by arming an injection and storing to that word.
 
+The injection is decided one cycle before the array write, from the values
+that ECC_INJECT and ECC_FLIP hold in that cycle. A register write in the
+cycle before a U4 write therefore takes effect from the next array write on,
+so arming then lands on the following write, and disarming then leaves that
+write still injected.
+
 11. Build Options
 =================
 
