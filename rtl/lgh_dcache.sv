@@ -23,7 +23,7 @@ module lgh_dcache
     input  up_dc_rd_t   up_dc_data_rd_u1_i,
     output line_data_t  dc_up_data_u2_o,
     output line_check_t dc_up_check_u2_o,
-    input  up_dc_wr_t   up_dc_wr_u4_i,
+    input  up_dc_wr_t   up_dc_wr_u3_i,
     input  plru_touch_t up_dc_touch_u4_i,
 
     // Error injection
@@ -53,27 +53,35 @@ module lgh_dcache
   logic            [      LP_N-1:0][BANKS-1:0]           lp_on_bank;
   set_idx_t        [     BANKS-1:0]                      bank_set;
   logic            [     BANKS-1:0][ WAYS-1:0]           bank_rd_en;
-  logic            [     BANKS-1:0][ WAYS-1:0]           bank_wr_en;
-  logic            [     BANKS-1:0][ XLEN-1:0]           bank_wr_mask;
   logic            [     BANKS-1:0][ WAYS-1:0][XLEN-1:0] bank_rd_data;
+  way_data_check_t [     BANKS-1:0]                      bank_rd_check;
 
   // Tag copies
   logic            [TAG_COPIES-1:0]                      tag_rd_en;
   set_idx_t        [TAG_COPIES-1:0]                      tag_rd_set;
   tag_row_t        [TAG_COPIES-1:0]                      tag_rd_row;
-  logic                                                  tag_wr_en;
-  tag_row_t                                              tag_wr_mask;
-  tag_entry_t      [TAG_COPIES-1:0]                      tag_wr_entry;
+
+  // Write copies
+  dc_bank_wr_t     [     BANKS-1:0]                      bank_wr_d;
+  dc_bank_wr_t     [     BANKS-1:0]                      bank_wr_q;
+  dc_tag_wr_t      [TAG_COPIES-1:0]                      tag_wr_d;
+  dc_tag_wr_t      [TAG_COPIES-1:0]                      tag_wr_q;
+  logic            [      WAYS-1:0]                      tag_way_we;
+  dc_tag_mask_t    [TAG_COPIES-1:0]                      tag_mask_q;
+  dc_state_wr_t    [      WAYS-1:0]                      state_wr_d;
+  dc_state_wr_t    [      WAYS-1:0]                      state_wr_q;
+  dc_wr_row_t                                            wr_row_d;
+  dc_wr_row_t      [      LP_N-1:0]                      wr_row_q;
 
   // Check bits and injection
-  way_data_check_t [     BANKS-1:0]                      bank_rd_check;
-  line_check_t                                           wr_check;
-  line_data_t                                            wr_data;
-  tag_check_t                                            wr_tag_check;
   logic            [     BANKS-1:0]                      bank_written;
+  logic                                                  tag_written;
+  tag_check_t                                            wr_tag_check;
+  logic                                                  inject_arm;
   logic            [     BANKS-1:0]                      inject_bank;
   logic                                                  inject_data;
   logic            [TAG_COPIES-1:0]                      inject_tag;
+  logic                                                  inject_used_q;
   xlen_t                                                 data_flip;
   tag_t                                                  tag_flip;
 
@@ -95,10 +103,8 @@ module lgh_dcache
   // Write overlap
   // --------------------------------------------------------------------------
 
-  function automatic logic write_hits(set_idx_t set, bank_idx_t bank);
-    return up_dc_wr_u4_i.valid && (up_dc_wr_u4_i.set == set) &&
-        (up_dc_wr_u4_i.tag_we || up_dc_wr_u4_i.state_we ||
-         (|up_dc_wr_u4_i.data_we[bank*WORD_BYTES+:WORD_BYTES]));
+  function automatic logic write_hits(dc_wr_row_t row, set_idx_t set, bank_idx_t bank);
+    return row.banks[bank] && (row.set == set);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -145,28 +151,28 @@ module lgh_dcache
       for (int way = 0; way < WAYS; way++) begin
         bank_rd_en[bank][way] = (up_claim[bank] && (up_dc_data_rd_u1_i.way == way_idx_t'(way))) ||
             lp_on_bank[0][bank] || lp_on_bank[1][bank];
-        bank_wr_en[bank][way] = up_dc_wr_u4_i.valid && (up_dc_wr_u4_i.way == way_idx_t'(way)) &&
-            (|up_dc_wr_u4_i.data_we[bank*WORD_BYTES+:WORD_BYTES]);
-      end
-
-      for (int byte_idx = 0; byte_idx < WORD_BYTES; byte_idx++) begin
-        bank_wr_mask[bank][byte_idx*8+:8] = {8{up_dc_wr_u4_i.data_we[bank*WORD_BYTES+byte_idx]}};
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Write encode and injection
+  // Write encode and injection in U3
   // --------------------------------------------------------------------------
 
   // The armed flips go to the lowest word of the first data write, or to one
   // tag copy of the first tag write, after encoding.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_written[bank] = |up_dc_wr_u4_i.data_we[bank*WORD_BYTES+:WORD_BYTES];
+      bank_written[bank] = up_dc_wr_u3_i.valid &&
+          (|up_dc_wr_u3_i.data_we[bank*WORD_BYTES+:WORD_BYTES]);
     end
-    inject_data = ECC_EN && regs_dc_inject_i.arm && (regs_dc_inject_i.array == ECC_ARR_DATA) &&
-        up_dc_wr_u4_i.valid && (|bank_written);
+    tag_written = up_dc_wr_u3_i.valid && up_dc_wr_u3_i.tag_we;
+
+    // The register clears the armed flag only at the end of the U4 cycle that
+    // reports the injection, so the flag is ignored in that cycle.
+    inject_arm  = ECC_EN && regs_dc_inject_i.arm && !inject_used_q;
+
+    inject_data = inject_arm && (regs_dc_inject_i.array == ECC_ARR_DATA) && (|bank_written);
     inject_bank = '0;
     for (int bank = BANKS - 1; bank >= 0; bank--) begin
       if (bank_written[bank]) begin
@@ -176,7 +182,7 @@ module lgh_dcache
     end
 
     inject_tag = '0;
-    if (ECC_EN && regs_dc_inject_i.arm && tag_wr_en) begin
+    if (inject_arm && tag_written) begin
       case (regs_dc_inject_i.array)
         ECC_ARR_TAG_UP:  inject_tag[UP_COPY] = 1'b1;
         ECC_ARR_TAG_LP0: inject_tag[0] = 1'b1;
@@ -186,7 +192,15 @@ module lgh_dcache
     end
   end
 
-  assign dc_regs_inject_used_o = inject_data || (|inject_tag);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_used_q <= 1'b0;
+    end else begin
+      inject_used_q <= inject_data || (|inject_tag);
+    end
+  end
+
+  assign dc_regs_inject_used_o = inject_used_q;
 
   // With both masks zero, bit 0 of the data or tag is flipped
   always_comb begin
@@ -200,30 +214,41 @@ module lgh_dcache
     end
   end
 
+  // Data words
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_encode
+    xlen_t       word;
     word_check_t word_check;
+
+    assign word = up_dc_wr_u3_i.data[bank*XLEN+:XLEN];
 
     if (ECC_EN) begin : g_ecc
       lgh_ecc_enc #(
           .DATA_W(XLEN)
       ) u_enc (
-          .data_i (up_dc_wr_u4_i.data[bank*XLEN+:XLEN]),
+          .data_i (word),
           .check_o(word_check)
       );
     end else begin : g_plain
       assign word_check = '0;
     end
 
-    assign wr_data[bank*XLEN+:XLEN] = up_dc_wr_u4_i.data[bank*XLEN+:XLEN] ^
-        (inject_bank[bank] ? data_flip : '0);
-    assign wr_check[bank] = word_check ^ (inject_bank[bank] ? regs_dc_inject_i.check_flip : '0);
+    always_comb begin
+      for (int way = 0; way < WAYS; way++) begin
+        bank_wr_d[bank].way_we[way]  = bank_written[bank] && (up_dc_wr_u3_i.way == way_idx_t'(way));
+        bank_wr_d[bank].byte_we[way] = up_dc_wr_u3_i.data_we[bank*WORD_BYTES+:WORD_BYTES];
+      end
+      bank_wr_d[bank].set   = up_dc_wr_u3_i.set;
+      bank_wr_d[bank].data  = word ^ (inject_bank[bank] ? data_flip : '0);
+      bank_wr_d[bank].check = word_check ^ (inject_bank[bank] ? regs_dc_inject_i.check_flip : '0);
+    end
   end
 
+  // Tags
   if (ECC_EN) begin : g_tag_encode
     lgh_ecc_enc #(
         .DATA_W(TAG_W)
     ) u_enc (
-        .data_i (up_dc_wr_u4_i.tag),
+        .data_i (up_dc_wr_u3_i.tag),
         .check_o(wr_tag_check)
     );
   end else begin : g_tag_plain
@@ -231,15 +256,113 @@ module lgh_dcache
   end
 
   always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      tag_way_we[way] = tag_written && (up_dc_wr_u3_i.way == way_idx_t'(way));
+    end
+
     for (int copy = 0; copy < TAG_COPIES; copy++) begin
-      tag_wr_entry[copy] = tag_entry_t'(up_dc_wr_u4_i.tag);
-      if (ECC_EN) begin
-        tag_wr_entry[copy] = tag_entry_t'({up_dc_wr_u4_i.tag, wr_tag_check});
-        if (inject_tag[copy]) begin
-          tag_wr_entry[copy] = tag_wr_entry[copy] ^ tag_entry_t'({
-            tag_flip, regs_dc_inject_i.check_flip[ECC_TAG_CHK_W-1:0]
-          });
+      tag_wr_d[copy].we = tag_written;
+      tag_wr_d[copy].set = up_dc_wr_u3_i.set;
+      tag_wr_d[copy].tag = up_dc_wr_u3_i.tag ^ (inject_tag[copy] ? tag_flip : '0);
+      tag_wr_d[copy].check = wr_tag_check ^
+          (inject_tag[copy] ? regs_dc_inject_i.check_flip[ECC_TAG_CHK_W-1:0] : '0);
+    end
+  end
+
+  // State, poison and rows written
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      state_wr_d[way].state_we = up_dc_wr_u3_i.valid && up_dc_wr_u3_i.state_we &&
+          (up_dc_wr_u3_i.way == way_idx_t'(way));
+      state_wr_d[way].poison_we = up_dc_wr_u3_i.valid && up_dc_wr_u3_i.poison_we &&
+          (up_dc_wr_u3_i.way == way_idx_t'(way));
+      state_wr_d[way].set = up_dc_wr_u3_i.set;
+      state_wr_d[way].state = up_dc_wr_u3_i.state;
+      state_wr_d[way].poison = up_dc_wr_u3_i.poison;
+    end
+
+    for (int bank = 0; bank < BANKS; bank++) begin
+      wr_row_d.banks[bank] = up_dc_wr_u3_i.valid && (up_dc_wr_u3_i.tag_we ||
+          up_dc_wr_u3_i.state_we || (|up_dc_wr_u3_i.data_we[bank*WORD_BYTES+:WORD_BYTES]));
+    end
+    wr_row_d.set = up_dc_wr_u3_i.set;
+  end
+
+  // --------------------------------------------------------------------------
+  // Write registers for U4
+  // --------------------------------------------------------------------------
+
+  // Each bank, tag copy, way of the state and load pipe has its own copy of
+  // the write, so no flop drives the pins of more than one group. The keep
+  // attribute stops synthesis from merging the copies again.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_wr
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_wr_q[bank] <= '0;
+      end else begin
+        bank_wr_q[bank].way_we <= bank_wr_d[bank].way_we;
+        if (bank_written[bank]) begin
+          bank_wr_q[bank].byte_we <= bank_wr_d[bank].byte_we;
+          bank_wr_q[bank].set     <= bank_wr_d[bank].set;
+          bank_wr_q[bank].data    <= bank_wr_d[bank].data;
+          bank_wr_q[bank].check   <= bank_wr_d[bank].check;
         end
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < TAG_COPIES; copy++) begin : g_tag_wr
+    for (genvar group = 0; group < DC_TAG_MASK_GROUPS; group++) begin : g_group
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          tag_mask_q[copy][group] <= '0;
+        end else begin
+          tag_mask_q[copy][group] <= tag_way_we;
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_wr_q[copy] <= '0;
+      end else begin
+        tag_wr_q[copy].we <= tag_wr_d[copy].we;
+        if (tag_written) begin
+          tag_wr_q[copy].set   <= tag_wr_d[copy].set;
+          tag_wr_q[copy].tag   <= tag_wr_d[copy].tag;
+          tag_wr_q[copy].check <= tag_wr_d[copy].check;
+        end
+      end
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_state_wr
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_wr_q[way] <= '0;
+      end else begin
+        state_wr_q[way].state_we  <= state_wr_d[way].state_we;
+        state_wr_q[way].poison_we <= state_wr_d[way].poison_we;
+        if (state_wr_d[way].state_we || state_wr_d[way].poison_we) begin
+          state_wr_q[way].set    <= state_wr_d[way].set;
+          state_wr_q[way].state  <= state_wr_d[way].state;
+          state_wr_q[way].poison <= state_wr_d[way].poison;
+        end
+      end
+    end
+  end
+
+  for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_row_wr
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_row_q[pipe] <= '0;
+      end else begin
+        wr_row_q[pipe] <= wr_row_d;
       end
     end
   end
@@ -250,6 +373,14 @@ module lgh_dcache
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar way = 0; way < WAYS; way++) begin : g_way
+      logic [XLEN-1:0] wr_mask;
+
+      always_comb begin
+        for (int byte_idx = 0; byte_idx < WORD_BYTES; byte_idx++) begin
+          wr_mask[byte_idx*8+:8] = {8{bank_wr_q[bank].byte_we[way][byte_idx]}};
+        end
+      end
+
       lgh_ram_1r1w #(
           .DEPTH(SETS),
           .WIDTH(XLEN)
@@ -258,10 +389,10 @@ module lgh_dcache
           .rd_en_i  (bank_rd_en[bank][way]),
           .rd_addr_i(bank_set[bank]),
           .rd_data_o(bank_rd_data[bank][way]),
-          .wr_en_i  (bank_wr_en[bank][way]),
-          .wr_addr_i(up_dc_wr_u4_i.set),
-          .wr_mask_i(bank_wr_mask[bank]),
-          .wr_data_i(wr_data[bank*XLEN+:XLEN])
+          .wr_en_i  (bank_wr_q[bank].way_we[way]),
+          .wr_addr_i(bank_wr_q[bank].set),
+          .wr_mask_i(wr_mask),
+          .wr_data_i(bank_wr_q[bank].data)
       );
     end
 
@@ -270,7 +401,9 @@ module lgh_dcache
 
       always_comb begin
         for (int way = 0; way < WAYS; way++) begin
-          check_wr_mask[way*ECC_DATA_CHK_W+:ECC_DATA_CHK_W] = {ECC_DATA_CHK_W{bank_wr_en[bank][way]}};
+          check_wr_mask[way*ECC_DATA_CHK_W+:ECC_DATA_CHK_W] = {
+            ECC_DATA_CHK_W{bank_wr_q[bank].way_we[way]}
+          };
         end
       end
 
@@ -282,18 +415,18 @@ module lgh_dcache
           .rd_en_i  (|bank_rd_en[bank]),
           .rd_addr_i(bank_set[bank]),
           .rd_data_o(bank_rd_check[bank]),
-          .wr_en_i  (|bank_wr_en[bank]),
-          .wr_addr_i(up_dc_wr_u4_i.set),
+          .wr_en_i  (|bank_wr_q[bank].way_we),
+          .wr_addr_i(bank_wr_q[bank].set),
           .wr_mask_i(check_wr_mask),
-          .wr_data_i({WAYS{wr_check[bank]}})
+          .wr_data_i({WAYS{bank_wr_q[bank].check}})
       );
     end else begin : g_no_check
       assign bank_rd_check[bank] = '0;
 
-      // Without ECC the encoded check bits have no RAM to go to
+      // Without ECC the check bits have no RAM to go to
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_check;
-      assign unused_check = ^wr_check[bank];
+      assign unused_check = ^bank_wr_q[bank].check;
       /* verilator lint_on UNUSEDSIGNAL */
     end
   end
@@ -307,15 +440,36 @@ module lgh_dcache
       tag_rd_en[pipe]  = lp_dc_req_la_i[pipe].valid;
       tag_rd_set[pipe] = lp_dc_req_la_i[pipe].set;
     end
-    tag_rd_en[UP_COPY] = up_dc_tag_rd_u0_i.valid;
+    tag_rd_en[UP_COPY]  = up_dc_tag_rd_u0_i.valid;
     tag_rd_set[UP_COPY] = up_dc_tag_rd_u0_i.set;
-
-    tag_wr_en = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we;
-    tag_wr_mask = '0;
-    tag_wr_mask[up_dc_wr_u4_i.way*TAG_ENTRY_W+:TAG_ENTRY_W] = '1;
   end
 
   for (genvar copy = 0; copy < TAG_COPIES; copy++) begin : g_tag
+    tag_row_t   wr_mask;
+    tag_entry_t wr_entry;
+
+    // Each mask group covers an equal share of the entry bits
+    always_comb begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int entry_bit = 0; entry_bit < TAG_ENTRY_W; entry_bit++) begin
+          wr_mask[way*TAG_ENTRY_W+entry_bit] =
+              tag_mask_q[copy][entry_bit*DC_TAG_MASK_GROUPS/TAG_ENTRY_W][way];
+        end
+      end
+    end
+
+    if (ECC_EN) begin : g_ecc
+      assign wr_entry = tag_entry_t'({tag_wr_q[copy].tag, tag_wr_q[copy].check});
+    end else begin : g_plain
+      assign wr_entry = tag_entry_t'(tag_wr_q[copy].tag);
+
+      // Without ECC the check bits have no RAM to go to
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_check;
+      assign unused_check = ^tag_wr_q[copy].check;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+
     lgh_ram_1r1w #(
         .DEPTH(SETS),
         .WIDTH(TAG_ROW_W)
@@ -324,10 +478,10 @@ module lgh_dcache
         .rd_en_i  (tag_rd_en[copy]),
         .rd_addr_i(tag_rd_set[copy]),
         .rd_data_o(tag_rd_row[copy]),
-        .wr_en_i  (tag_wr_en),
-        .wr_addr_i(up_dc_wr_u4_i.set),
-        .wr_mask_i(tag_wr_mask),
-        .wr_data_i({WAYS{tag_wr_entry[copy]}})
+        .wr_en_i  (tag_wr_q[copy].we),
+        .wr_addr_i(tag_wr_q[copy].set),
+        .wr_mask_i(wr_mask),
+        .wr_data_i({WAYS{wr_entry}})
     );
   end
 
@@ -343,9 +497,11 @@ module lgh_dcache
     end else begin
       for (int pipe = 0; pipe < LP_N; pipe++) begin
         if (lp_dc_req_la_i[pipe].valid) begin
-          lp_set_q[pipe]     <= lp_dc_req_la_i[pipe].set;
-          lp_bank_q[pipe]    <= lp_dc_req_la_i[pipe].bank;
-          lp_collide_q[pipe] <= write_hits(lp_dc_req_la_i[pipe].set, lp_dc_req_la_i[pipe].bank);
+          lp_set_q[pipe] <= lp_dc_req_la_i[pipe].set;
+          lp_bank_q[pipe] <= lp_dc_req_la_i[pipe].bank;
+          lp_collide_q[pipe] <= write_hits(
+              wr_row_q[pipe], lp_dc_req_la_i[pipe].set, lp_dc_req_la_i[pipe].bank
+          );
         end
       end
     end
@@ -386,7 +542,7 @@ module lgh_dcache
         dc_lp_rd_lt_o[pipe].poison[way] = poison_q[lp_set_q[pipe]][way];
       end
       dc_lp_rd_lt_o[pipe].collide = lp_collide_q[pipe] ||
-          write_hits(lp_set_q[pipe], lp_bank_q[pipe]);
+          write_hits(wr_row_q[pipe], lp_set_q[pipe], lp_bank_q[pipe]);
     end
   end
 
@@ -419,8 +575,12 @@ module lgh_dcache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= {(SETS * WAYS) {COH_I}};
-    end else if (up_dc_wr_u4_i.valid && up_dc_wr_u4_i.state_we) begin
-      state_q[up_dc_wr_u4_i.set][up_dc_wr_u4_i.way] <= up_dc_wr_u4_i.state;
+    end else begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (state_wr_q[way].state_we) begin
+          state_q[state_wr_q[way].set][way] <= state_wr_q[way].state;
+        end
+      end
     end
   end
 
@@ -428,8 +588,12 @@ module lgh_dcache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poison_q <= '0;
-    end else if (up_dc_wr_u4_i.valid && up_dc_wr_u4_i.poison_we) begin
-      poison_q[up_dc_wr_u4_i.set][up_dc_wr_u4_i.way] <= up_dc_wr_u4_i.poison;
+    end else begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (state_wr_q[way].poison_we) begin
+          poison_q[state_wr_q[way].set][way] <= state_wr_q[way].poison;
+        end
+      end
     end
   end
 

@@ -189,7 +189,7 @@ module lgh_lsu
   scrub_req_t [LP_N-1:0]    lp_up_scrub;
   logic                         up_lq_scrub_done_u4;
   logic         [LP_N-1:0]      mshr_lp_fill_poison_lm;
-  up_dc_wr_t   up_dc_wr_u4;
+  up_dc_wr_t   up_dc_wr_u3;
   plru_touch_t up_dc_touch_u4;
 
   // Coherence controller
@@ -518,7 +518,7 @@ module lgh_lsu
       .up_dc_data_rd_u1_i(up_dc_data_rd_u1),
       .dc_up_data_u2_o   (dc_up_data_u2),
       .dc_up_check_u2_o  (dc_up_check_u2),
-      .up_dc_wr_u4_i     (up_dc_wr_u4),
+      .up_dc_wr_u3_i     (up_dc_wr_u3),
       .up_dc_touch_u4_i  (up_dc_touch_u4),
       .regs_dc_inject_i  (regs_ecc_inject),
       .dc_regs_inject_used_o(ecc_regs_inject_used)
@@ -576,7 +576,7 @@ module lgh_lsu
       .dc_up_tag_u1_i         (dc_up_tag_u1),
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
       .dc_up_data_u2_i        (dc_up_data_u2),
-      .up_dc_wr_u4_o          (up_dc_wr_u4),
+      .up_dc_wr_u3_o          (up_dc_wr_u3),
       .up_dc_touch_u4_o       (up_dc_touch_u4),
       .dc_up_check_u2_i       (dc_up_check_u2),
       .regs_up_scrub_en_i     (regs_ctrl.scrub_en),

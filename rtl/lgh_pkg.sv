@@ -900,7 +900,7 @@ package lgh_pkg;
     logic       lr;
   } amo_hold_t;
 
-  // Update-pipe array write in U4
+  // Update-pipe array write, built in U3 and performed in U4
   typedef struct packed {
     logic       valid;
     set_idx_t   set;
@@ -969,6 +969,47 @@ package lgh_pkg;
   typedef logic [WAYS-1:0][ECC_SYN_W-1:0]         way_syn_t;
   typedef logic [BANKS-1:0][ECC_SYN_W-1:0]        bank_syn_t;
   typedef logic [BANKS-1:0]                       bank_mask_t;
+
+  // --------------------------------------------------------------------------
+  // Internal: cache array write copies
+  // --------------------------------------------------------------------------
+
+  // Write of one data bank, encoded and with any injection applied
+  typedef struct packed {
+    logic [WAYS-1:0]                   way_we;
+    logic [WAYS-1:0][WORD_BYTES-1:0]   byte_we;
+    set_idx_t                          set;
+    xlen_t                             data;
+    word_check_t                       check;
+  } dc_bank_wr_t;
+
+  // Write of one tag copy. The way enables are held apart, one copy for each
+  // group of mask bits.
+  localparam int unsigned DC_TAG_MASK_GROUPS = 4;
+
+  typedef struct packed {
+    logic       we;
+    set_idx_t   set;
+    tag_t       tag;
+    tag_check_t check;
+  } dc_tag_wr_t;
+
+  typedef logic [DC_TAG_MASK_GROUPS-1:0][WAYS-1:0] dc_tag_mask_t;
+
+  // State and poison write of one way
+  typedef struct packed {
+    logic       state_we;
+    logic       poison_we;
+    set_idx_t   set;
+    coh_state_e state;
+    logic       poison;
+  } dc_state_wr_t;
+
+  // Rows written, as seen by one load pipe's collide check
+  typedef struct packed {
+    logic [BANKS-1:0] banks;
+    set_idx_t         set;
+  } dc_wr_row_t;
 
   // Scrub of one way, asked for by a load pipe or the update pipe
   typedef struct packed {

@@ -68,7 +68,7 @@ module lgh_update_pipe
     output up_dc_rd_t   up_dc_data_rd_u1_o,
     input  line_data_t  dc_up_data_u2_i,
     input  line_check_t dc_up_check_u2_i,
-    output up_dc_wr_t   up_dc_wr_u4_o,
+    output up_dc_wr_t   up_dc_wr_u3_o,
     output plru_touch_t up_dc_touch_u4_o,
 
     // Scrubs and error events
@@ -1041,6 +1041,10 @@ module lgh_update_pipe
     end
   end
 
+  // The cache keeps its own copies of the U4 write register, one per bank and
+  // tag copy, because one register cannot drive every array pin in time.
+  assign up_dc_wr_u3_o = u4_wr_d;
+
   always_comb begin
     u4_evict_d.valid = u3_q.valid && ((u3_q.kind == KIND_INSTALL) || (u3_q.kind == KIND_SCRUB)) &&
         u3_look_q.evict;
@@ -1125,7 +1129,6 @@ module lgh_update_pipe
     end
   end
 
-  assign up_dc_wr_u4_o     = u4_wr_q;
   assign up_dc_touch_u4_o  = u4_touch_q;
   assign up_inv_u4_o       = u4_inv_q;
   assign up_lost_u4_o      = u4_lost_q;

@@ -12,26 +12,33 @@ module lgh_dcache_chk
 #(
     parameter bit ECC_EN = 1'b1
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input lp_dc_req_t [LP_N-1:0] lp_dc_req_la_i,
-    input logic       [LP_N-1:0] dc_lp_gnt_la_o,
-    input dc_lp_rd_t  [LP_N-1:0] dc_lp_rd_lt_o,
-    input up_tag_rd_t            up_dc_tag_rd_u0_i,
-    input dc_up_tag_t            dc_up_tag_u1_o,
-    input up_dc_rd_t             up_dc_data_rd_u1_i,
-    input up_dc_wr_t             up_dc_wr_u4_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input lp_dc_req_t   [ LP_N-1:0] lp_dc_req_la_i,
+    input logic         [ LP_N-1:0] dc_lp_gnt_la_o,
+    input dc_lp_rd_t    [ LP_N-1:0] dc_lp_rd_lt_o,
+    input up_tag_rd_t               up_dc_tag_rd_u0_i,
+    input dc_up_tag_t               dc_up_tag_u1_o,
+    input up_dc_rd_t                up_dc_data_rd_u1_i,
+    input up_dc_wr_t                up_dc_wr_u3_i,
+    input ecc_inject_t              regs_dc_inject_i,
+    input logic                     dc_regs_inject_used_o,
+    input dc_bank_wr_t  [BANKS-1:0] bank_wr_q,
+    input dc_tag_wr_t   [   LP_N:0] tag_wr_q,
+    input dc_tag_mask_t [   LP_N:0] tag_mask_q
 );
 
-  logic [LP_N-1:0] up_blocks;
-  logic [LP_N-1:0] write_overlaps;
-  logic            same_bank;
-  logic            tag_write_lp;
-  logic            tag_write_up;
-  logic [WAYS-1:0] valid_way;
-  logic [WAYS-1:0] load_copies_match;
-  logic [WAYS-1:0] update_copy_match;
-  logic [LP_N-1:0] unique_tags;
+  up_dc_wr_t            wr_u4_q;
+
+  logic      [LP_N-1:0] up_blocks;
+  logic      [LP_N-1:0] write_overlaps;
+  logic                 same_bank;
+  logic                 tag_write_lp;
+  logic                 tag_write_up;
+  logic      [WAYS-1:0] valid_way;
+  logic      [WAYS-1:0] load_copies_match;
+  logic      [WAYS-1:0] update_copy_match;
+  logic      [LP_N-1:0] unique_tags;
 
   typedef logic [ECC_TAG_CHK_W-2:0][TAG_W-1:0] tag_matrix_t;
 
@@ -59,6 +66,18 @@ module lgh_dcache_chk
   endfunction
 
   // --------------------------------------------------------------------------
+  // Reference U4 write
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_u4_q <= '0;
+    end else begin
+      wr_u4_q <= up_dc_wr_u3_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Bank grant
   // --------------------------------------------------------------------------
 
@@ -67,10 +86,10 @@ module lgh_dcache_chk
       up_blocks[pipe] = up_dc_data_rd_u1_i.valid &&
           up_dc_data_rd_u1_i.banks[lp_dc_req_la_i[pipe].bank] &&
           (up_dc_data_rd_u1_i.set != lp_dc_req_la_i[pipe].set);
-      write_overlaps[pipe] = up_dc_wr_u4_i.valid &&
-          (up_dc_wr_u4_i.set == lp_dc_req_la_i[pipe].set) &&
-          (up_dc_wr_u4_i.tag_we || up_dc_wr_u4_i.state_we ||
-           (|up_dc_wr_u4_i.data_we[lp_dc_req_la_i[pipe].bank*WORD_BYTES+:WORD_BYTES]));
+      write_overlaps[pipe] = wr_u4_q.valid &&
+          (wr_u4_q.set == lp_dc_req_la_i[pipe].set) &&
+          (wr_u4_q.tag_we || wr_u4_q.state_we ||
+           (|wr_u4_q.data_we[lp_dc_req_la_i[pipe].bank*WORD_BYTES+:WORD_BYTES]));
     end
     same_bank = lp_dc_req_la_i[0].bank == lp_dc_req_la_i[1].bank;
   end
@@ -114,10 +133,8 @@ module lgh_dcache_chk
   // Tag copies agree
   // --------------------------------------------------------------------------
 
-  assign tag_write_lp = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we &&
-      (up_dc_wr_u4_i.set == lp_dc_req_la_i[0].set);
-  assign tag_write_up = up_dc_wr_u4_i.valid && up_dc_wr_u4_i.tag_we &&
-      (up_dc_wr_u4_i.set == up_dc_tag_rd_u0_i.set);
+  assign tag_write_lp = wr_u4_q.valid && wr_u4_q.tag_we && (wr_u4_q.set == lp_dc_req_la_i[0].set);
+  assign tag_write_up = wr_u4_q.valid && wr_u4_q.tag_we && (wr_u4_q.set == up_dc_tag_rd_u0_i.set);
 
   // Only valid ways are compared, because never-written rows differ per copy
   always_comb begin
@@ -171,6 +188,59 @@ module lgh_dcache_chk
         lp_dc_req_la_i[pipe].valid
     ) && !dc_lp_rd_lt_o[pipe].collide |-> unique_tags[pipe]);
   end
+
+  // --------------------------------------------------------------------------
+  // Write copies
+  // --------------------------------------------------------------------------
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_wr
+    logic written;
+
+    assign written = wr_u4_q.valid && (|wr_u4_q.data_we[bank*WORD_BYTES+:WORD_BYTES]);
+
+    a_bank_enables :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     bank_wr_q[bank].way_we == (written ? WAYS'(1) << wr_u4_q.way : '0));
+
+    a_bank_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     written |-> bank_wr_q[bank].set == wr_u4_q.set &&
+                     bank_wr_q[bank].byte_we[wr_u4_q.way] ==
+                         wr_u4_q.data_we[bank*WORD_BYTES+:WORD_BYTES]);
+
+    a_bank_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     written && !dc_regs_inject_used_o |->
+                     bank_wr_q[bank].data == wr_u4_q.data[bank*XLEN+:XLEN]);
+  end
+
+  for (genvar copy = 0; copy <= LP_N; copy++) begin : g_tag_wr
+    a_tag_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tag_wr_q[copy].we == (wr_u4_q.valid && wr_u4_q.tag_we) &&
+                     (!tag_wr_q[copy].we || tag_wr_q[copy].set == wr_u4_q.set) &&
+                     tag_mask_q[copy] == {DC_TAG_MASK_GROUPS{
+                       tag_wr_q[copy].we ? WAYS'(1) << wr_u4_q.way : WAYS'(0)
+                     }});
+
+    a_tag_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tag_wr_q[copy].we && !dc_regs_inject_used_o |->
+                     tag_wr_q[copy].tag == wr_u4_q.tag &&
+                     tag_clean(
+        tag_wr_q[copy].tag, tag_wr_q[copy].check
+    ));
+  end
+
+  // An armed injection is taken by one write only
+  a_inject_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dc_regs_inject_used_o |=> !dc_regs_inject_used_o);
+
+  a_inject_on_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_regs_inject_used_o |-> $past(
+      regs_dc_inject_i.arm
+  ) && wr_u4_q.valid && (wr_u4_q.tag_we || (|wr_u4_q.data_we)));
 
   c_shared_read :
   cover property (@(posedge clk_i) disable iff (!rst_ni) &dc_lp_gnt_la_o && same_bank);

@@ -257,6 +257,7 @@ bind lgh_update_pipe lgh_update_pipe_chk #(
     .ECC_EN(ECC_EN)
 ) u_lgh_update_pipe_chk (
     .*,
+    .up_dc_wr_u4_o(u4_wr_q),
     .u1_valid  (u1_q.valid),
     .u1_line   (u1_q.line),
     .u1_install(u1_q.kind == KIND_INSTALL),

@@ -216,7 +216,7 @@ module lgh_up_tb
   dc_up_tag_t                    dc_up_tag_u1;
   up_dc_rd_t                     up_dc_data_rd_u1;
   line_data_t                    dc_up_data_u2;
-  up_dc_wr_t                     up_dc_wr_u4;
+  up_dc_wr_t                     up_dc_wr_u3;
   plru_touch_t                   up_dc_touch_u4;
   lp_dc_req_t    [LP_N-1:0]      lp_dc_req_la;
   dc_lp_rd_t     [LP_N-1:0]      dc_lp_rd_lt;
@@ -361,7 +361,7 @@ module lgh_up_tb
       .dc_up_tag_u1_i         (dc_up_tag_u1),
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
       .dc_up_data_u2_i        (dc_up_data_u2),
-      .up_dc_wr_u4_o          (up_dc_wr_u4),
+      .up_dc_wr_u3_o          (up_dc_wr_u3),
       .up_dc_touch_u4_o       (up_dc_touch_u4),
       .dc_up_check_u2_i       (dc_up_check_u2),
       .regs_up_scrub_en_i     (scrub_en_i),
@@ -403,7 +403,7 @@ module lgh_up_tb
       .up_dc_data_rd_u1_i   (up_dc_data_rd_u1),
       .dc_up_data_u2_o      (dc_up_data_u2),
       .dc_up_check_u2_o     (dc_up_check_u2),
-      .up_dc_wr_u4_i        (up_dc_wr_u4),
+      .up_dc_wr_u3_i        (up_dc_wr_u3),
       .up_dc_touch_u4_i     (up_dc_touch_u4),
       .regs_dc_inject_i     (inject),
       .dc_regs_inject_used_o(inj_used_o)
