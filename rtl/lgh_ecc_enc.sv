@@ -28,7 +28,18 @@ module lgh_ecc_enc
     return matrix;
   endfunction
 
+  // The overall parity covers the data bits that fall in an even number of
+  // Hamming rows, which keeps it one XOR tree deep instead of two in series.
+  function automatic logic [DATA_W-1:0] build_parity();
+    logic [DATA_W-1:0] parity;
+    for (int unsigned data_bit = 0; data_bit < DATA_W; data_bit++) begin
+      parity[data_bit] = !(^ecc_position(data_bit));
+    end
+    return parity;
+  endfunction
+
   localparam matrix_t MATRIX = build_matrix();
+  localparam logic [DATA_W-1:0] PARITY = build_parity();
 
   logic [HAM_W-1:0] hamming;
 
@@ -38,6 +49,6 @@ module lgh_ecc_enc
     end
   end
 
-  assign check_o = {^{data_i, hamming}, hamming};
+  assign check_o = {^(data_i & PARITY), hamming};
 
 endmodule
