@@ -45,6 +45,8 @@ constexpr int kViolW      = 1 + kPosW + kPosW + 53 + 8 + 53 + 8;
 constexpr int kAddrW      = 1 + kPosW + 64 + 56 + 2 + 8 + 69 + 1 + 3 + 1 + 1 + 1 + 53 + 8;
 constexpr int kStdW       = kPosW + 64;
 constexpr int kWakeW      = 1 + 3 + kXlatW;
+constexpr int kSetW       = 6;
+constexpr uint64_t kSetMask = (1ull << kSetW) - 1;
 
 enum Outcome : uint8_t { kDone = 0, kFault = 1, kPark = 2 };
 enum Wake : uint8_t {
@@ -224,6 +226,10 @@ class Bench {
  public:
   explicit Bench(unsigned seed) : rng_(seed), dut_(new Vlgh_lq) {
     for (int line = 0; line < 4; line++) lines_.push_back((rng_() & 0xffffffffffull) | 0x100);
+
+    // Two lines share a set, so a lost set squashes loads of both
+    lines_[1] = (lines_[1] & ~kSetMask) | (lines_[0] & kSetMask);
+    if (lines_[1] == lines_[0]) lines_[1] ^= 1ull << 20;
   }
   ~Bench() {
     dut_->final();
@@ -273,6 +279,7 @@ class Bench {
   uint64_t replays_ = 0, fill_replays_ = 0, squashes_ = 0, flushes_ = 0, commits_ = 0;
   uint64_t marks_ = 0, exempted_ = 0, full_cycles_ = 0, full_tail_flushes_ = 0, lap_denials_ = 0;
   uint64_t halves_ = 0, second_replays_ = 0, second_marks_ = 0, split_done_ = 0;
+  uint64_t lost_marks_ = 0, lost_only_marks_ = 0, lost_second_marks_ = 0, lost_exempted_ = 0;
 };
 
 bool Bench::Fail(const std::string& what) {
@@ -440,6 +447,14 @@ void Bench::Step() {
     if (Used() > commit && oldest.exec && Chance(0.5)) inv_line = oldest.word >> 3;
   }
 
+  // A lost way names its set alone, mostly a set that the loads use
+  const bool lost_valid = Chance(0.01);
+  uint64_t   lost_set   = Chance(0.8) ? lines_[Pick(lines_.size())] & kSetMask : Pick(1u << kSetW);
+  {
+    const Entry& oldest = entries_[committed_head.idx];
+    if (Used() > commit && oldest.exec && Chance(0.3)) lost_set = (oldest.word >> 3) & kSetMask;
+  }
+
   const bool     viol_valid = Chance(0.02) && Used() > 0;
   const Pos      viol_younger = Advance(head_, Pick(Used() + 1), kEntries);
   const uint64_t viol_word = (lines_[Pick(lines_.size())] << 3) | Pick(2);
@@ -542,7 +557,8 @@ void Bench::Step() {
     lgh::Drive(&dut_->lp_lq_wb_lw_i, bits);
   }
 
-  dut_->up_lq_inv_u4_i = (static_cast<uint64_t>(inv_valid) << 50) | inv_line;
+  dut_->up_lq_inv_u4_i  = (static_cast<uint64_t>(inv_valid) << 50) | inv_line;
+  dut_->up_lq_lost_u4_i = static_cast<uint8_t>((lost_valid << kSetW) | lost_set);
 
   {
     Bits bits(kViolW);
@@ -718,6 +734,20 @@ void Bench::Step() {
       if (exempt(idx)) exempted_++;
       else new_mark[idx] = true;
       if (second_inv && !exempt(idx)) second_marks_++;
+    }
+
+    // A lost way counts as an eviction of every line of its set
+    const bool lost_first  = lost_valid && (line & kSetMask) == lost_set;
+    const bool lost_second = lost_valid && second_read && ((entry.word2 >> 3) & kSetMask) == lost_set;
+    if (lost_first || lost_second) {
+      if (exempt(idx)) {
+        lost_exempted_++;
+      } else {
+        if (!new_mark[idx] && !entry.mark && !freed[idx]) lost_only_marks_++;
+        new_mark[idx] = true;
+        lost_marks_++;
+        if (lost_second && !lost_first) lost_second_marks_++;
+      }
     }
     const bool viol_first  = entry.word == viol_word && (entry.bytes & viol_mask);
     const bool viol_second = (entry.word == viol_word2 && (entry.bytes & viol_mask2)) ||
@@ -981,7 +1011,7 @@ int Bench::Run() {
       "lq_test: %llu cycles, %llu commits, %llu flushes, %llu replays (%llu from fills), "
       "%llu marks, %llu exempt, %llu denied by a full SQ, %llu squash cycles, %llu full cycles, "
       "%llu tail flushes, %llu halves held, %llu second-half replays, %llu split results, "
-      "%llu second-half marks\n",
+      "%llu second-half marks, %llu lost-set marks (%llu new, %llu by the second half, %llu exempt)\n",
       static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(commits_),
       static_cast<unsigned long long>(flushes_), static_cast<unsigned long long>(replays_),
       static_cast<unsigned long long>(fill_replays_), static_cast<unsigned long long>(marks_),
@@ -990,13 +1020,17 @@ int Bench::Run() {
       static_cast<unsigned long long>(full_cycles_),
       static_cast<unsigned long long>(full_tail_flushes_), static_cast<unsigned long long>(halves_),
       static_cast<unsigned long long>(second_replays_), static_cast<unsigned long long>(split_done_),
-      static_cast<unsigned long long>(second_marks_));
+      static_cast<unsigned long long>(second_marks_), static_cast<unsigned long long>(lost_marks_),
+      static_cast<unsigned long long>(lost_only_marks_),
+      static_cast<unsigned long long>(lost_second_marks_),
+      static_cast<unsigned long long>(lost_exempted_));
 
   // A run that never reaches these cases has checked little
   if (commits_ < 1000 || flushes_ < 50 || replays_ < 1000 || fill_replays_ < 50 || marks_ < 50 ||
       exempted_ < 10 || squashes_ < 50 || full_cycles_ < 100 ||
       full_tail_flushes_ < 5 || lap_denials_ < 5 || halves_ < 100 || second_replays_ < 100 ||
-      split_done_ < 50 || second_marks_ < 10) {
+      split_done_ < 50 || second_marks_ < 10 || lost_marks_ < 50 || lost_only_marks_ < 20 ||
+      lost_second_marks_ < 5 || lost_exempted_ < 5) {
     Fail("too little activity");
     return 1;
   }
