@@ -379,6 +379,19 @@ int Env::array_state(uint64_t line) const {
   return found == array_.end() ? kStateI : found->second.state;
 }
 
+// A shared way invalidated for an uncorrectable tag leaves no Put and no
+// line event, so the MSHR file and the home are not told
+bool Env::lose_way(uint64_t line) {
+  auto found = array_.find(line);
+  if (found == array_.end() || found->second.state != kStateS) return false;
+  if (hold_valid_ && hold_line_ == line) return false;
+  for (const PipeOp& op : pipe_)
+    if (op.line == line || (op.evict && op.victim == line)) return false;
+  array_.erase(found);
+  trace("way of line %llx lost to a tag error", static_cast<unsigned long long>(line));
+  return true;
+}
+
 bool Env::in_wb(uint64_t line) const {
   for (const WbEntry& entry : wb_) {
     if (entry.state == WbState::kFree || entry.state == WbState::kReserved) continue;
@@ -890,7 +903,7 @@ void Env::home_grant(uint64_t line, DirLine& dir, const HomeGet& get) {
       message.grant = kStateS;
       dir.sharers |= 1u;
     }
-  } else if (get.msg == kUpgrade && (dir.sharers & 1u) && dir.owner < 0) {
+  } else if (get.msg == kUpgrade && (dir.sharers & 1u) && dir.owner < 0 && !upgrade_data) {
     message.msg = kUpgradeAck;
     message.grant = kStateM;
     dir.sharers = 0;

@@ -362,6 +362,10 @@ class Env {
   bool stall_get_credits = false;
   bool request_at_victim = false;
 
+  // The home serves an Upgrade from a recorded sharer as a GetM with Data,
+  // as it must for a block that may have lost the line to a tag error
+  bool upgrade_data = false;
+
   // Directed stimulus
   uint64_t line_of(int set, int tag) const;
   void push_store(uint64_t line);
@@ -375,6 +379,7 @@ class Env {
   bool quiet() const;
   int pending_snoops() const;
   uint64_t upgrade_lost() const { return stats_.sm_a_lost; }
+  bool lose_way(uint64_t line);
   uint64_t first_snoop_delay() const { return first_snoop_delay_; }
   bool home_saw_get(uint64_t line) const;
   bool grant_delivered(uint64_t line) const;

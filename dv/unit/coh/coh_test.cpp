@@ -223,6 +223,33 @@ bool test_upgrade_inv(Env& env) {
   return env.drain_out(5000);
 }
 
+// Shared way lost to a tag error while its Upgrade is outstanding. The home
+// answers with Data, which must be installed with the store performed in M.
+bool test_upgrade_tag_lost(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  env.upgrade_data = true;
+  for (int round = 0; round < 8; round++) {
+    uint64_t line = env.line_of(round % 3, round);
+    if (!fetch_line(env, line, true)) return false;
+    if (!expect(env, env.array_state(line) == coh::kStateS, "line not shared before the Upgrade")) return false;
+    uint64_t installs = env.stats().installs;
+    uint64_t upgrade_installs = env.stats().upgrade_installs;
+    env.push_store(line);
+    if (!run_until(env, [&] { return env.has_mshr(line); }, 500, "Upgrade accepted")) return false;
+    env.run(round % 4);
+    if (!expect(env, !env.grant_delivered(line), "grant delivered before the way was lost")) return false;
+    if (!expect(env, env.lose_way(line), "shared way not lost")) return false;
+    if (!run_until(env, [&] { return env.sb_empty() && !env.has_mshr(line); }, 5000, "store after the lost way"))
+      return false;
+    if (!expect(env, env.stats().installs == installs + 1, "Upgrade not installed exactly once")) return false;
+    if (!expect(env, env.stats().upgrade_installs == upgrade_installs, "Data answer installed as an UpgradeAck"))
+      return false;
+    if (!expect(env, env.array_state(line) == coh::kStateM, "store not performed in M")) return false;
+  }
+  return env.drain_out(5000);
+}
+
 // Ownership requests for a victim in its U2 cycle and the cycle after
 bool test_victim_request(Env& env) {
   env.reset(6);
@@ -478,6 +505,14 @@ std::vector<Test> tests() {
                    [](Env& env, const Config&) { return test_get_after_put(env); }, nullptr});
   table.push_back({"upgrade_inv", [] { return quiet_config("upgrade_inv"); },
                    [](Env& env, const Config&) { return test_upgrade_inv(env); }, nullptr});
+  table.push_back({"upgrade_tag_lost",
+                   [] {
+                     Config config = quiet_config("upgrade_tag_lost");
+                     config.get_lat_min = 20;
+                     config.get_lat_max = 40;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_upgrade_tag_lost(env); }, nullptr});
   table.push_back({"victim_request",
                    [] {
                      Config config;
