@@ -298,20 +298,35 @@ module lgh_lq
   // Writeback decode
   // --------------------------------------------------------------------------
 
-  logic [LP_N-1:0]             wb_live;
-  logic [LP_N-1:0]             wb_woken;
-  logic [LP_N-1:0]             wb_fill;
-  logic [LP_N-1:0]             wb_walk;
-  logic [LQ_N-1:0]             wb_write;
-  logic [LQ_N-1:0][PIPE_W-1:0] wb_pipe;
+  logic      [LP_N-1:0]             wb_live;
+  logic      [LP_N-1:0]             wb_woken;
+  logic      [LP_N-1:0]             wb_fill;
+  logic      [LP_N-1:0]             wb_walk;
+  logic      [LQ_N-1:0][  LP_N-1:0] wb_hit;
+  logic      [LQ_N-1:0]             wb_write;
+  logic      [LQ_N-1:0][PIPE_W-1:0] wb_pipe;
+  lp_lq_wb_t [LQ_N-1:0]             wb_entry;
+
+  // Each entry matches the writebacks against its own state, which keeps the
+  // free vector and wide index muxes off the path from LW to the entries.
+  always_comb begin
+    wb_live = '0;
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      wb_pipe[entry] = '0;
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        wb_hit[entry][pipe] = lp_lq_wb_lw_i[pipe].valid &&
+            lp_lq_wb_lw_i[pipe].lq.idx == idx_t'(entry) && valid_q[entry] &&
+            wrap_q[entry] == lp_lq_wb_lw_i[pipe].lq.wrap;
+        if (wb_hit[entry][pipe]) wb_pipe[entry] = PIPE_W'(pipe);
+        if (wb_hit[entry][pipe] && !free[entry]) wb_live[pipe] = 1'b1;
+      end
+      wb_write[entry] = |wb_hit[entry] && !free[entry];
+      wb_entry[entry] = lp_lq_wb_lw_i[wb_pipe[entry]];
+    end
+  end
 
   always_comb begin
-    wb_write = '0;
-    wb_pipe  = '0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      wb_live[pipe] = lp_lq_wb_lw_i[pipe].valid && valid_q[lp_lq_wb_lw_i[pipe].lq.idx] &&
-          wrap_q[lp_lq_wb_lw_i[pipe].lq.idx] == lp_lq_wb_lw_i[pipe].lq.wrap &&
-          !free[lp_lq_wb_lw_i[pipe].lq.idx];
       wb_woken[pipe] = wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, events) ||
           wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, recent_q[0]) ||
           wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, recent_q[1]);
@@ -319,10 +334,6 @@ module lgh_lq
                                events.fill_mshr);
       wb_walk[pipe] = walk_match(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag,
                                  events.walk, events.walk_slot);
-      if (wb_live[pipe]) begin
-        wb_write[lp_lq_wb_lw_i[pipe].lq.idx] = 1'b1;
-        wb_pipe[lp_lq_wb_lw_i[pipe].lq.idx]  = PIPE_W'(pipe);
-      end
     end
   end
 
@@ -335,8 +346,8 @@ module lgh_lq
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
       fill_release[entry] = wb_write[entry] && fill_q[entry] &&
-          (lp_lq_wb_lw_i[wb_pipe[entry]].outcome != LDO_PARK ||
-           lp_lq_wb_lw_i[wb_pipe[entry]].half_done);
+          (wb_entry[entry].outcome != LDO_PARK ||
+           wb_entry[entry].half_done);
     end
   end
 
@@ -344,30 +355,53 @@ module lgh_lq
   // Split loads
   // --------------------------------------------------------------------------
 
-  logic  [LQ_N-1:0] split_half;
-  xlen_t [LQ_N-1:0] split_held;
-  logic  [LQ_N-1:0] split_inv;
-  logic  [LQ_N-1:0] split_viol;
+  logic       [LQ_N-1:0] split_half;
+  xlen_t      [LQ_N-1:0] split_held;
+  logic       [LQ_N-1:0] split_inv;
+  logic       [LQ_N-1:0] split_viol;
 
-  lgh_lq_split #(
-      .PIPE_W(PIPE_W)
-  ) u_split (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .lq_split_alloc_i   (alloc),
-      .lq_split_wb_write_i(wb_write),
-      .lq_split_wb_pipe_i (wb_pipe),
-      .lp_split_wb_lw_i   (lp_lq_wb_lw_i),
-      .lq_split_word_i    (word_q),
-      .lq_split_bytes_i   (bytes_q),
-      .lq_split_fill_i    (fill_q),
-      .up_split_inv_u4_i  (up_lq_inv_u4_i),
-      .up_split_lost_u4_i (up_lq_lost_u4_i),
-      .sp_split_viol_sm_i (sp_lq_viol_sm_i),
-      .split_lq_half_o    (split_half),
-      .split_lq_held_o    (split_held),
-      .split_lq_inv_o     (split_inv),
-      .split_lq_viol_o    (split_viol)
+  logic       [LQ_N-1:0] wb_half;
+  logic       [LQ_N-1:0] wb_second;
+  logic       [LQ_N-1:0] wb_done;
+  logic       [LQ_N-1:0] wb_pa_valid;
+  word_addr_t [LQ_N-1:0] wb_word;
+  byte_mask_t [LQ_N-1:0] wb_bytes;
+  xlen_t      [LQ_N-1:0] wb_held;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      wb_half[entry]     = wb_entry[entry].half_done;
+      wb_second[entry]   = wb_entry[entry].second;
+      wb_done[entry]     = wb_entry[entry].outcome == LDO_DONE;
+      wb_pa_valid[entry] = wb_entry[entry].pa_valid;
+      wb_word[entry]     = wb_entry[entry].pa[PA_W-1:WORD_OFF_W];
+      wb_bytes[entry]    = wb_entry[entry].pass_mask;
+      wb_held[entry]     = wb_entry[entry].held_data;
+    end
+  end
+
+  lgh_lq_split u_split (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .lq_split_alloc_i      (alloc),
+      .lq_split_wb_write_i   (wb_write),
+      .lq_split_wb_half_i    (wb_half),
+      .lq_split_wb_second_i  (wb_second),
+      .lq_split_wb_done_i    (wb_done),
+      .lq_split_wb_pa_valid_i(wb_pa_valid),
+      .lq_split_wb_word_i    (wb_word),
+      .lq_split_wb_bytes_i   (wb_bytes),
+      .lq_split_wb_held_i    (wb_held),
+      .lq_split_word_i       (word_q),
+      .lq_split_bytes_i      (bytes_q),
+      .lq_split_fill_i       (fill_q),
+      .up_split_inv_u4_i     (up_lq_inv_u4_i),
+      .up_split_lost_u4_i    (up_lq_lost_u4_i),
+      .sp_split_viol_sm_i    (sp_lq_viol_sm_i),
+      .split_lq_half_o       (split_half),
+      .split_lq_held_o       (split_held),
+      .split_lq_inv_o        (split_inv),
+      .split_lq_viol_o       (split_viol)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,6 +422,7 @@ module lgh_lq
   idx_t [LP_N-1:0]            pick_start;
   logic [LP_N-1:0][SUB_W-1:0] pick_low;
   logic [LP_N-1:0][SUB_W-1:0] pick_high;
+  logic [LP_N-1:0][SUB_W-1:0] pick_sub;
   logic [LP_N-1:0]            pick_found;
   idx_t [LP_N-1:0]            pick_idx;
   idx_t [LP_N-1:0]            pick_offset;
@@ -410,8 +445,8 @@ module lgh_lq
         if (pick_upper[pipe][sub]) pick_high[pipe] = SUB_W'(sub);
       end
       pick_found[pipe] = |pick_request[pipe];
-      pick_idx[pipe]   = |pick_upper[pipe] ? idx_t'({pick_high[pipe], PIPE_W'(pipe)})
-                                           : idx_t'({pick_low[pipe], PIPE_W'(pipe)});
+      pick_sub[pipe] = |pick_upper[pipe] ? pick_high[pipe] : pick_low[pipe];
+      pick_idx[pipe] = idx_t'({pick_sub[pipe], PIPE_W'(pipe)});
       pick_offset[pipe] = pick_idx[pipe] - head_q[LQ_IDX_W-1:0];
       pick_free[pipe] = {1'b0, pick_offset[pipe]} < PTR_W'(core_lq_commit_i.ld_count) ||
           (core_lq_flush_valid_i && {1'b0, pick_offset[pipe]} >= flush_offset);
@@ -428,24 +463,34 @@ module lgh_lq
     end
   end
 
+  // Replay read, each pipe muxing only the entries it serves
+  lq_replay_t [LP_N-1:0][SUB_N-1:0] replay_entry;
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      for (int sub = 0; sub < SUB_N; sub++) begin
+        replay_entry[pipe][sub].valid = 1'b1;
+        replay_entry[pipe][sub].lq = lq_pos_t'({wrap_q[sub*LP_N+pipe], idx_t'(sub * LP_N + pipe)});
+        replay_entry[pipe][sub].sq_older = sq_older_q[sub*LP_N+pipe];
+        replay_entry[pipe][sub].va = va_q[sub*LP_N+pipe];
+        replay_entry[pipe][sub].size = size_q[sub*LP_N+pipe];
+        replay_entry[pipe][sub].sign = sign_q[sub*LP_N+pipe];
+        replay_entry[pipe][sub].xlat = xlat_q[sub*LP_N+pipe];
+        replay_entry[pipe][sub].fill = fill_q[sub*LP_N+pipe];
+        replay_entry[pipe][sub].mshr = mshr_q[sub*LP_N+pipe];
+        replay_entry[pipe][sub].second = split_half[sub*LP_N+pipe];
+        replay_entry[pipe][sub].held_data = split_held[sub*LP_N+pipe];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_q <= '0;
     end else begin
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        replay_q[pipe].valid <= lq_lp_replay_soon_o[pipe];
-        if (lq_lp_replay_soon_o[pipe]) begin
-          replay_q[pipe].lq        <= lq_pos_t'({wrap_q[pick_idx[pipe]], pick_idx[pipe]});
-          replay_q[pipe].sq_older  <= sq_older_q[pick_idx[pipe]];
-          replay_q[pipe].va        <= va_q[pick_idx[pipe]];
-          replay_q[pipe].size      <= size_q[pick_idx[pipe]];
-          replay_q[pipe].sign      <= sign_q[pick_idx[pipe]];
-          replay_q[pipe].xlat      <= xlat_q[pick_idx[pipe]];
-          replay_q[pipe].fill      <= fill_q[pick_idx[pipe]];
-          replay_q[pipe].mshr      <= mshr_q[pick_idx[pipe]];
-          replay_q[pipe].second    <= split_half[pick_idx[pipe]];
-          replay_q[pipe].held_data <= split_held[pick_idx[pipe]];
-        end
+        if (lq_lp_replay_soon_o[pipe]) replay_q[pipe] <= replay_entry[pipe][pick_sub[pipe]];
+        else replay_q[pipe].valid <= 1'b0;
       end
     end
   end
@@ -484,7 +529,7 @@ module lgh_lq
           fill_q[entry]   <= 1'b0;
         end else if (wb_write[entry]) begin
           flight_q[entry] <= 1'b0;
-          case (lp_lq_wb_lw_i[wb_pipe[entry]].outcome)
+          case (wb_entry[entry].outcome)
             LDO_DONE: begin
               exec_q[entry]  <= 1'b1;
               wait_q[entry]  <= 1'b0;
@@ -492,9 +537,9 @@ module lgh_lq
             end
             LDO_PARK: begin
               exec_q[entry] <= fill_q[entry] || wb_fill[wb_pipe[entry]] || split_half[entry] ||
-                  lp_lq_wb_lw_i[wb_pipe[entry]].half_done;
+                  wb_entry[entry].half_done;
               fill_q[entry] <= (fill_q[entry] || wb_fill[wb_pipe[entry]]) &&
-                  !lp_lq_wb_lw_i[wb_pipe[entry]].half_done;
+                  !wb_entry[entry].half_done;
               wait_q[entry] <= !wb_woken[wb_pipe[entry]];
               woken_q[entry] <= wb_woken[wb_pipe[entry]];
             end
@@ -538,20 +583,19 @@ module lgh_lq
       end
 
       if (wb_write[entry]) begin
-        if (lp_lq_wb_lw_i[wb_pipe[entry]].pa_valid && !lp_lq_wb_lw_i[wb_pipe[entry]].second) begin
-          word_q[entry]  <= lp_lq_wb_lw_i[wb_pipe[entry]].pa[PA_W-1:WORD_OFF_W];
-          bytes_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].pass_mask;
+        if (wb_entry[entry].pa_valid && !wb_entry[entry].second) begin
+          word_q[entry]  <= wb_entry[entry].pa[PA_W-1:WORD_OFF_W];
+          bytes_q[entry] <= wb_entry[entry].pass_mask;
         end
       end
 
-      if (wb_write[entry] && lp_lq_wb_lw_i[wb_pipe[entry]].outcome == LDO_PARK) begin
-        wake_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].wake;
-        tag_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].wake_tag;
-        va_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].va;
-        size_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].size;
-        sign_q[entry] <= lp_lq_wb_lw_i[wb_pipe[entry]].sign;
-        xlat_q[entry] <= wb_walk[wb_pipe[entry]] ? tlb_lq_wake_i.xlat
-                                                  : lp_lq_wb_lw_i[wb_pipe[entry]].xlat;
+      if (wb_write[entry] && wb_entry[entry].outcome == LDO_PARK) begin
+        wake_q[entry] <= wb_entry[entry].wake;
+        tag_q[entry]  <= wb_entry[entry].wake_tag;
+        va_q[entry]   <= wb_entry[entry].va;
+        size_q[entry] <= wb_entry[entry].size;
+        sign_q[entry] <= wb_entry[entry].sign;
+        xlat_q[entry] <= wb_walk[wb_pipe[entry]] ? tlb_lq_wake_i.xlat : wb_entry[entry].xlat;
         if (wb_fill[wb_pipe[entry]]) mshr_q[entry] <= up_lq_installed_u4_i.mshr;
       end else begin
         if (event_walk[entry]) xlat_q[entry] <= tlb_lq_wake_i.xlat;
@@ -599,9 +643,9 @@ module lgh_lq
            split_viol[entry]);
 
       wb_mark[entry] = wb_write[entry] &&
-          lp_lq_wb_lw_i[wb_pipe[entry]].outcome == LDO_DONE &&
-          (lp_lq_wb_lw_i[wb_pipe[entry]].viol_hit ||
-           (lp_lq_wb_lw_i[wb_pipe[entry]].inv_hit && !exempt[entry]));
+          wb_entry[entry].outcome == LDO_DONE &&
+          (wb_entry[entry].viol_hit ||
+           (wb_entry[entry].inv_hit && !exempt[entry]));
     end
   end
 

@@ -5,20 +5,23 @@
 
 module lgh_lq_split
   import lgh_pkg::*;
-#(
-    parameter int unsigned PIPE_W = 1
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
-    // Entry writes from the load queue
-    input logic       [LQ_N-1:0]             lq_split_alloc_i,
-    input logic       [LQ_N-1:0]             lq_split_wb_write_i,
-    input logic       [LQ_N-1:0][PIPE_W-1:0] lq_split_wb_pipe_i,
-    input lp_lq_wb_t  [LP_N-1:0]             lp_split_wb_lw_i,
-    input word_addr_t [LQ_N-1:0]             lq_split_word_i,
-    input byte_mask_t [LQ_N-1:0]             lq_split_bytes_i,
-    input logic       [LQ_N-1:0]             lq_split_fill_i,
+    // Entry writes from the load queue, each entry's writeback already selected
+    input logic       [LQ_N-1:0] lq_split_alloc_i,
+    input logic       [LQ_N-1:0] lq_split_wb_write_i,
+    input logic       [LQ_N-1:0] lq_split_wb_half_i,
+    input logic       [LQ_N-1:0] lq_split_wb_second_i,
+    input logic       [LQ_N-1:0] lq_split_wb_done_i,
+    input logic       [LQ_N-1:0] lq_split_wb_pa_valid_i,
+    input word_addr_t [LQ_N-1:0] lq_split_wb_word_i,
+    input byte_mask_t [LQ_N-1:0] lq_split_wb_bytes_i,
+    input xlen_t      [LQ_N-1:0] lq_split_wb_held_i,
+    input word_addr_t [LQ_N-1:0] lq_split_word_i,
+    input byte_mask_t [LQ_N-1:0] lq_split_bytes_i,
+    input logic       [LQ_N-1:0] lq_split_fill_i,
 
     // Squash sources
     input line_event_t up_split_inv_u4_i,
@@ -58,13 +61,11 @@ module lgh_lq_split
           second_seen_q[entry] <= 1'b0;
           second_done_q[entry] <= 1'b0;
         end else if (lq_split_wb_write_i[entry]) begin
-          if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].half_done) half_q[entry] <= 1'b1;
-          if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].second &&
-              lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pa_valid) begin
+          if (lq_split_wb_half_i[entry]) half_q[entry] <= 1'b1;
+          if (lq_split_wb_second_i[entry] && lq_split_wb_pa_valid_i[entry]) begin
             second_seen_q[entry] <= 1'b1;
           end
-          if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].second &&
-              lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].outcome == LDO_DONE) begin
+          if (lq_split_wb_second_i[entry] && lq_split_wb_done_i[entry]) begin
             second_done_q[entry] <= 1'b1;
           end
         end
@@ -75,13 +76,10 @@ module lgh_lq_split
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < LQ_N; entry++) begin
       if (lq_split_wb_write_i[entry]) begin
-        if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].half_done) begin
-          held_q[entry] <= lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].held_data;
-        end
-        if (lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].second &&
-            lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pa_valid) begin
-          second_word_q[entry] <= lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pa[PA_W-1:WORD_OFF_W];
-          second_bytes_q[entry] <= lp_split_wb_lw_i[lq_split_wb_pipe_i[entry]].pass_mask;
+        if (lq_split_wb_half_i[entry]) held_q[entry] <= lq_split_wb_held_i[entry];
+        if (lq_split_wb_second_i[entry] && lq_split_wb_pa_valid_i[entry]) begin
+          second_word_q[entry]  <= lq_split_wb_word_i[entry];
+          second_bytes_q[entry] <= lq_split_wb_bytes_i[entry];
         end
       end
     end
