@@ -142,19 +142,22 @@ module lgh_mshr
   // Allocation
   // --------------------------------------------------------------------------
 
-  logic      [LP_N-1:0] lp_alloc;
-  logic      [LP_N-1:0] lp_merge;
-  mshr_idx_t [LP_N-1:0] lp_index;
-  logic                 amo_alloc;
-  logic                 amo_takeover;
-  mshr_idx_t            amo_index;
-  logic                 sb_alloc;
-  logic                 sb_takeover;
-  mshr_idx_t            sb_index;
-  logic                 pf_alloc;
-  mshr_idx_t            pf_index;
-  logic                 install_u1_valid_q;
-  set_idx_t             install_u1_set_q;
+  logic       [LP_N-1:0] lp_alloc;
+  logic       [LP_N-1:0] lp_merge;
+  mshr_idx_t  [LP_N-1:0] lp_index;
+  entry_vec_t [LP_N-1:0] lp_pick;
+  logic                  amo_alloc;
+  logic                  amo_takeover;
+  entry_vec_t            amo_pick;
+  logic                  sb_alloc;
+  logic                  sb_takeover;
+  entry_vec_t            sb_pick;
+  logic                  pf_alloc;
+  entry_vec_t            pf_pick;
+  entry_vec_t            amo_hits;
+  entry_vec_t            sb_hits;
+  logic                  install_u1_valid_q;
+  set_idx_t              install_u1_set_q;
 
   lgh_mshr_alloc u_alloc (
       .entry_busy_i         (busy),
@@ -183,14 +186,17 @@ module lgh_mshr
       .lp_alloc_o           (lp_alloc),
       .lp_merge_o           (lp_merge),
       .lp_index_o           (lp_index),
+      .lp_pick_o            (lp_pick),
       .amo_alloc_o          (amo_alloc),
       .amo_takeover_o       (amo_takeover),
-      .amo_index_o          (amo_index),
+      .amo_pick_o           (amo_pick),
       .sb_alloc_o           (sb_alloc),
       .sb_takeover_o        (sb_takeover),
-      .sb_index_o           (sb_index),
+      .sb_pick_o            (sb_pick),
       .pf_alloc_o           (pf_alloc),
-      .pf_index_o           (pf_index)
+      .pf_pick_o            (pf_pick),
+      .amo_hits_o           (amo_hits),
+      .sb_hits_o            (sb_hits)
   );
 
   // Per-entry view of the requests of this cycle
@@ -200,6 +206,7 @@ module lgh_mshr
   entry_vec_t                           alloc_sb;
   entry_vec_t                           alloc_pf;
   entry_vec_t                           alloc_read;
+  entry_vec_t                           joined;
   entry_vec_t                           demanded;
   entry_vec_t                           take_amo;
   entry_vec_t                           take_sb;
@@ -213,26 +220,28 @@ module lgh_mshr
       alloc_load[entry]    = 1'b0;
       alloc_line[entry]    = '0;
       alloc_upgrade[entry] = 1'b0;
+      joined[entry]        = 1'b0;
       join_mask[entry]     = '0;
       join_count[entry]    = '0;
 
       for (int pipe = LP_N - 1; pipe >= 0; pipe--) begin
-        if (lp_index[pipe] == mshr_idx_t'(entry)) begin
+        if (lp_pick[pipe][entry]) begin
           if (lp_alloc[pipe]) begin
             alloc_load[entry] = 1'b1;
             alloc_line[entry] = lp_mshr_req_lw_i[pipe].line;
           end
           if (lp_alloc[pipe] || lp_merge[pipe]) begin
+            joined[entry] = 1'b1;
             join_mask[entry][lp_mshr_req_lw_i[pipe].lq.idx] = 1'b1;
           end
           if (lp_merge[pipe]) join_count[entry] = join_count[entry] + 1'b1;
         end
       end
 
-      alloc_amo[entry] = amo_alloc && (amo_index == mshr_idx_t'(entry));
-      alloc_sb[entry]  = sb_alloc && (sb_index == mshr_idx_t'(entry));
-      take_amo[entry]  = amo_takeover && (amo_index == mshr_idx_t'(entry));
-      take_sb[entry]   = sb_takeover && (sb_index == mshr_idx_t'(entry));
+      alloc_amo[entry] = amo_alloc && amo_pick[entry];
+      alloc_sb[entry]  = sb_alloc && sb_pick[entry];
+      take_amo[entry]  = amo_takeover && amo_pick[entry];
+      take_sb[entry]   = sb_takeover && sb_pick[entry];
       if (alloc_amo[entry]) begin
         alloc_line[entry]    = amo_mshr_req_i.line;
         alloc_upgrade[entry] = amo_mshr_req_i.upgrade;
@@ -242,7 +251,7 @@ module lgh_mshr
         alloc_upgrade[entry] = sb_mshr_req_i.upgrade;
       end
 
-      alloc_pf[entry] = pf_alloc && (pf_index == mshr_idx_t'(entry));
+      alloc_pf[entry] = pf_alloc && pf_pick[entry];
       if (alloc_pf[entry]) begin
         alloc_line[entry]    = up_mshr_pf_req_u2_i.line;
         alloc_upgrade[entry] = up_mshr_pf_req_u2_i.msg == REQ_UPGRADE;
@@ -252,9 +261,9 @@ module lgh_mshr
           (alloc_pf[entry] && (up_mshr_pf_req_u2_i.msg == REQ_GETS));
 
       // An SB head or atomic that asks for the line makes its Get a demand
-      demanded[entry] = (|join_mask[entry]) || (busy[entry] &&
-          ((sb_mshr_req_valid_i && sb_mshr_req_i.head && (sb_mshr_req_i.line == line_q[entry])) ||
-           (amo_mshr_req_valid_i && amo_mshr_req_i.head && (amo_mshr_req_i.line == line_q[entry]))));
+      demanded[entry] = joined[entry] ||
+          (sb_mshr_req_valid_i && sb_mshr_req_i.head && sb_hits[entry]) ||
+          (amo_mshr_req_valid_i && amo_mshr_req_i.head && amo_hits[entry]);
       alloc[entry] = alloc_load[entry] || alloc_amo[entry] || alloc_sb[entry] || alloc_pf[entry];
     end
   end

@@ -33,18 +33,23 @@ module lgh_mshr_alloc
     input  pf_mshr_req_t            up_mshr_pf_req_u2_i,
     output logic                    mshr_up_pf_ready_o,
 
-    // Entry updates
-    output logic      [LP_N-1:0] lp_alloc_o,
-    output logic      [LP_N-1:0] lp_merge_o,
-    output mshr_idx_t [LP_N-1:0] lp_index_o,
-    output logic                 amo_alloc_o,
-    output logic                 amo_takeover_o,
-    output mshr_idx_t            amo_index_o,
-    output logic                 sb_alloc_o,
-    output logic                 sb_takeover_o,
-    output mshr_idx_t            sb_index_o,
-    output logic                 pf_alloc_o,
-    output mshr_idx_t            pf_index_o
+    // Entry updates, each entry named by index and one-hot
+    output logic      [  LP_N-1:0]             lp_alloc_o,
+    output logic      [  LP_N-1:0]             lp_merge_o,
+    output mshr_idx_t [  LP_N-1:0]             lp_index_o,
+    output logic      [  LP_N-1:0][MSHR_N-1:0] lp_pick_o,
+    output logic                               amo_alloc_o,
+    output logic                               amo_takeover_o,
+    output logic      [MSHR_N-1:0]             amo_pick_o,
+    output logic                               sb_alloc_o,
+    output logic                               sb_takeover_o,
+    output logic      [MSHR_N-1:0]             sb_pick_o,
+    output logic                               pf_alloc_o,
+    output logic      [MSHR_N-1:0]             pf_pick_o,
+
+    // Entries matching the atomic and SB lines
+    output logic [MSHR_N-1:0] amo_hits_o,
+    output logic [MSHR_N-1:0] sb_hits_o
 );
 
   localparam int unsigned COUNT_W = MSHR_IDX_W + 2;
@@ -169,7 +174,7 @@ module lgh_mshr_alloc
     lp_merge_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && lp_found[0] &&
         (|(lp_hits[0] & entry_merge_open_i & entry_merge_room_i));
     lp_alloc_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && !lp_found[0] && free_two;
-    lp_index_o[0] = lp_found[0] ? encode(lp_hits[0]) : encode(free_first);
+    lp_pick_o[0] = lp_found[0] ? lp_hits[0] : free_first;
   end
 
   // Pipe 1 merges into what pipe 0 allocated for the same line
@@ -178,10 +183,10 @@ module lgh_mshr_alloc
     lp1_joins_lp0 = lp_same_line && lp_alloc_o[0];
     lp_merge_o[1] = 1'b0;
     lp_alloc_o[1] = 1'b0;
-    lp_index_o[1] = encode(free_first);
+    lp_pick_o[1] = free_first;
     if (lp_mshr_req_lw_i[1].valid && !lp_wb[1]) begin
       if (lp_found[1]) begin
-        lp_index_o[1] = encode(lp_hits[1]);
+        lp_pick_o[1] = lp_hits[1];
         if (lp_same_line && lp_merge_o[0]) begin
           lp_merge_o[1] = |(lp_hits[1] & entry_merge_open_i & entry_merge_pair_i);
         end else begin
@@ -191,9 +196,13 @@ module lgh_mshr_alloc
         lp_merge_o[1] = 1'b1;
       end else if (!lp_same_line) begin
         lp_alloc_o[1] = lp_alloc_o[0] ? free_three : free_two;
-        lp_index_o[1] = lp_alloc_o[0] ? encode(free_last) : encode(free_first);
+        lp_pick_o[1]  = lp_alloc_o[0] ? free_last : free_first;
       end
     end
+  end
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) lp_index_o[pipe] = encode(lp_pick_o[pipe]);
   end
 
   // A capacity refusal sets full. A refusal for a busy line does not.
@@ -268,7 +277,7 @@ module lgh_mshr_alloc
         (|(amo_hits & entry_takeover_open_i));
     amo_alloc_o = amo_mshr_req_valid_i && !amo_wb && !amo_found && !amo_lp_line && !amo_u1_set &&
         amo_room && (amo_load < COUNT_W'(BARRED_LIMIT));
-    amo_index_o = amo_found ? encode(amo_hits) : encode(store_pick);
+    amo_pick_o = amo_found ? amo_hits : store_pick;
     mshr_amo_req_ready_o = amo_alloc_o || amo_takeover_o;
   end
 
@@ -292,9 +301,12 @@ module lgh_mshr_alloc
         sb_mshr_req_i.head && (|(sb_hits & entry_takeover_open_i));
     sb_alloc_o = sb_mshr_req_valid_i && !amo_mshr_req_valid_i && !sb_wb && !sb_found &&
         !sb_lp_line && !sb_u1_set && sb_room && (sb_load < COUNT_W'(BARRED_LIMIT));
-    sb_index_o = sb_found ? encode(sb_hits) : encode(store_pick);
+    sb_pick_o = sb_found ? sb_hits : store_pick;
     mshr_sb_req_ready_o = sb_alloc_o || sb_takeover_o;
   end
+
+  assign amo_hits_o = amo_hits;
+  assign sb_hits_o  = sb_hits;
 
   // --------------------------------------------------------------------------
   // Prefetches and probes
@@ -333,7 +345,7 @@ module lgh_mshr_alloc
     pf_alloc_o = up_mshr_pf_req_u2_i.valid && up_mshr_pf_req_u2_i.ask &&
         !amo_mshr_req_valid_i && !sb_mshr_req_valid_i && !pf_wb && !(|pf_hits) &&
         !pf_lp_line && !pf_u1_set && free_four && pf_way_room;
-    pf_index_o = encode(store_pick);
+    pf_pick_o = store_pick;
     mshr_up_pf_ready_o = pf_alloc_o;
   end
 
