@@ -159,6 +159,31 @@ has entered the update pipe. From the install on, the LQ treats every load
 merged on that MSHR as executed on the MSHR's line (rule 3 of the ordering
 rules), and the replay reads the fill buffer.
 
+3.5 Squash marks
+----------------
+
+The LQ keeps the PA word and byte mask of every executed load, and of the
+second half of a split load once that half has read. Each cycle it marks the
+executed, uncommitted loads that the broadcasts of that cycle hit. The
+sources are listed below.
+
+====================  =========================================================
+Source                Loads marked
+====================  =========================================================
+``up_inv_u4``         Every load with a half on the named line, except the
+                      exempt oldest load (rule 2 of the ordering rules)
+``up_lost_u4``        Every load with a half in the named set (PA bits 11 to
+                      6), except the exempt oldest load
+``sp_viol_sm``        Every load at or after ``lq_younger`` with a half that
+                      overlaps either half of the store
+LW writeback          A load written back as ``LDO_DONE`` with ``viol_hit``
+                      set, or with ``inv_hit`` set and not exempt
+====================  =========================================================
+
+A mark is held until the entry is freed. The squash request names the oldest
+marked load and is registered, so a mark made in one cycle is reported in the
+next, and a load that commits in the cycle of its mark is never reported.
+
 4. Forwarding Search
 ====================
 
@@ -284,6 +309,11 @@ state or the data of its bank) in the load's LA or LT cycle.
 The MSHR file sends Gets on ``mshr_coh_req_*``, takes response-in traffic on
 ``coh_mshr_rspi_*``, and presents a complete grant on ``mshr_up_install_*``.
 It moves an entry in SM_A to IM_D when ``up_inv_u4`` names its line.
+The MSHR file does not take ``up_lost_u4``, which names a set and no line.
+The home serves an Upgrade from a block that lost its copy to a tag error as a
+GetM, so an entry in SM_A that receives Data goes to READY when both beats are
+in and presents a data install (``upgrade`` clear). The update pipe places the
+line in a free or victim way and performs the SB head's store, as for a GetM.
 ``mshr_up_barred_o`` lists the line of every Upgrade and GetM entry from its
 allocation until its install reaches U4, because a GetM can be sent for a line
 still held in S. The victim choice skips these lines together with the SB
@@ -331,7 +361,9 @@ LQ word and byte mask     64 x 61          Compared with every U4             Se
                                            violation
 LQ replay fields          64 x 137         Two writes (one per load pipe at   Two writes, and a wake-up writes
                                            LW), walk and fill wake-up writes  many entries at once
-                                           to many entries, two replay reads
+                                           to many entries, one replay read
+                                           per pipe over the 32 entries it
+                                           serves
 SQ VA, PA, mask and data  48 x 192         Searched by both forwarding        Searched by address, and three
                                            units, head read for the SB        reads
 DTLB entries              48 x 105         Two load lookups and one store     Fully associative
