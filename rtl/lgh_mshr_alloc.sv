@@ -33,7 +33,7 @@ module lgh_mshr_alloc
     input  pf_mshr_req_t            up_mshr_pf_req_u2_i,
     output logic                    mshr_up_pf_ready_o,
 
-    // Entry updates, each entry named by index and one-hot
+    // Entry updates, as one-hot picks and load pipe indices
     output logic      [  LP_N-1:0]             lp_alloc_o,
     output logic      [  LP_N-1:0]             lp_merge_o,
     output mshr_idx_t [  LP_N-1:0]             lp_index_o,
