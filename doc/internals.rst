@@ -357,8 +357,8 @@ Writeback data            8 x 512          One whole-line write (U4), one     Tw
 Snoop answer data         4 x 512          One whole-line write (U5), one     Four rows
                                            256-bit beat read
 LQ word and byte mask     64 x 61          Compared with every U4             Searched by address
-                                           invalidation and store-pipe
-                                           violation
+                                           invalidation, lost set and
+                                           store-pipe violation
 LQ replay fields          64 x 137         Two writes (one per load pipe at   Two writes, and a wake-up writes
                                            LW), walk and fill wake-up writes  many entries at once
                                            to many entries, one replay read
