@@ -223,7 +223,7 @@ module lgh_lq
   assign unused_inputs = ^core_lq_commit_i.st_count ^ ^core_lq_flush_i.sq ^ ^sp_lq_viol_sm_i.sq ^
       ^core_lq_std_i.data ^ ^mshr_lq_retire_i ^ ^up_lq_installed_u4_i ^ ^up_lq_drain_done_u4_i.idx ^
       ^sp_lq_addr_sm_i.va ^ ^sp_lq_addr_sm_i.pa ^ ^sp_lq_addr_sm_i.size ^
-      ^sp_lq_addr_sm_i.mask ^ ^sp_lq_addr_sm_i.exc ^ ^sp_lq_addr_sm_i.walk ^
+      ^sp_lq_addr_sm_i.mask ^ ^sp_lq_addr_sm_i.exc ^ sp_lq_addr_sm_i.hold ^ ^sp_lq_addr_sm_i.walk ^
       sp_lq_addr_sm_i.split ^ sp_lq_addr_sm_i.second ^ sp_lq_addr_sm_i.second_pending ^
       ^sp_lq_addr_sm_i.second_pa ^ ^sp_lq_addr_sm_i.second_mask;
   /* verilator lint_on UNUSEDSIGNAL */

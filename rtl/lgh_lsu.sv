@@ -124,6 +124,9 @@ module lgh_lsu
   sp_sq_wr_t     sp_sq_wr_sm;
   sp_bypass_t    sp_lp_bypass_sm;
   sp_viol_t      sp_viol_sm;
+  sq_pos_t       sp_ssp_sq_st;
+  logic          ssp_sp_hold_sm;
+  logic [SQ_N-1:0] ssp_sq_wait;
 
   // Translation
   tlb_wake_t   tlb_wake;
@@ -303,6 +306,7 @@ module lgh_lsu
       .tlb_sq_wake_i          (tlb_wake),
       .sq_sp_replay_soon_o    (sq_sp_replay_soon),
       .sq_sp_replay_sa_o      (sq_sp_replay_sa),
+      .ssp_sq_wait_i          (ssp_sq_wait),
       .lp_sq_fwd_lt_i         (lp_fwd_lt),
       .lp_sq_fwd_lm_i         (lp_fwd_lm),
       .sq_lp_fwd_lm_o         (sq_lp_fwd_lm),
@@ -343,17 +347,25 @@ module lgh_lsu
         .lp_ssp_wb_lw_i       (lp_lq_wb_lw),
         .lp_ssp_idx_la_i      (lp_lq_info_idx_la),
         .ssp_lp_wait_la_o     (ssp_lp_wait_la),
+        .sp_ssp_sq_st_i       (sp_ssp_sq_st),
+        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm),
+        .ssp_sq_wait_o        (ssp_sq_wait),
         .regs_ssp_enable_i    (regs_ctrl.predictor_en),
         .regs_ssp_cfg_i       (regs_ssp_cfg),
         .ssp_regs_stat_o      (ssp_regs_stat)
     );
   end else begin : g_no_ssp
-    // Loads never wait for a prediction, and the pc field stays unused
+    // Loads and stores never wait for a prediction, and the pc field stays
+    // unused
     /* verilator lint_off UNUSEDSIGNAL */
     lq_vec_t unused_ssp;
-    assign unused_ssp = lq_ssp_viol;
+    sq_pos_t unused_ssp_st;
+    assign unused_ssp    = lq_ssp_viol;
+    assign unused_ssp_st = sp_ssp_sq_st;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ssp_lp_wait_la = '0;
+    assign ssp_sp_hold_sm = 1'b0;
+    assign ssp_sq_wait    = '0;
     assign ssp_regs_stat  = '0;
   end
 
@@ -467,6 +479,8 @@ module lgh_lsu
       .tlb_sp_result_st_i    (tlb_sp_result_st),
       .sp_tlb_miss_sm_o      (sp_tlb_miss_sm),
       .tlb_sp_miss_sm_i      (tlb_sp_miss_sm),
+      .sp_ssp_sq_st_o        (sp_ssp_sq_st),
+      .ssp_sp_hold_sm_i      (ssp_sp_hold_sm),
       .sp_sq_wr_sm_o         (sp_sq_wr_sm),
       .sp_lp_bypass_sm_o     (sp_lp_bypass_sm),
       .sp_viol_sm_o          (sp_viol_sm),

@@ -695,6 +695,7 @@ package lgh_pkg;
     byte_mask_t mask;
     exc_t       exc;
     logic       park;
+    logic       hold;  // parked for an older store of its set, with park set
     walk_idx_t  walk;
     logic       split;
     logic       second;
@@ -1066,12 +1067,13 @@ package lgh_pkg;
     ssid_t ssid;
   } ssit_entry_t;
 
-  // Row write to every SSIT copy, by the sweep or by training
+  // Row write to every SSIT copy, by the sweep or by training. Every lane
+  // written takes the same entry.
   typedef struct packed {
-    logic                              valid;
-    logic [SSIT_ROW_W-1:0]             row;
-    logic [SSIT_LANES-1:0]             lanes;
-    ssit_entry_t [SSIT_LANES-1:0]      data;
+    logic                  valid;
+    logic [SSIT_ROW_W-1:0] row;
+    logic [SSIT_LANES-1:0] lanes;
+    ssit_entry_t           entry;
   } ssit_wr_t;
 
   // Predicted store a load waits for

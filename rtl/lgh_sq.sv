@@ -36,6 +36,9 @@ module lgh_sq
     output logic       sq_sp_replay_soon_o,
     output sq_replay_t sq_sp_replay_sa_o,
 
+    // Store-set waits
+    input logic [SQ_N-1:0] ssp_sq_wait_i,
+
     // Load pipes
     input  lp_fwd_lt_t [LP_N-1:0] lp_sq_fwd_lt_i,
     input  lp_fwd_lm_t [LP_N-1:0] lp_sq_fwd_lm_i,
@@ -150,6 +153,7 @@ module lgh_sq
   logic        [      SQ_N-1:0] data_valid_q;
   xlen_t       [      SQ_N-1:0] data_q;
   logic        [      SQ_N-1:0] parked_q;
+  logic        [      SQ_N-1:0] hold_q;
   walk_idx_t   [      SQ_N-1:0] walk_q;
   logic        [      SQ_N-1:0] replay_pend_q;
   xlat_t       [      SQ_N-1:0] xlat_q;
@@ -199,8 +203,10 @@ module lgh_sq
   logic [SQ_N-1:0] store_op;
   logic [SQ_N-1:0] atomic_op;
   logic [SQ_N-1:0] order_op;
+  logic wr_walk;
   logic wr_wake_now;
 
+  assign wr_walk = sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.hold;
   assign wr_wake_now = tlb_sq_wake_i.valid && (tlb_sq_wake_i.slot == sp_sq_wr_sm_i.walk);
 
   always_comb begin
@@ -528,16 +534,18 @@ module lgh_sq
       end
     end
 
-    // Walker wait and replay
+    // Walker wait, store-set hold and replay
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         parked_q[entry]      <= 1'b0;
+        hold_q[entry]        <= 1'b0;
         replay_pend_q[entry] <= 1'b0;
         walk_q[entry]        <= '0;
         xlat_q[entry]        <= '0;
         second_q[entry]      <= 1'b0;
       end else if (alloc_en[entry] || flush_kill[entry]) begin
         parked_q[entry]      <= 1'b0;
+        hold_q[entry]        <= 1'b0;
         replay_pend_q[entry] <= 1'b0;
         xlat_q[entry]        <= '0;
         second_q[entry]      <= 1'b0;
@@ -545,16 +553,20 @@ module lgh_sq
         // A walker answer in the cycle of the park is applied at once. A
         // store whose second half is in another page replays at once to
         // translate it.
-        parked_q[entry] <= sp_sq_wr_sm_i.park && !wr_wake_now;
-        replay_pend_q[entry] <= (sp_sq_wr_sm_i.park && wr_wake_now) || sp_sq_wr_sm_i.second_pending;
+        parked_q[entry] <= wr_walk && !wr_wake_now;
+        hold_q[entry] <= sp_sq_wr_sm_i.hold;
+        replay_pend_q[entry] <= (wr_walk && wr_wake_now) || sp_sq_wr_sm_i.second_pending;
         walk_q[entry] <= sp_sq_wr_sm_i.walk;
-        xlat_q[entry] <= (sp_sq_wr_sm_i.park && wr_wake_now) ? tlb_sq_wake_i.xlat : '0;
+        xlat_q[entry] <= (wr_walk && wr_wake_now) ? tlb_sq_wake_i.xlat : '0;
         second_q[entry]      <= sp_sq_wr_sm_i.second_pending ||
             (sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.second);
       end else if (wake_hit[entry]) begin
         parked_q[entry]      <= 1'b0;
         replay_pend_q[entry] <= 1'b1;
         xlat_q[entry]        <= tlb_sq_wake_i.xlat;
+      end else if (hold_q[entry] && !ssp_sq_wait_i[entry]) begin
+        hold_q[entry]        <= 1'b0;
+        replay_pend_q[entry] <= 1'b1;
       end else if (replay_take) begin
         replay_pend_q[entry] <= 1'b0;
       end

@@ -33,6 +33,13 @@ module lgh_ssp
     input  lq_pos_t   [LP_N-1:0] lp_ssp_idx_la_i,
     output ssp_wait_t [LP_N-1:0] ssp_lp_wait_la_o,
 
+    // Store pipe and store queue. Only the index of the store in ST is read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sq_pos_t            sp_ssp_sq_st_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic               ssp_sp_hold_sm_o,
+    output logic    [SQ_N-1:0] ssp_sq_wait_o,
+
     // Registers
     input  logic      regs_ssp_enable_i,
     input  ssp_cfg_t  regs_ssp_cfg_i,
@@ -40,6 +47,7 @@ module lgh_ssp
 );
 
   typedef logic [SSIT_ROW_W-1:0] row_t;
+  typedef logic [SQ_IDX_W-1:0] sq_idx_t;
 
   typedef struct packed {
     logic        load_write;
@@ -191,7 +199,7 @@ module lgh_ssp
       ssit_wr.valid = 1'b1;
       ssit_wr.row   = train_q.load_idx[SSIT_ROW_W-1:0];
       ssit_wr.lanes = train_load_lane;
-      ssit_wr.data  = {SSIT_LANES{train_q.entry}};
+      ssit_wr.entry = train_q.entry;
       if (train_q.store_write && train_same_row) begin
         ssit_wr.lanes          = ssit_wr.lanes | train_store_lane;
         train_left.store_write = 1'b0;
@@ -201,7 +209,7 @@ module lgh_ssp
       ssit_wr.valid          = 1'b1;
       ssit_wr.row            = train_q.store_idx[SSIT_ROW_W-1:0];
       ssit_wr.lanes          = train_store_lane;
-      ssit_wr.data           = {SSIT_LANES{train_q.entry}};
+      ssit_wr.entry          = train_q.entry;
       train_left.store_write = 1'b0;
     end
   end
@@ -423,6 +431,75 @@ module lgh_ssp
           !(addr_event && wait_sq_q[lp_ssp_idx_la_i[pipe].idx].idx == sp_ssp_addr_sm_i.sq.idx);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Store waits
+  // --------------------------------------------------------------------------
+
+  // A store is predicted like a load and waits for the previous store of its
+  // set, so the stores of one set write their addresses in program order.
+  logic      [SQ_N-1:0] store_wait_valid_q;
+  sq_pos_t   [SQ_N-1:0] store_wait_sq_q;
+  logic      [SQ_N-1:0] store_wait_alloc;
+  logic      [SQ_N-1:0] store_wait_set;
+  ssp_wait_t [SQ_N-1:0] store_wait_new;
+
+  always_comb begin
+    store_wait_alloc = '0;
+    store_wait_set   = '0;
+    store_wait_new   = '0;
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      if (disp_accept[slot] && core_ssp_disp_i[slot].op != MOP_LOAD) begin
+        store_wait_alloc[sq_ssp_disp_pos_i[slot].idx] = 1'b1;
+      end
+      if (d1_update && d1_store_q[slot]) begin
+        store_wait_set[d1_sq_q[slot].idx] = 1'b1;
+        store_wait_new[d1_sq_q[slot].idx] = d1_wait[slot];
+      end
+    end
+  end
+
+  // A sweep drops every store wait along with the LFST
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_wait_valid_q <= '0;
+    end else begin
+      for (int entry = 0; entry < SQ_N; entry++) begin
+        if (store_wait_alloc[entry] || sweep_q) begin
+          store_wait_valid_q[entry] <= 1'b0;
+        end else if (store_wait_set[entry]) begin
+          store_wait_valid_q[entry] <= store_wait_new[entry].valid;
+        end else if (addr_event && store_wait_sq_q[entry].idx == sp_ssp_addr_sm_i.sq.idx) begin
+          store_wait_valid_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < SQ_N; entry++) begin
+      if (store_wait_set[entry]) store_wait_sq_q[entry] <= store_wait_new[entry].sq;
+    end
+  end
+
+  // Hold of the store in ST, registered for SM. The address written now
+  // releases the store in ST, since only one address is in SM at a time.
+  logic    hold_sm_q;
+  sq_idx_t st_idx;
+
+  assign st_idx = sp_ssp_sq_st_i.idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_sm_q <= 1'b0;
+    end else begin
+      hold_sm_q <= !sweep_q && store_wait_valid_q[st_idx] &&
+          !(addr_event && store_wait_sq_q[st_idx].idx == sp_ssp_addr_sm_i.sq.idx);
+    end
+  end
+
+  assign ssp_sp_hold_sm_o = regs_ssp_enable_i && hold_sm_q;
+  assign ssp_sq_wait_o    = regs_ssp_enable_i ? store_wait_valid_q : '0;
 
   // --------------------------------------------------------------------------
   // Counters

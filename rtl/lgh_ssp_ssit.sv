@@ -22,6 +22,23 @@ module lgh_ssp_ssit
   typedef logic [SSIT_LANE_W-1:0] lane_t;
 
   // --------------------------------------------------------------------------
+  // Write register
+  // --------------------------------------------------------------------------
+
+  // The write is registered in every copy before it reaches the macro. The
+  // sweep and training select drove all lanes of all copies directly and did
+  // not close timing.
+  ssit_wr_t wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= '0;
+    end else begin
+      wr_q <= ssp_ssit_wr_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Row RAM
   // --------------------------------------------------------------------------
 
@@ -29,13 +46,15 @@ module lgh_ssp_ssit
   lane_t                  rd_lane;
   logic  [ROW_DATA_W-1:0] rd_data;
   logic  [ROW_DATA_W-1:0] wr_mask;
+  logic  [ROW_DATA_W-1:0] wr_data;
 
   assign rd_row  = ssp_ssit_rd_idx_i[SSIT_ROW_W-1:0];
   assign rd_lane = ssp_ssit_rd_idx_i[SSIT_IDX_W-1:SSIT_ROW_W];
+  assign wr_data = {SSIT_LANES{wr_q.entry}};
 
   always_comb begin
     for (int lane = 0; lane < SSIT_LANES; lane++) begin
-      wr_mask[lane*SSIT_ENTRY_W+:SSIT_ENTRY_W] = {SSIT_ENTRY_W{ssp_ssit_wr_i.lanes[lane]}};
+      wr_mask[lane*SSIT_ENTRY_W+:SSIT_ENTRY_W] = {SSIT_ENTRY_W{wr_q.lanes[lane]}};
     end
   end
 
@@ -47,10 +66,10 @@ module lgh_ssp_ssit
       .rd_en_i  (ssp_ssit_rd_en_i),
       .rd_addr_i(rd_row),
       .rd_data_o(rd_data),
-      .wr_en_i  (ssp_ssit_wr_i.valid),
-      .wr_addr_i(ssp_ssit_wr_i.row),
+      .wr_en_i  (wr_q.valid),
+      .wr_addr_i(wr_q.row),
       .wr_mask_i(wr_mask),
-      .wr_data_i(ssp_ssit_wr_i.data)
+      .wr_data_i(wr_data)
   );
 
   // --------------------------------------------------------------------------
@@ -65,7 +84,7 @@ module lgh_ssp_ssit
   ssit_entry_t forward_q;
   logic        collide;
 
-  assign collide = ssp_ssit_rd_en_i && ssp_ssit_wr_i.valid && ssp_ssit_wr_i.row == rd_row;
+  assign collide = ssp_ssit_rd_en_i && wr_q.valid && wr_q.row == rd_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,7 +94,7 @@ module lgh_ssp_ssit
     end else if (ssp_ssit_rd_en_i) begin
       lane_q    <= rd_lane;
       collide_q <= collide;
-      forward_q <= ssp_ssit_wr_i.lanes[rd_lane] ? ssp_ssit_wr_i.data[rd_lane] : '0;
+      forward_q <= wr_q.lanes[rd_lane] ? wr_q.entry : '0;
     end
   end
 

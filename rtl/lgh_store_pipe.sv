@@ -31,6 +31,10 @@ module lgh_store_pipe
     output tlb_miss_t     sp_tlb_miss_sm_o,
     input  tlb_miss_rsp_t tlb_sp_miss_sm_i,
 
+    // Store-set hold
+    output sq_pos_t sp_ssp_sq_st_o,
+    input  logic    ssp_sp_hold_sm_i,
+
     // Store queue and ordering checks
     output sp_sq_wr_t  sp_sq_wr_sm_o,
     output sp_bypass_t sp_lp_bypass_sm_o,
@@ -296,6 +300,7 @@ module lgh_store_pipe
   end
 
   assign valid_st = st_valid_q & ~flushed(core_sp_flush_valid_i, core_sp_flush_i.sq, st_q.sq);
+  assign sp_ssp_sq_st_o = st_q.sq;
 
   // --------------------------------------------------------------------------
   // SM: queue write, walker request and ordering checks
@@ -305,6 +310,7 @@ module lgh_store_pipe
   sm_stage_t sm_q;
   logic      live_sm;
   logic      writes_sm;
+  logic      hold_sm;
   logic      pending_sm;
   exc_t      exc_sm;
 
@@ -324,8 +330,13 @@ module lgh_store_pipe
   assign writes_sm = sm_q.op inside {MOP_STORE, MOP_AMO, MOP_SC};
   assign exc_sm = '{valid: sm_q.fault, cause: sm_q.cause, tval: sm_q.pass_va};
 
+  // A store whose set has an older store without an address is parked in
+  // the SQ like a DTLB miss, and the SQ replays it when that store is known.
+  // A DTLB miss or a fault takes precedence.
+  assign hold_sm = ssp_sp_hold_sm_i && sm_q.op == MOP_STORE && !sm_q.fault && !sm_q.miss;
+
   // First pass of a store whose second half is in another page
-  assign pending_sm = sm_q.second_pending && !sm_q.fault && !sm_q.miss;
+  assign pending_sm = sm_q.second_pending && !sm_q.fault && !sm_q.miss && !hold_sm;
 
   assign sp_tlb_miss_sm_o = '{valid: live_sm && sm_q.miss, vpn: sm_q.pass_va[VA_W-1:PAGE_OFF_W]};
 
@@ -337,7 +348,8 @@ module lgh_store_pipe
           size: sm_q.size,
           mask: sm_q.mask,
           exc: exc_sm,
-          park: sm_q.miss,
+          park: sm_q.miss || hold_sm,
+          hold: hold_sm,
           walk: tlb_sp_miss_sm_i.slot,
           split: sm_q.split,
           second: sm_q.second,
@@ -360,7 +372,7 @@ module lgh_store_pipe
 
   // A store that missed searches the loads when its replay has a PA
   assign sp_viol_sm_o = '{
-          valid: live_sm && writes_sm && !sm_q.fault && !sm_q.miss && !pending_sm,
+          valid: live_sm && writes_sm && !sm_q.fault && !sm_q.miss && !hold_sm && !pending_sm,
           sq: sm_q.sq,
           lq_younger: sm_q.lq_younger,
           pa: sm_q.pa[PA_W-1:WORD_OFF_W],
@@ -377,7 +389,7 @@ module lgh_store_pipe
   sw_stage_t sw_q;
   logic      done_sm;
 
-  assign done_sm = live_sm & ~sm_q.miss & ~pending_sm;
+  assign done_sm = live_sm & ~sm_q.miss & ~hold_sm & ~pending_sm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

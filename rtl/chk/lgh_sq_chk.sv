@@ -41,7 +41,11 @@ module lgh_sq_chk
     input logic               head_depart,
     input logic    [     1:0] head_state_q,
     input logic    [SQ_N-1:0] split_q,
-    input logic               head_half_q
+    input logic               head_half_q,
+    input logic    [SQ_N-1:0] hold_q,
+    input logic    [SQ_N-1:0] addr_valid_q,
+    input logic    [SQ_N-1:0] parked_q,
+    input logic    [SQ_N-1:0] replay_pend_q
 );
 
   localparam int unsigned COUNT_W = SQ_IDX_W + 2;
@@ -213,6 +217,11 @@ module lgh_sq_chk
       sq_sp_replay_soon_o
   ));
 
+  // A held store waits for the predictor alone
+  a_hold_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hold_q & (~valid_q | ~store_op | addr_valid_q | parked_q | replay_pend_q)) == '0);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
@@ -248,5 +257,9 @@ bind lgh_sq lgh_sq_chk u_sq_chk (
     .head_depart             (head_depart),
     .head_state_q            (head_state_q),
     .split_q                 (split_q),
-    .head_half_q             (head_half_q)
+    .head_half_q             (head_half_q),
+    .hold_q                  (hold_q),
+    .addr_valid_q            (addr_valid_q),
+    .parked_q                (parked_q),
+    .replay_pend_q           (replay_pend_q)
 );

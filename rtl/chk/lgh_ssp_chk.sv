@@ -23,7 +23,11 @@ module lgh_ssp_chk
     input logic      [    DISP_N-1:0] d1_store_q,
     input ssp_wait_t [    DISP_N-1:0] d1_wait,
     input logic                       d1_update,
-    input ssp_wait_t [      LP_N-1:0] ssp_lp_wait_la_o
+    input ssp_wait_t [      LP_N-1:0] ssp_lp_wait_la_o,
+    input logic      [      SQ_N-1:0] store_wait_valid_q,
+    input logic      [      SQ_N-1:0] ssp_sq_wait_o,
+    input logic                       ssp_sp_hold_sm_o,
+    input logic                       regs_ssp_enable_i
 );
 
   // --------------------------------------------------------------------------
@@ -34,7 +38,7 @@ module lgh_ssp_chk
   a_sweep_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sweep_q |-> ssit_wr.valid && ssit_wr.row == sweep_row_q &&
-                   ssit_wr.lanes == '1 && ssit_wr.data == '0);
+                   ssit_wr.lanes == '1 && ssit_wr.entry == '0);
 
   a_sweep_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -47,6 +51,18 @@ module lgh_ssp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |=> (wait_valid_q & ~$past(
       wait_valid_q
   )) == '0);
+
+  a_no_store_wait_after_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |=> store_wait_valid_q == '0);
+
+  // --------------------------------------------------------------------------
+  // Store waits
+  // --------------------------------------------------------------------------
+
+  // Clearing CONTROL bit 1 releases every held store at once
+  a_disabled_no_store_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !regs_ssp_enable_i |-> ssp_sq_wait_o == '0 && !ssp_sp_hold_sm_o);
 
   // --------------------------------------------------------------------------
   // Tables
@@ -86,6 +102,9 @@ module lgh_ssp_chk
 
   c_load_parks :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ssp_lp_wait_la_o[0].valid);
+
+  c_store_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ssp_sp_hold_sm_o);
 
   c_same_row_training :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_q && ssit_wr.valid && $countones(

@@ -25,7 +25,8 @@ module lgh_store_pipe_chk
     input st_done_t      sp_core_done_o,
     input logic          done_sm_i,
     input sq_pos_t       sm_sq_i,
-    input rob_id_t       sm_rob_id_i
+    input rob_id_t       sm_rob_id_i,
+    input mem_op_e       sm_op_i
 );
 
   // --------------------------------------------------------------------------
@@ -52,7 +53,14 @@ module lgh_store_pipe_chk
 
   a_miss_parks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_tlb_miss_sm_o.valid == (sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.park));
+      sp_tlb_miss_sm_o.valid == (sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.park &&
+                                 !sp_sq_wr_sm_o.hold));
+
+  // Only a plain store is held, and never together with a DTLB miss
+  a_hold_store_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.hold |-> sp_sq_wr_sm_o.park && sm_op_i == MOP_STORE &&
+      !sp_tlb_miss_sm_o.valid && !done_sm_i);
 
   a_park_no_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -118,5 +126,6 @@ bind lgh_store_pipe lgh_store_pipe_chk u_store_pipe_chk (
     .sp_core_done_o       (sp_core_done_o),
     .done_sm_i            (done_sm),
     .sm_sq_i              (sm_q.sq),
-    .sm_rob_id_i          (sm_q.rob_id)
+    .sm_rob_id_i          (sm_q.rob_id),
+    .sm_op_i              (sm_q.op)
 );

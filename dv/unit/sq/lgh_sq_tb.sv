@@ -38,6 +38,7 @@ module lgh_sq_tb
     input logic [            7:0] wr_mask_i,
     input logic                   wr_exc_i,
     input logic                   wr_park_i,
+    input logic                   wr_hold_i,
     input logic [ WALK_IDX_W-1:0] wr_walk_i,
     input logic                   wr_split_i,
     input logic                   wr_second_i,
@@ -65,6 +66,9 @@ module lgh_sq_tb
     output logic [     PPN_W-1:0] replay_ppn_o,
     output logic                  replay_second_o,
     output logic [      PA_W-1:0] replay_first_pa_o,
+
+    // Store-set waits
+    input logic [SQ_N-1:0] ssp_wait_i,
 
     // Forwarding, pipe 0
     input  logic                    lt0_valid_i,
@@ -177,6 +181,7 @@ module lgh_sq_tb
     wr.mask           = wr_mask_i;
     wr.exc.valid      = wr_exc_i;
     wr.park           = wr_park_i;
+    wr.hold           = wr_hold_i;
     wr.walk           = wr_walk_i;
     wr.split          = wr_split_i;
     wr.second         = wr_second_i;
@@ -226,6 +231,7 @@ module lgh_sq_tb
       .tlb_sq_wake_i           (wake),
       .sq_sp_replay_soon_o     (replay_soon_o),
       .sq_sp_replay_sa_o       (replay),
+      .ssp_sq_wait_i           (ssp_wait_i),
       .lp_sq_fwd_lt_i          (fwd_lt),
       .lp_sq_fwd_lm_i          (fwd_lm),
       .sq_lp_fwd_lm_o          (fwd_rsp),

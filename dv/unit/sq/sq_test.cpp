@@ -80,6 +80,8 @@ struct Entry {
   bool     sfence_asid = false;
   bool     addr_known = false;
   bool     parked     = false;
+  bool     held       = false;
+  bool     waiting    = false;
   bool     pending    = false;
   bool     replayed   = false;
   unsigned walk       = 0;
@@ -141,6 +143,7 @@ struct Counters {
   unsigned second_forwarded = 0;
   unsigned split_handoffs   = 0;
   unsigned second_replays   = 0;
+  unsigned hold_releases    = 0;
 };
 
 class Test {
@@ -379,7 +382,8 @@ void Test::Cycle(unsigned cycle) {
     const Entry& entry = entry_[idx];
     if (!entry.valid) continue;
     if (NeedsData(entry) && !entry.data_known) need_data.push_back(idx);
-    if (NeedsAddr(entry) && !entry.addr_known && ((!entry.parked && !entry.pending) || entry.replayed)) {
+    if (NeedsAddr(entry) && !entry.addr_known &&
+        ((!entry.parked && !entry.held && !entry.pending) || entry.replayed)) {
       need_addr.push_back(idx);
     }
     if (entry.parked) parked.push_back(idx);
@@ -411,9 +415,19 @@ void Test::Cycle(unsigned cycle) {
   const bool     wr_two   = again ? entry_[wr_idx].two_pass : wr_split && Chance(40);
   const bool     wr_second = wr_valid && entry_[wr_idx].second;
   const bool     wr_park  = wr_valid && (!again || wr_second) && entry_[wr_idx].op != kSfence && Chance(10);
-  const bool     wr_pending = wr_valid && wr_two && !wr_second && !wr_park;
+  // A plain store is held now and then for an older store of its set, and
+  // the predictor's wait for it is dropped at random later
+  const bool     wr_hold  = wr_valid && !wr_park && entry_[wr_idx].op == kStore && Chance(15);
+  const bool     wr_pending = wr_valid && wr_two && !wr_second && !wr_park && !wr_hold;
   const uint64_t wr_pa2   = (kPaBase >> 3) + kPaWordOf[wr_word + 1];
   const unsigned wr_walk  = Pick(kWalkSlots);
+
+  // Predictor waits of held entries, and noise on every other entry
+  uint64_t ssp_wait = 0;
+  for (unsigned idx = 0; idx < kEntries; idx++) {
+    const Entry& entry = entry_[idx];
+    if (entry.held ? entry.waiting : Chance(50)) ssp_wait |= 1ull << idx;
+  }
 
   // Walker response, usually for a slot that has waiters
   const bool     wake_valid = Chance(8);
@@ -491,7 +505,9 @@ void Test::Cycle(unsigned cycle) {
   dut_->wr_size_i      = wr_size;
   dut_->wr_mask_i      = wr_mask;
   dut_->wr_exc_i       = 0;
-  dut_->wr_park_i      = wr_park;
+  dut_->wr_park_i      = wr_park || wr_hold;
+  dut_->wr_hold_i      = wr_hold;
+  dut_->ssp_wait_i     = ssp_wait;
   dut_->wr_walk_i      = wr_walk;
   dut_->wr_split_i     = wr_split;
   dut_->wr_second_i    = wr_second;
@@ -705,6 +721,10 @@ void Test::Cycle(unsigned cycle) {
       entry.split    = true;
       entry.pa       = wr_pa;
       entry.xlat_valid = false;
+    } else if (wr_hold) {
+      entry.held       = true;
+      entry.waiting    = true;
+      entry.xlat_valid = false;
     } else if (wr_park) {
       // A walker answer in the same cycle wakes the entry at once
       const bool now   = wake_valid && wake_slot == wr_walk;
@@ -738,6 +758,19 @@ void Test::Cycle(unsigned cycle) {
     }
   }
 
+  for (unsigned idx = 0; idx < kEntries; idx++) {
+    Entry& entry = entry_[idx];
+    if (!entry.valid || !entry.held || (wr_valid && idx == wr_idx)) continue;
+    if (!((ssp_wait >> idx) & 1)) {
+      entry.held    = false;
+      entry.pending = true;
+      count_.hold_releases++;
+    }
+  }
+  for (Entry& entry : entry_) {
+    if (entry.waiting && Chance(10)) entry.waiting = false;
+  }
+
   replay_valid_ = false;
   if (oldest_pending >= 0) {
     Entry& entry   = entry_[oldest_pending];
@@ -754,6 +787,7 @@ void Test::Cycle(unsigned cycle) {
         entry.valid   = false;
         entry.pending = false;
         entry.parked  = false;
+        entry.held    = false;
       }
     }
     tail_ = flush_pos;
@@ -796,17 +830,17 @@ int Test::Run() {
   std::printf(
       "seed %u: %u searches, %u forwarded, %u from two stores, %u wait data, %u retry next, "
       "%u drain, %u order, %u hand-offs, %u fences, %u atomics, %u sfences, %u replays, %u flushes, %u full, "
-      "%u from second halves, %u split hand-offs, %u second-pass replays, %u errors\n",
+      "%u from second halves, %u split hand-offs, %u second-pass replays, %u hold releases, %u errors\n",
       seed_, count_.checks, count_.forwarded, count_.multi, count_.store_data, count_.next, count_.drain,
       count_.order, count_.handoffs, count_.fences, count_.amos, count_.sfences, count_.replays, count_.flushes, count_.full,
-      count_.second_forwarded, count_.split_handoffs, count_.second_replays, errors_);
+      count_.second_forwarded, count_.split_handoffs, count_.second_replays, count_.hold_releases, errors_);
 
   // Every case must have been reached, or the run proves nothing about it
   const bool covered = count_.forwarded > 100 && count_.multi > 10 && count_.store_data > 10 && count_.next > 0 &&
                        count_.drain > 10 && count_.handoffs > 100 && count_.fences > 10 && count_.amos > 10 && count_.sfences > 10 &&
                        count_.order > 10 && count_.replays > 10 &&
                        count_.flushes > 2 && count_.full > 0 && count_.second_forwarded > 10 &&
-                       count_.split_handoffs > 10 && count_.second_replays > 10;
+                       count_.split_handoffs > 10 && count_.second_replays > 10 && count_.hold_releases > 10;
   if (!covered) std::printf("seed %u: a case was not reached\n", seed_);
   return (errors_ == 0 && covered) ? 0 : 1;
 }

@@ -35,6 +35,11 @@ module lgh_ssp_tb
     output logic [LP_N-1:0]             wait_valid_o,
     output logic [LP_N-1:0][SQ_IDX_W:0] wait_sq_o,
 
+    // Store pipe and store queue
+    input  logic [SQ_IDX_W:0] st_sq_i,
+    output logic              hold_o,
+    output logic [  SQ_N-1:0] store_wait_o,
+
     // Registers
     input  logic                   enable_i,
     input  logic [REG_COUNT_W-1:0] interval_i,
@@ -94,6 +99,9 @@ module lgh_ssp_tb
       .lp_ssp_wb_lw_i        (wb),
       .lp_ssp_idx_la_i       (la_lq),
       .ssp_lp_wait_la_o      (wait_la),
+      .sp_ssp_sq_st_i        (st_sq_i),
+      .ssp_sp_hold_sm_o      (hold_o),
+      .ssp_sq_wait_o         (store_wait_o),
       .regs_ssp_enable_i     (enable_i),
       .regs_ssp_cfg_i        ('{interval: interval_i}),
       .ssp_regs_stat_o       (stat)

@@ -95,6 +95,7 @@ struct Inputs {
   Pos      viol_younger;
   uint64_t marks       = 0;
   Pos      la[kPipes];
+  Pos      st;
   bool     enable      = true;
   uint32_t interval    = kIntervalReset;
 };
@@ -105,8 +106,10 @@ struct Wait {
 };
 
 struct Outputs {
-  Wait wait[kPipes];
-  int  violations = 0;
+  Wait     wait[kPipes];
+  int      violations = 0;
+  bool     hold       = false;
+  uint64_t store_wait = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -134,6 +137,7 @@ class Model {
   uint64_t trainings      = 0;
   uint64_t interval_sweeps = 0;
   uint64_t predictions    = 0;
+  uint64_t store_predictions = 0;
 
   Outputs Evaluate(const Inputs& in) const {
     Outputs out;
@@ -145,6 +149,10 @@ class Model {
       out.wait[pipe].sq = wait_sq_[entry];
     }
     out.violations = (viol_store_ && viol_found_) ? 1 : 0;
+    out.hold       = in.enable && hold_;
+    for (int entry = 0; entry < kSq; entry++) {
+      if (in.enable && store_wait_valid_[entry]) out.store_wait |= 1ull << entry;
+    }
     return out;
   }
 
@@ -156,7 +164,7 @@ class Model {
     const bool changed = in.interval != interval_prev_;
     const bool due = !sweep_ && !changed && in.interval != 0 && count_ + 1 >= in.interval;
 
-    // SSIT write of this cycle
+    // SSIT write requested in this cycle, which reaches the table a cycle later
     bool  write       = false;
     int   write_row   = 0;
     bool  write_lane[16] = {};
@@ -267,8 +275,8 @@ class Model {
       load[slot]       = accept[slot] && disp.op == kOpLoad;
       store[slot]      = accept[slot] && disp.op == kOpStore;
       const int index  = Index(disp.pc);
-      if (write && write_row == index % kRows) {
-        read[slot] = write_lane[index / kRows] ? write_entry : Entry();
+      if (wr_valid_ && wr_row_ == index % kRows) {
+        read[slot] = wr_lane_[index / kRows] ? wr_entry_ : Entry();
       } else {
         read[slot] = ssit_[index];
       }
@@ -323,12 +331,41 @@ class Model {
       viol_load_.wrap = in.viol_younger.wrap ^ (upper < 0);
     }
 
-    // SSIT contents
-    if (write) {
-      for (int lane = 0; lane < 16; lane++) {
-        if (write_lane[lane]) ssit_[lane * kRows + write_row] = write_entry;
+    // Store waits and the hold of the store in ST
+    hold_ = !sweep_ && store_wait_valid_[in.st.idx] &&
+            !(event && store_wait_sq_[in.st.idx].idx == in.addr_sq.idx);
+    bool store_alloc[kSq] = {};
+    bool store_set[kSq]   = {};
+    Wait store_new[kSq];
+    for (int slot = 0; slot < kSlots; slot++) {
+      if (accept[slot] && in.slot[slot].op != kOpLoad) store_alloc[in.slot[slot].sq.idx] = true;
+      if (update && d1_store_[slot]) {
+        store_set[d1_sq_[slot].idx] = true;
+        store_new[d1_sq_[slot].idx] = wait[slot];
       }
     }
+    for (int entry_idx = 0; entry_idx < kSq; entry_idx++) {
+      if (store_alloc[entry_idx] || sweep_) {
+        store_wait_valid_[entry_idx] = false;
+      } else if (store_set[entry_idx]) {
+        store_wait_valid_[entry_idx] = store_new[entry_idx].valid;
+        if (store_new[entry_idx].valid) store_predictions++;
+      } else if (event && store_wait_sq_[entry_idx].idx == in.addr_sq.idx) {
+        store_wait_valid_[entry_idx] = false;
+      }
+      if (store_set[entry_idx]) store_wait_sq_[entry_idx] = store_new[entry_idx].sq;
+    }
+
+    // SSIT contents, from the write registered in the previous cycle
+    if (wr_valid_) {
+      for (int lane = 0; lane < 16; lane++) {
+        if (wr_lane_[lane]) ssit_[lane * kRows + wr_row_] = wr_entry_;
+      }
+    }
+    wr_valid_ = write;
+    wr_row_   = write_row;
+    wr_entry_ = write_entry;
+    for (int lane = 0; lane < 16; lane++) wr_lane_[lane] = write_lane[lane];
 
     // Sweep and interval
     interval_prev_ = in.interval;
@@ -384,6 +421,13 @@ class Model {
   Pos      viol_sq_;
   Pos      viol_load_;
   Train    train_;
+  bool     wr_valid_     = false;
+  int      wr_row_       = 0;
+  bool     wr_lane_[16]  = {};
+  Entry    wr_entry_;
+  bool     store_wait_valid_[kSq] = {};
+  Pos      store_wait_sq_[kSq];
+  bool     hold_ = false;
 };
 
 // ----------------------------------------------------------------------------
@@ -521,6 +565,13 @@ class Stimulus {
     for (int pipe = 0; pipe < kPipes; pipe++) {
       in.la[pipe] = loads.empty() ? Pos() : rob_[loads[Range(0, static_cast<int>(loads.size()) - 1)]].lq;
     }
+
+    // Store in ST, issued after its dispatch cycle
+    std::vector<size_t> stores;
+    for (size_t i = 0; i < rob_.size(); i++) {
+      if (rob_[i].kind != kOpLoad && rob_[i].dispatched + 1 < cycle) stores.push_back(i);
+    }
+    in.st = stores.empty() ? Pos() : rob_[stores[Range(0, static_cast<int>(stores.size()) - 1)]].sq;
     return in;
   }
 
@@ -584,6 +635,7 @@ void Apply(Vlgh_ssp_tb* dut, const Inputs& in) {
   dut->viol_lq_younger_i = in.viol_younger.Raw();
   dut->viol_marks_i      = in.marks;
   dut->la_lq_i           = in.la[0].Raw() | (in.la[1].Raw() << kPosW);
+  dut->st_sq_i           = in.st.Raw();
   dut->enable_i          = in.enable;
   dut->interval_i        = in.interval;
 }
@@ -595,6 +647,8 @@ Outputs Read(const Vlgh_ssp_tb* dut) {
     out.wait[pipe].sq    = Pos::FromRaw((dut->wait_sq_o >> (kPosW * pipe)) & 0x7f);
   }
   out.violations = dut->stat_violations_o;
+  out.hold       = dut->hold_o;
+  out.store_wait = dut->store_wait_o;
   return out;
 }
 
@@ -610,6 +664,7 @@ int main(int argc, char** argv) {
   int      failures = 0;
   uint64_t waits_seen = 0;
   uint64_t violations = 0;
+  uint64_t holds      = 0;
 
   // Reset
   dut->clk_i  = 0;
@@ -656,6 +711,14 @@ int main(int argc, char** argv) {
       failures++;
     }
     violations += got.violations;
+    if (got.hold != expect.hold || got.store_wait != expect.store_wait) {
+      std::printf("FAIL cycle %llu: hold %d waits %012llx, model %d waits %012llx\n",
+                  static_cast<unsigned long long>(cycle), got.hold,
+                  static_cast<unsigned long long>(got.store_wait), expect.hold,
+                  static_cast<unsigned long long>(expect.store_wait));
+      failures++;
+    }
+    holds += got.hold;
 
     dut->clk_i = 1;
     dut->eval();
@@ -673,6 +736,8 @@ int main(int argc, char** argv) {
   const Goal goals[] = {
       {"waits presented", waits_seen, 200},
       {"predictions", model.predictions, 200},
+      {"store predictions", model.store_predictions, 100},
+      {"stores held", holds, 50},
       {"violations", violations, 100},
       {"trainings", model.trainings, 20},
       {"interval sweeps", model.interval_sweeps, 1},
