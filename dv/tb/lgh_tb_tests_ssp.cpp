@@ -95,11 +95,16 @@ void Expect(Report* report, Harness* harness, bool condition, const std::string&
 // that it is dispatched only after the previous one has committed.
 struct LoopResult {
   Delta    total;
-  uint64_t first_squashes;  // in the first iteration
+  uint64_t first_squashes;  // in the first phase
 };
 
-bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report,
-             LoopResult* result) {
+// With several iterations to a phase, the first iteration still runs alone
+// and trains the predictor. The iterations of every later phase are in flight
+// together and share one 8-byte word, so an older store of the set overlaps
+// every younger load. Their store addresses come 20 to 39 cycles after
+// dispatch and so are issued out of order.
+bool RunLoop(TestRun* run, bool predictor, unsigned iterations, unsigned in_flight,
+             Report* report, LoopResult* result) {
   TestConfig config           = BaseConfig(run, 1);
   config.core.dispatch_chance = 1.0;
   config.core.issue_chance    = 1.0;
@@ -112,11 +117,23 @@ bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report,
   FillLines(&harness, &random, kData, 64);
 
   std::vector<Phase> phases = {MakePhase(Bare(), WarmOps(64), harness.Tables())};
-  for (unsigned i = 0; i < iterations; i++) {
-    std::vector<ProgOp> pair;
-    AddPair(&pair, kData + 64 * i + 8 * random.Range(0, 7), random.Next() | 1,
-            20 + static_cast<int>(random.Range(0, 8)), 2 + static_cast<int>(random.Range(0, 2)));
-    phases.push_back(MakePhase(Bare(), pair, harness.Tables()));
+  for (unsigned i = 0, group = 0; i < iterations; group++) {
+    std::vector<ProgOp> body;
+    if (in_flight == 1) {
+      AddPair(&body, kData + 64 * i + 8 * random.Range(0, 7), random.Next() | 1,
+              20 + static_cast<int>(random.Range(0, 8)), 2 + static_cast<int>(random.Range(0, 2)));
+      i++;
+    } else {
+      const unsigned count = i == 0 ? 1 : in_flight;
+      const uint64_t word  = kData + 64 * group + 8 * random.Range(0, 7);
+      for (unsigned j = 0; j < count; j++) {
+        const int store_delay = 20 + static_cast<int>(random.Range(0, 20));
+        const int load_delay  = 2 + static_cast<int>(random.Range(0, 2));
+        AddPair(&body, word, random.Next() | 1, store_delay, load_delay);
+      }
+      i += count;
+    }
+    phases.push_back(MakePhase(Bare(), body, harness.Tables()));
   }
   phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
   Sample start, second, end;
@@ -140,12 +157,12 @@ bool RunLoop(TestRun* run, bool predictor, unsigned iterations, Report* report,
 
   result->total          = Between(start, end);
   result->first_squashes = second.squashes - start.squashes;
-  std::printf("  predictor %s: %llu squashes (%llu in the first iteration), SSP_VIOL +%llu, "
-              "SSP_WAITS +%llu in %u iterations\n",
+  std::printf("  predictor %s: %llu squashes (%llu in the first phase), SSP_VIOL +%llu, "
+              "SSP_WAITS +%llu in %u iterations, %u in flight\n",
               predictor ? "on" : "off", static_cast<unsigned long long>(result->total.squashes),
               static_cast<unsigned long long>(result->first_squashes),
               static_cast<unsigned long long>(result->total.viol),
-              static_cast<unsigned long long>(result->total.waits), iterations);
+              static_cast<unsigned long long>(result->total.waits), iterations, in_flight);
   Finish(run, &harness, report, ok);
   return ok;
 }
@@ -154,8 +171,8 @@ bool TestSspLoop(TestRun* run) {
   Report         report;
   const unsigned iterations = 32;
   LoopResult     off{}, on{};
-  bool           ok = RunLoop(run, false, iterations, &report, &off);
-  ok                = RunLoop(run, true, iterations, &report, &on) && ok;
+  bool           ok = RunLoop(run, false, iterations, 1, &report, &off);
+  ok                = RunLoop(run, true, iterations, 1, &report, &on) && ok;
 
   Report checks;
   auto   fail = [&checks](const std::string& text) { checks.Fail(0, text); };
@@ -172,6 +189,45 @@ bool TestSspLoop(TestRun* run) {
     if (off.total.waits != 0) fail("SSP_WAITS rose with the predictor disabled");
     if (on.total.waits + 1 < iterations)
       fail("predictor on: SSP_WAITS rose by only " + std::to_string(on.total.waits));
+  } else {
+    if (on.total.squashes * 2 < iterations)
+      fail("predictor not built: " + std::to_string(on.total.squashes) +
+           " squashes with CONTROL bit 1 written, expected one in at least half of the "
+           "iterations");
+    if (off.total.viol != 0 || on.total.viol != 0 || off.total.waits != 0 ||
+        on.total.waits != 0)
+      fail("predictor not built: SSP_VIOL or SSP_WAITS is not 0");
+  }
+  for (const auto& line : checks.Messages()) std::printf("  %s\n", line.c_str());
+  return ok && report.Ok() && checks.Ok();
+}
+
+// The same loop with four iterations in flight after the first one. Without
+// ordering among the stores of a set, a load released by its own store could
+// still be squashed by an older store of the set.
+bool TestSspLoopDeep(TestRun* run) {
+  Report         report;
+  const unsigned iterations = 33;
+  const unsigned in_flight  = 4;
+  const uint64_t limit      = 2;
+  LoopResult     off{}, on{};
+  bool           ok = RunLoop(run, false, iterations, in_flight, &report, &off);
+  ok                = RunLoop(run, true, iterations, in_flight, &report, &on) && ok;
+
+  Report checks;
+  auto   fail = [&checks](const std::string& text) { checks.Fail(0, text); };
+  if (off.total.squashes * 2 < iterations)
+    fail("predictor off: " + std::to_string(off.total.squashes) +
+         " squashes, expected one in at least half of the iterations");
+  if (PredictorBuilt()) {
+    if (on.total.squashes > limit)
+      fail("predictor on: " + std::to_string(on.total.squashes) + " squashes, expected at most " +
+           std::to_string(limit));
+    // Several violations can meet one load, and the older squash then removes
+    // it for the others, so SSP_VIOL may exceed the squashes here
+    if (off.total.viol < off.total.squashes || on.total.viol < on.total.squashes)
+      fail("SSP_VIOL rose by less than the number of squashes");
+    if (off.total.waits != 0) fail("SSP_WAITS rose with the predictor disabled");
   } else {
     if (on.total.squashes * 2 < iterations)
       fail("predictor not built: " + std::to_string(on.total.squashes) +
@@ -437,6 +493,7 @@ bool TestSspTso(TestRun* run, unsigned harts, uint64_t interval) {
 
 const TestTable kSspTests({
     {"ssp_loop", TestSspLoop},
+    {"ssp_loop_deep", TestSspLoopDeep},
     {"ssp_release", TestSspRelease},
     {"ssp_sweep", TestSspSweep},
     {"ssp_tso_2", [](TestRun* run) { return TestSspTso(run, 2, 400); }},
