@@ -333,7 +333,8 @@ stores are performed in program order. Stores to one 64-byte line that are
 adjacent in program order are merged in the store buffer and performed
 together, which TSO allows. A store's result is visible to the same hart's
 younger loads through forwarding from the moment its data and address are both
-in the SQ.
+in the SQ. A store held by the store-set predictor (section 14.2) has no
+address in the SQ until its replay.
 
 3.3 Ordering operations
 -----------------------
@@ -1183,11 +1184,14 @@ store                                       seen before the second half (item
 
 With ``STORE_SET_EN``, the store-set predictor (``lgh_ssp``) holds back a load
 that has been caught reading ahead of an older store to the same bytes, until
-that store's address is known. It contains a store-set ID table (SSIT) and a
+that store's address is known. The stores of one set are also kept in order,
+so that a store's address is written into the SQ only after the address of the
+previous store of its set. It contains a store-set ID table (SSIT) and a
 last-fetched-store table (LFST). An SSIT entry is a valid bit and a 6-bit
 store-set ID. The LFST has one entry per store-set ID, holding a valid bit and
 the SQ position of the youngest dispatched store of the set whose address is
-not yet known. A prediction only delays a load and never changes a value.
+not yet known. A prediction only delays a load or a store and never changes a
+value.
 
 The figures of the predictor are listed below.
 
@@ -1207,18 +1211,20 @@ Training write                  Within 4 cycles after the violation
 
 Every load and store of an accepted dispatch looks up the SSIT entry at the
 index computed from its ``pc`` field (bits 16:1 of the instruction address).
-A store whose entry is valid becomes the last store of its set, and the LFST
-entry of that set is loaded with the store's SQ position. A load whose entry
-is valid, and whose set has a valid LFST entry, is predicted to wait for that
-store. Within one dispatch, a load sees the stores of earlier slots of the
-same dispatch. AMO, LR, SC, FENCE and SFENCE.VMA neither look up nor update
-the tables.
+A load or store whose entry is valid, and whose set has a valid LFST entry, is
+predicted to wait for that store. A store whose entry is valid then becomes
+the last store of its set, and the LFST entry of that set is loaded with the
+store's SQ position. Within one dispatch, a load or store sees the stores of
+earlier slots of the same dispatch. AMO, LR, SC, FENCE and SFENCE.VMA neither
+look up nor update the tables, so no operation ever waits for one of them.
 
-Dispatch is never held by the predictor. The prediction of a load is in place
-from the second cycle after its dispatch cycle, so a load issued in the cycle
-after its dispatch is not held. A load dispatched in a flush cycle (which is
-not accepted) or in the cycle before a flush gets no prediction, and a store
-dispatched in the cycle before a flush does not update the LFST.
+Dispatch is never held by the predictor. A prediction is in place from the
+second cycle after its dispatch cycle, so a load issued in the cycle after its
+dispatch is not held. A store address is checked two cycles after its issue
+and is always checked against its prediction. A load or store dispatched in a
+flush cycle (which is not accepted) or in the cycle before a flush gets no
+prediction, and a store dispatched in the cycle before a flush does not update
+the LFST.
 
 14.2 Waiting and release
 ------------------------
@@ -1228,8 +1234,9 @@ store's address is unknown neither reads the cache nor returns a result. A
 replay that reads the fill buffer of its miss is not held. It
 parks in the LQ until the store's address is written into the SQ, and then
 replays like any parked load and completes. The address is written when the
-store leaves the store pipe without a DTLB miss, with or without a fault. A
-store address that misses the DTLB releases the load only at its replay. This
+store leaves the store pipe without a DTLB miss and without a hold, with or
+without a fault. A store address that misses the DTLB or is held releases the
+load only at its replay. This
 is the one case in which a load waits for an older store whose address is
 unknown (section 3.1).
 
@@ -1239,9 +1246,26 @@ known, so a committed store never holds a load. A load dispatched after its
 predicted store has been flushed, has committed or has its address is never
 held by that store.
 
-While CONTROL bit 1 is clear no load parks on a prediction, and a load
-already parked is released by its store's address as usual. Lookups, training
-and both counters continue.
+A store that has a prediction is held when its address reaches SM while its
+predicted store's address is unknown. A held store is written into the SQ
+without a known address, like a store that missed the DTLB. It does not
+complete, does not search the LQ, does not forward, and releases no load or
+store that waits for it. The SQ replays it through the store pipe once the
+wait ends, and the replay translates, writes, searches and completes as any
+store address does. A DTLB miss or a fault of the store takes precedence over
+the hold. The wait of a store ends when the predicted store's address is
+written, as for a load, when a sweep runs, and while CONTROL bit 1 is clear.
+A flush that removes the predicted store also removes the held store. A store
+held in this way is not counted in SSP_WAITS.
+
+Each store waits only for an older store, so a chain of waits always ends at
+a store that does not wait, and held stores cannot deadlock. A load that waits
+for the youngest store of its set is released only after every older store of
+the set that was dispatched after the training has its address.
+
+While CONTROL bit 1 is clear no load parks on a prediction, no store is held,
+and a load already parked is released by its store's address as usual.
+Lookups, training and both counters continue.
 
 14.3 Training
 -------------
@@ -1271,8 +1295,9 @@ a sweep, does not train. It is still counted.
 -------------
 
 An LFST entry is cleared when its store's address is written into the SQ,
-when its store is flushed, and when a sweep starts. The store's commit needs
-no separate clear, because its address is always known first.
+when its store is flushed, and when a sweep starts. A held store does not
+clear it. The store's commit needs no separate clear, because its address is
+always known first.
 
 A sweep clears the whole LFST in its first cycle and the SSIT in 64 cycles.
 While a sweep runs, every lookup finds no set, the LFST stays empty, and
@@ -1309,9 +1334,20 @@ its first iteration. With CONTROL bit 1 clear it takes a squash in at least
 half of its iterations. In both runs SSP_VIOL rises by the number of squashes
 that store addresses cause.
 
-A load waits only for the youngest older store of its set. When several
-iterations are in flight and the store addresses are issued out of order, an
-older store of the set can still squash a load that has been released.
+The loop also keeps to this figure with four iterations in flight. Its first
+iteration runs alone as above, and the core then dispatches the next 32
+iterations four at a time, each group only after the previous one has
+committed. The four iterations of a group store and load the same 8 bytes, and
+each store address is issued 20 to 39 cycles after its dispatch, so the
+addresses of a group are issued out of order. With CONTROL bit 1 set the loop
+takes at most 2 squashes in all, and with the bit clear a squash in at least
+half of its iterations. SSP_VIOL rises by at least the number of squashes,
+because an older squash can remove the load of a later violation.
+
+When a group of four runs before any training, none of its stores is in the
+LFST. Each store address that arrives before the addresses of all older stores
+of the group can then squash a load, so such a group can take up to four
+squashes. The figure above does not cover this case.
 
 15. Prefetcher and Ownership Probes
 ===================================

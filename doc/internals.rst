@@ -205,6 +205,34 @@ the address and its ASID as store data. The core always sends both, and the
 SQ waits for the address only when ``sfence_va`` is set and for the data only
 when ``sfence_asid`` is set.
 
+With the store-set predictor built, a plain store whose set has an older store
+without an address is held. The signals between the store pipe, the predictor
+and the SQ are listed below.
+
+======================  =============  ======================================
+Signal                  Direction      Meaning
+======================  =============  ======================================
+sp_ssp_sq_st_o          Store pipe     SQ position of the operation in ST,
+                        out            from a flop
+ssp_sp_hold_sm_o        Predictor out  Registered; the operation now in SM
+                                       has a store wait that had not ended in
+                                       its ST cycle
+ssp_sq_wait_o           Predictor out  Registered; one wait bit per SQ entry,
+                                       all clear while CONTROL bit 1 is clear
+sp_sq_wr_t.hold         Store pipe     Set with ``park`` when SM holds a plain
+                        out            store that neither missed the DTLB nor
+                                       faulted
+======================  =============  ======================================
+
+The predictor sets an SQ entry's wait bit at D1 of the store's dispatch from
+the LFST, in the same way as a load's wait. The bit is cleared by the address
+of the predicted store, by the allocation of the entry and during a sweep. In
+ST the predictor also compares the store address written in SM in that cycle,
+so a store directly behind its predecessor is not held. A held store is
+written into the SQ with ``park`` and ``hold``, ``walk`` is not used, and SM
+raises no completion, no search of the LQ and no prefetcher training. It is
+still shown on ``sp_lp_bypass_sm_o``, as a store that missed the DTLB is.
+
 6. Translation
 ==============
 
@@ -228,6 +256,12 @@ once. SFENCE.VMA sends ``sq_tlb_sfence_o`` and completes, with ``refetch``
 set, on ``tlb_sq_sfence_done_i``. AMO, LR and SC are handed to ``lgh_amo`` on
 ``sq_amo_*`` and complete on ``amo_sq_done_*``. ``sq_lq_order_o`` names the
 oldest FENCE, AMO, LR or SC that has not completed.
+
+An entry written with ``hold`` keeps its address invalid and waits for its bit
+of ``ssp_sq_wait_i`` to be clear. It then becomes pending for replay, as an
+entry woken by the walker does, and replays without a translation. The bit is
+sampled from the cycle after the hold is written, so a wait that ended while
+the store was in SM still releases it.
 
 The SB drains its head and the entries behind it on ``sb_up_drain_*``.
 ``up_sb_fail_u2`` names a drain that found its line absent or not writable,
