@@ -1338,7 +1338,7 @@ The loop also keeps to this figure with four iterations in flight. Its first
 iteration runs alone as above, and the core then dispatches the next 32
 iterations four at a time, each group only after the previous one has
 committed. The four iterations of a group store and load the same 8 bytes, and
-each store address is issued 20 to 39 cycles after its dispatch, so the
+each store address is issued 20 to 40 cycles after its dispatch, so the
 addresses of a group are issued out of order. With CONTROL bit 1 set the loop
 takes at most 2 squashes in all, and with the bit clear a squash in at least
 half of its iterations. SSP_VIOL rises by at least the number of squashes,

@@ -101,7 +101,7 @@ struct LoopResult {
 // With several iterations to a phase, the first iteration still runs alone
 // and trains the predictor. The iterations of every later phase are in flight
 // together and share one 8-byte word, so an older store of the set overlaps
-// every younger load. Their store addresses come 20 to 39 cycles after
+// every younger load. Their store addresses come 20 to 40 cycles after
 // dispatch and so are issued out of order.
 bool RunLoop(TestRun* run, bool predictor, unsigned iterations, unsigned in_flight,
              Report* report, LoopResult* result) {
