@@ -1220,11 +1220,11 @@ look up nor update the tables, so no operation ever waits for one of them.
 
 Dispatch is never held by the predictor. A prediction is in place from the
 second cycle after its dispatch cycle, so a load issued in the cycle after its
-dispatch is not held. A store address is checked two cycles after its issue
-and is always checked against its prediction. A load or store dispatched in a
-flush cycle (which is not accepted) or in the cycle before a flush gets no
-prediction, and a store dispatched in the cycle before a flush does not update
-the LFST.
+dispatch is not held. A store address is checked in ST, one cycle after its
+issue, which is never before its prediction is in place. A load or store
+dispatched in a flush cycle (which is not accepted) or in the cycle before a
+flush gets no prediction, and a store dispatched in the cycle before a flush
+does not update the LFST.
 
 14.2 Waiting and release
 ------------------------
