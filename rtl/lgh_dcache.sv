@@ -21,6 +21,7 @@ module lgh_dcache
     input  up_tag_rd_t  up_dc_tag_rd_u0_i,
     output dc_up_tag_t  dc_up_tag_u1_o,
     input  up_dc_rd_t   up_dc_data_rd_u1_i,
+    input  way_idx_t    up_dc_data_way_u2_i,
     output line_data_t  dc_up_data_u2_o,
     output line_check_t dc_up_check_u2_o,
     input  up_dc_wr_t   up_dc_wr_u4_i,
@@ -82,7 +83,6 @@ module lgh_dcache
   bank_idx_t       [      LP_N-1:0]                      lp_bank_q;
   logic            [      LP_N-1:0]                      lp_collide_q;
   set_idx_t                                              up_tag_set_q;
-  way_idx_t                                              up_data_way_q;
 
   // State and pseudo-LRU flops
   coh_state_e      [      SETS-1:0][ WAYS-1:0]           state_q;
@@ -142,9 +142,10 @@ module lgh_dcache
         bank_set[bank] = lp_dc_req_la_i[1].set;
       end
 
+      // An update-pipe read enables every way of its banks, because its way
+      // is settled only at the end of U1 and is used to select in U2
       for (int way = 0; way < WAYS; way++) begin
-        bank_rd_en[bank][way] = (up_claim[bank] && (up_dc_data_rd_u1_i.way == way_idx_t'(way))) ||
-            lp_on_bank[0][bank] || lp_on_bank[1][bank];
+        bank_rd_en[bank][way] = up_claim[bank] || lp_on_bank[0][bank] || lp_on_bank[1][bank];
         bank_wr_en[bank][way] = up_dc_wr_u4_i.valid && (up_dc_wr_u4_i.way == way_idx_t'(way)) &&
             (|up_dc_wr_u4_i.data_we[bank*WORD_BYTES+:WORD_BYTES]);
       end
@@ -353,15 +354,9 @@ module lgh_dcache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      up_tag_set_q  <= '0;
-      up_data_way_q <= '0;
-    end else begin
-      if (up_dc_tag_rd_u0_i.valid) begin
-        up_tag_set_q <= up_dc_tag_rd_u0_i.set;
-      end
-      if (up_dc_data_rd_u1_i.valid) begin
-        up_data_way_q <= up_dc_data_rd_u1_i.way;
-      end
+      up_tag_set_q <= '0;
+    end else if (up_dc_tag_rd_u0_i.valid) begin
+      up_tag_set_q <= up_dc_tag_rd_u0_i.set;
     end
   end
 
@@ -407,8 +402,8 @@ module lgh_dcache
     dc_up_tag_u1_o.plru = plru_q[up_tag_set_q];
 
     for (int bank = 0; bank < BANKS; bank++) begin
-      dc_up_data_u2_o[bank*XLEN+:XLEN] = bank_rd_data[bank][up_data_way_q];
-      dc_up_check_u2_o[bank] = bank_rd_check[bank][up_data_way_q];
+      dc_up_data_u2_o[bank*XLEN+:XLEN] = bank_rd_data[bank][up_dc_data_way_u2_i];
+      dc_up_check_u2_o[bank] = bank_rd_check[bank][up_dc_data_way_u2_i];
     end
   end
 

@@ -918,7 +918,6 @@ package lgh_pkg;
   typedef struct packed {
     logic       valid;
     set_idx_t   set;
-    way_idx_t   way;
     logic [BANKS-1:0] banks;
   } up_dc_rd_t;
 

@@ -66,6 +66,7 @@ module lgh_update_pipe
     output up_tag_rd_t  up_dc_tag_rd_u0_o,
     input  dc_up_tag_t  dc_up_tag_u1_i,
     output up_dc_rd_t   up_dc_data_rd_u1_o,
+    output way_idx_t    up_dc_data_way_u2_o,
     input  line_data_t  dc_up_data_u2_i,
     input  line_check_t dc_up_check_u2_i,
     output up_dc_wr_t   up_dc_wr_u4_o,
@@ -211,9 +212,11 @@ module lgh_update_pipe
   logic        [    WAYS-1:0] look_tag_bad;
   way_syn_t                   look_tag_syndrome;
   logic                       look_way_valid;
+  way_idx_t                   data_way_u1;
 
   // U2
   up_op_t                     u2_q;
+  way_idx_t                   u2_data_way_q;
   up_look_t                   u2_look_q;
   logic                       drain_fail_u2;
   line_data_t                 atom_line;
@@ -626,22 +629,36 @@ module lgh_update_pipe
 
   assign look_way_valid = coh_state_e'(dc_up_tag_u1_i.state[u1_q.scrub.way]) != COH_I;
 
-  // Line read of one way across every bank. The banks are claimed from the
+  // Line read across the claimed banks. The banks are claimed from the
   // operation alone, so the load grant does not wait for the tag compare.
-  // A data install reads only for its victim, so it reads the victim way even
-  // when it writes a hit or free way, which keeps that choice off the read.
+  // Every way is read, and the way below selects the line in U2.
   always_comb begin
     up_dc_data_rd_u1_o.valid = u1_q.valid && (|u1_q.rd_banks);
     up_dc_data_rd_u1_o.set   = u1_q.line[SET_W-1:0];
-    up_dc_data_rd_u1_o.way   = look_hit_way;
-    if (u1_q.kind == KIND_INSTALL && !u1_q.upgrade) begin
-      up_dc_data_rd_u1_o.way = look_victim_way;
-    end
-    if (u1_q.kind == KIND_SCRUB) begin
-      up_dc_data_rd_u1_o.way = u1_q.scrub.way;
-    end
     up_dc_data_rd_u1_o.banks = u1_q.rd_banks;
   end
+
+  // A data install reads only for its victim, so it takes the victim way even
+  // when it writes a hit or free way, which keeps that choice off the select.
+  always_comb begin
+    data_way_u1 = look_hit_way;
+    if (u1_q.kind == KIND_INSTALL && !u1_q.upgrade) begin
+      data_way_u1 = look_victim_way;
+    end
+    if (u1_q.kind == KIND_SCRUB) begin
+      data_way_u1 = u1_q.scrub.way;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      u2_data_way_q <= '0;
+    end else if (up_dc_data_rd_u1_o.valid) begin
+      u2_data_way_q <= data_way_u1;
+    end
+  end
+
+  assign up_dc_data_way_u2_o = u2_data_way_q;
 
   // Drains younger than a drain failing in U2 are dropped on their way out of U1
   assign u1_cancel = drain_fail_u2 && (u1_q.kind == KIND_DRAIN);

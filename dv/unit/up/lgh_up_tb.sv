@@ -215,6 +215,7 @@ module lgh_up_tb
   up_tag_rd_t                    up_dc_tag_rd_u0;
   dc_up_tag_t                    dc_up_tag_u1;
   up_dc_rd_t                     up_dc_data_rd_u1;
+  way_idx_t                      up_dc_data_way_u2;
   line_data_t                    dc_up_data_u2;
   up_dc_wr_t                     up_dc_wr_u4;
   plru_touch_t                   up_dc_touch_u4;
@@ -360,6 +361,7 @@ module lgh_up_tb
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
       .dc_up_tag_u1_i         (dc_up_tag_u1),
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
+      .up_dc_data_way_u2_o    (up_dc_data_way_u2),
       .dc_up_data_u2_i        (dc_up_data_u2),
       .up_dc_wr_u4_o          (up_dc_wr_u4),
       .up_dc_touch_u4_o       (up_dc_touch_u4),
@@ -401,6 +403,7 @@ module lgh_up_tb
       .up_dc_tag_rd_u0_i    (up_dc_tag_rd_u0),
       .dc_up_tag_u1_o       (dc_up_tag_u1),
       .up_dc_data_rd_u1_i   (up_dc_data_rd_u1),
+      .up_dc_data_way_u2_i  (up_dc_data_way_u2),
       .dc_up_data_u2_o      (dc_up_data_u2),
       .dc_up_check_u2_o     (dc_up_check_u2),
       .up_dc_wr_u4_i        (up_dc_wr_u4),
