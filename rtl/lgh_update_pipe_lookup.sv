@@ -35,22 +35,33 @@ module lgh_update_pipe_lookup
     output logic [WAYS-1:0][ECC_SYN_W-1:0] tag_syndrome_o
 );
 
-  set_idx_t              set;
-  tag_t                  tag;
-  logic       [WAYS-1:0] way_valid;
-  logic       [WAYS-1:0] way_hit;
-  logic       [WAYS-1:0] way_barred;
-  logic       [WAYS-1:0] way_head;
-  logic       [WAYS-1:0] first_choice;
-  logic       [WAYS-1:0] second_choice;
-  way_idx_t              first_way;
-  way_idx_t              second_way;
-  way_idx_t              any_way;
-  line_addr_t [WAYS-1:0] way_line;
-  logic       [WAYS-1:0] way_usable;
-  tag_check_t            tag_check;
-  logic       [WAYS-1:0] tag_correctable;
-  logic       [WAYS-1:0] tag_uncorrectable;
+  // verilog_format: off
+  localparam int unsigned HELD_N    = MSHR_N + 2;
+  localparam int unsigned HELD_HEAD = MSHR_N;
+  localparam int unsigned HELD_AMO  = MSHR_N + 1;
+  localparam int unsigned CW_PAD    = 1 << $clog2(ECC_TAG_CW_W);
+  // verilog_format: on
+
+  set_idx_t                            set;
+  tag_t                                tag;
+  logic       [  WAYS-1:0]             way_valid;
+  logic       [  WAYS-1:0]             way_hit;
+  logic       [  WAYS-1:0]             way_barred;
+  logic       [  WAYS-1:0]             way_head;
+  logic       [  WAYS-1:0]             first_choice;
+  logic       [  WAYS-1:0]             second_choice;
+  way_idx_t                            first_way;
+  way_idx_t                            second_way;
+  way_idx_t                            any_way;
+  logic       [  WAYS-1:0]             way_usable;
+  logic       [  WAYS-1:0]             tag_correctable;
+  logic       [  WAYS-1:0]             tag_uncorrectable;
+
+  // Lines kept out of the victim choice
+  line_addr_t [HELD_N-1:0]             held_line;
+  logic       [HELD_N-1:0]             held_valid;
+  logic       [HELD_N-1:0]             held_in_set;
+  logic       [  WAYS-1:0][HELD_N-1:0] way_held;
 
   assign set = line_i[SET_W-1:0];
   assign tag = line_i[LINE_W-1:SET_W];
@@ -77,10 +88,50 @@ module lgh_update_pipe_lookup
   endfunction
 
   // --------------------------------------------------------------------------
-  // Tag check
+  // Held lines
   // --------------------------------------------------------------------------
 
+  always_comb begin
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      held_valid[entry] = mshr_up_barred_i.valid[entry];
+      held_line[entry]  = mshr_up_barred_i.line[entry];
+    end
+    held_valid[HELD_HEAD] = sb_up_head_valid_i;
+    held_line[HELD_HEAD]  = sb_up_head_line_i;
+    held_valid[HELD_AMO]  = amo_up_hold_i.valid;
+    held_line[HELD_AMO]   = amo_up_hold_i.line;
+    for (int entry = 0; entry < HELD_N; entry++) begin
+      held_in_set[entry] = held_valid[entry] && (held_line[entry][SET_W-1:0] == set);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tag check and way compare
+  // --------------------------------------------------------------------------
+
+  // A stored codeword within one bit of an encoded tag names that tag. The
+  // bits are counted up to two in a pairwise tree rather than by the usual
+  // decrement, which would put a carry chain on the victim choice.
+  function automatic logic near(logic [ECC_TAG_CW_W-1:0] diff);
+    logic [CW_PAD-1:0] any;
+    logic [CW_PAD-1:0] many;
+    any  = CW_PAD'(diff);
+    many = '0;
+    for (int width = CW_PAD / 2; width >= 1; width /= 2) begin
+      for (int node = 0; node < width; node++) begin
+        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
+        any[node]  = any[2*node] || any[2*node+1];
+      end
+    end
+    return !many[0];
+  endfunction
+
+  // Held lines are matched on the stored codeword like the looked-up tag,
+  // so the victim choice does not wait for the tag correction
   if (ECC_EN) begin : g_ecc
+    tag_check_t              tag_check;
+    tag_check_t [HELD_N-1:0] held_check;
+
     lgh_ecc_enc #(
         .DATA_W(TAG_W)
     ) u_enc (
@@ -88,7 +139,18 @@ module lgh_update_pipe_lookup
         .check_o(tag_check)
     );
 
+    for (genvar entry = 0; entry < HELD_N; entry++) begin : g_held_enc
+      lgh_ecc_enc #(
+          .DATA_W(TAG_W)
+      ) u_held_enc (
+          .data_i (held_line[entry][LINE_W-1:SET_W]),
+          .check_o(held_check[entry])
+      );
+    end
+
     for (genvar way = 0; way < WAYS; way++) begin : g_way
+      logic [ECC_TAG_CW_W-1:0] word;
+
       lgh_ecc_dec #(
           .DATA_W(TAG_W)
       ) u_dec (
@@ -99,46 +161,40 @@ module lgh_update_pipe_lookup
           .correctable_o  (tag_correctable[way]),
           .uncorrectable_o(tag_uncorrectable[way])
       );
+
+      assign word = {dc_up_tag_u1_i.tag[way], dc_up_tag_u1_i.check[way]};
+      assign way_hit[way] = way_valid[way] && near(word ^ {tag, tag_check});
+
+      for (genvar entry = 0; entry < HELD_N; entry++) begin : g_held
+        assign way_held[way][entry] = held_in_set[entry] && near(
+            word ^ {held_line[entry][LINE_W-1:SET_W], held_check[entry]}
+        );
+      end
     end
   end else begin : g_plain
-    assign tag_check         = '0;
     assign tag_fixed_o       = dc_up_tag_u1_i.tag;
     assign tag_syndrome_o    = '0;
     assign tag_correctable   = '0;
     assign tag_uncorrectable = '0;
+
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
+      assign way_hit[way] = way_valid[way] && (dc_up_tag_u1_i.tag[way] == tag);
+
+      for (genvar entry = 0; entry < HELD_N; entry++) begin : g_held
+        assign way_held[way][entry] = held_in_set[entry] &&
+            (dc_up_tag_u1_i.tag[way] == held_line[entry][LINE_W-1:SET_W]);
+      end
+    end
   end
-
-  // A stored codeword within one bit of the encoded tag is a hit
-  function automatic logic near(logic [ECC_TAG_CW_W-1:0] diff);
-    logic [ECC_TAG_CW_W-1:0] below;
-    below = diff - 1'b1;
-    return (diff & below) == '0;
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Way compare
-  // --------------------------------------------------------------------------
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      way_line[way] = {tag_fixed_o[way], set};
       way_valid[way] = coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I;
       tag_error_o[way] = way_valid[way] && (tag_correctable[way] || tag_uncorrectable[way]);
       tag_bad_o[way] = way_valid[way] && tag_uncorrectable[way];
       way_usable[way] = way_valid[way] && !tag_bad_o[way];
-      if (ECC_EN) begin
-        way_hit[way] = way_valid[way] &&
-            near({dc_up_tag_u1_i.tag[way], dc_up_tag_u1_i.check[way]} ^ {tag, tag_check});
-      end else begin
-        way_hit[way] = way_valid[way] && (dc_up_tag_u1_i.tag[way] == tag);
-      end
-      way_head[way]   = sb_up_head_valid_i && (sb_up_head_line_i == way_line[way]);
-      way_barred[way] = amo_up_hold_i.valid && (amo_up_hold_i.line == way_line[way]);
-      for (int entry = 0; entry < MSHR_N; entry++) begin
-        if (mshr_up_barred_i.valid[entry] && (mshr_up_barred_i.line[entry] == way_line[way])) begin
-          way_barred[way] = 1'b1;
-        end
-      end
+      way_head[way] = way_held[way][HELD_HEAD];
+      way_barred[way] = |{way_held[way][HELD_AMO], way_held[way][MSHR_N-1:0]};
     end
   end
 
