@@ -186,9 +186,11 @@ module lgh_update_pipe
   logic                       scrub_valid;
   scrub_req_t                 scrub_head;
   scrub_req_t  [      LP_N:0] scrub_req;
-  scrub_req_t  [         4:0] scrub_flight;
+  scrub_req_t  [    LP_N-1:0] lp_scrub_q;
+  scrub_req_t  [         5:0] scrub_flight;
   scrub_req_t                 u4_scrub_flight_q;
   scrub_req_t                 u5_scrub_flight_q;
+  scrub_req_t                 u6_scrub_flight_q;
   scrub_req_t                 u4_scrub_req_q;
   line_mask_t                 partial_mask;
   logic        [   BANKS-1:0] partial_banks;
@@ -404,10 +406,20 @@ module lgh_update_pipe
     end
   end
 
-  // Scrub queue
-  assign scrub_req = {u4_scrub_req_q, lp_up_scrub_i};
+  // Scrub queue. The load pipes' requests come from the LW word check late in
+  // the cycle, so they are registered before they reach the queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_scrub_q <= '0;
+    end else begin
+      lp_scrub_q <= lp_up_scrub_i;
+    end
+  end
 
-  // Scrubs from U1 to the cycle after U4, whose way a load may still report
+  assign scrub_req = {u4_scrub_req_q, lp_scrub_q};
+
+  // Scrubs from U1 to two cycles after U4. A load may report the way until the
+  // cycle after U4, and its request then waits one cycle in lp_scrub_q.
   function automatic scrub_req_t scrub_stage(logic valid, up_kind_e kind, scrub_req_t scrub);
     scrub_req_t stage;
     stage       = scrub;
@@ -416,6 +428,7 @@ module lgh_update_pipe
   endfunction
 
   assign scrub_flight = {
+    u6_scrub_flight_q,
     u5_scrub_flight_q,
     u4_scrub_flight_q,
     scrub_stage(u3_q.valid, u3_q.kind, u3_q.scrub),
@@ -427,9 +440,11 @@ module lgh_update_pipe
     if (!rst_ni) begin
       u4_scrub_flight_q <= '0;
       u5_scrub_flight_q <= '0;
+      u6_scrub_flight_q <= '0;
     end else begin
       u4_scrub_flight_q <= scrub_flight[2];
       u5_scrub_flight_q <= u4_scrub_flight_q;
+      u6_scrub_flight_q <= u5_scrub_flight_q;
     end
   end
 
