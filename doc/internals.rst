@@ -267,7 +267,19 @@ the coherence controller until the CompAck leaves. A writeback entry reserved an
 used is returned in U2 on ``up_coh_wb_release_o``, together with its Put
 credit. An operation is admitted to U1 only when no operation on its set is in
 U1 to U4 in the admission cycle, because the U0 tag read would otherwise meet
-a U4 write of the same row. U2 looks up the snooped line in the writeback buffer
+a U4 write of the same row.
+The U1 data read (``up_dc_data_rd_u1_o``) names only the set and the banks,
+which are known from the operation, and enables every way of those banks. The
+way is chosen by the tag compare late in U1 and registered, and the dcache
+selects it in U2 with ``up_dc_data_way_u2_o``. A data install selects its
+victim way, a scrub its own way and every other operation its hit way. A load
+granted on a claimed bank has the same set and reads the same row. The victim
+choice matches the barred lines, the SB head's line and the line held by
+``lgh_amo`` against the stored tag codewords within one bit, as the hit compare
+does, so it does not wait for the tag correction. The scrub requests of the
+load pipes are registered before the scrub queue merges them, so a scrub asked
+for by a load enters U0 at the earliest two cycles after the request.
+U2 looks up the snooped line in the writeback buffer
 (``up_coh_wb_lookup_u2_o``, answered *comb*) and names the victim of an
 install on ``up_coh_victim_u2_o``, exactly two cycles after the U0
 reservation of its writeback entry. U4 writes the arrays, sends
