@@ -55,9 +55,10 @@ module lgh_ecc_scrub
   // Merge and rank
   // --------------------------------------------------------------------------
 
-  // A request that names a queued entry, the head being popped, a scrub still
-  // in flight or an earlier request of the same cycle is merged, because its
-  // load read the way before that scrub wrote it back
+  // A request that names a queued entry, the head being popped or an earlier
+  // request of the same cycle is merged. One that names a scrub still in
+  // flight is merged as well, because its load read the way before that scrub
+  // wrote it back.
   always_comb begin
     rank = '0;
     for (int req = 0; req < REQ_N; req++) begin
