@@ -1,0 +1,25 @@
+# ----------------------------------------------------------------------------
+# lgh_update_pipe.sby
+# Update pipe set interlock and snoop wait by k-induction
+# ----------------------------------------------------------------------------
+
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top lgh_update_pipe_fv lgh_pkg.sv lgh_ecc_enc.sv lgh_ecc_dec.sv lgh_ecc_scrub.sv lgh_amo_alu.sv lgh_update_pipe_lookup.sv lgh_update_pipe.sv lgh_update_pipe_fv.sv
+prep -top lgh_update_pipe_fv
+
+[files]
+../../rtl/lgh_pkg.sv
+../../rtl/lgh_ecc_enc.sv
+../../rtl/lgh_ecc_dec.sv
+../../rtl/lgh_ecc_scrub.sv
+../../rtl/lgh_amo_alu.sv
+../../rtl/lgh_update_pipe_lookup.sv
+../../rtl/lgh_update_pipe.sv
+lgh_update_pipe_fv.sv

@@ -1,0 +1,204 @@
+// ----------------------------------------------------------------------------
+// lgh_update_pipe_fv.sv
+// Update pipe set interlock and snoop wait proof harness
+// ----------------------------------------------------------------------------
+
+module lgh_update_pipe_fv
+  import lgh_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         coh_up_snp_valid_i,
+    input coh_snp_t                     coh_up_snp_i,
+    input logic                         amo_up_req_valid_i,
+    input amo_up_req_t                  amo_up_req_i,
+    input logic                         mshr_up_install_valid_i,
+    input mshr_install_t                mshr_up_install_i,
+    input mshr_barred_t                 mshr_up_barred_i,
+    input amo_hold_t                    amo_up_hold_i,
+    input logic                         sb_up_drain_valid_i,
+    input sb_drain_t                    sb_up_drain_i,
+    input logic                         sb_up_head_valid_i,
+    input sb_drain_t                    sb_up_head_i,
+    input logic                         sb_up_probe_valid_i,
+    input line_addr_t                   sb_up_probe_i,
+    input logic                         pf_up_req_valid_i,
+    input pf_req_t                      pf_up_req_i,
+    input coh_reserve_t                 coh_up_reserve_u0_i,
+    input wb_match_t                    coh_up_wb_match_u2_i,
+    input dc_up_tag_t                   dc_up_tag_u1_i,
+    input line_data_t                   dc_up_data_u2_i,
+    input line_check_t                  dc_up_check_u2_i,
+    input logic                         regs_up_scrub_en_i,
+    input scrub_req_t  [LP_N-1:0]       lp_up_scrub_i
+);
+
+  // verilog_format: off
+  localparam int unsigned WRITE_STAGE = 4;
+  localparam int unsigned SNOOP_WAIT  = 4;
+  localparam int unsigned WAIT_W      = 4;
+  // verilog_format: on
+
+  typedef struct packed {
+    logic     valid;
+    logic     drain;
+    set_idx_t set;
+  } stage_t;
+
+  logic        up_coh_snp_ready;
+  logic        up_amo_req_ready;
+  logic        up_mshr_install_ready;
+  logic        up_sb_drain_ready;
+  logic        up_sb_probe_ready;
+  logic        up_pf_req_ready;
+  up_sb_fail_t up_sb_fail_u2;
+  up_reserve_t up_coh_reserve_u0;
+  up_tag_rd_t  up_dc_tag_rd_u0;
+  logic        reset_seen_q;
+
+  // --------------------------------------------------------------------------
+  // Reset in the first cycle only
+  // --------------------------------------------------------------------------
+
+  initial reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk_i) reset_seen_q <= 1'b1;
+
+  always_comb begin
+    if (!reset_seen_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+  end
+
+  // --------------------------------------------------------------------------
+  // Unit under proof
+  // --------------------------------------------------------------------------
+
+  // Every input is free. The sources, the arrays and the coherence controller
+  // may present anything in any cycle, so no neighbor is modelled.
+  lgh_update_pipe #(
+      .ECC_EN(1'b1)
+  ) u_up (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .coh_up_snp_valid_i     (coh_up_snp_valid_i),
+      .coh_up_snp_i           (coh_up_snp_i),
+      .up_coh_snp_ready_o     (up_coh_snp_ready),
+      .up_coh_snp_rsp_u5_o    (),
+      .amo_up_req_valid_i     (amo_up_req_valid_i),
+      .amo_up_req_i           (amo_up_req_i),
+      .up_amo_req_ready_o     (up_amo_req_ready),
+      .up_amo_rsp_u5_o        (),
+      .mshr_up_install_valid_i(mshr_up_install_valid_i),
+      .mshr_up_install_i      (mshr_up_install_i),
+      .up_mshr_install_ready_o(up_mshr_install_ready),
+      .up_installed_u4_o      (),
+      .up_coh_compack_u5_o    (),
+      .up_mshr_fill_upd_u4_o  (),
+      .mshr_up_barred_i       (mshr_up_barred_i),
+      .amo_up_hold_i          (amo_up_hold_i),
+      .sb_up_drain_valid_i    (sb_up_drain_valid_i),
+      .sb_up_drain_i          (sb_up_drain_i),
+      .up_sb_drain_ready_o    (up_sb_drain_ready),
+      .up_sb_fail_u2_o        (up_sb_fail_u2),
+      .up_sb_done_u4_o        (),
+      .sb_up_head_valid_i     (sb_up_head_valid_i),
+      .sb_up_head_i           (sb_up_head_i),
+      .sb_up_probe_valid_i    (sb_up_probe_valid_i),
+      .sb_up_probe_i          (sb_up_probe_i),
+      .up_sb_probe_ready_o    (up_sb_probe_ready),
+      .pf_up_req_valid_i      (pf_up_req_valid_i),
+      .pf_up_req_i            (pf_up_req_i),
+      .up_pf_req_ready_o      (up_pf_req_ready),
+      .up_mshr_pf_req_u2_o    (),
+      .up_coh_reserve_u0_o    (up_coh_reserve_u0),
+      .coh_up_reserve_u0_i    (coh_up_reserve_u0_i),
+      .up_coh_wb_release_o    (),
+      .up_coh_evict_u4_o      (),
+      .up_coh_wb_lookup_u2_o  (),
+      .up_coh_victim_u2_o     (),
+      .coh_up_wb_match_u2_i   (coh_up_wb_match_u2_i),
+      .up_inv_u4_o            (),
+      .up_lost_u4_o           (),
+      .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
+      .dc_up_tag_u1_i         (dc_up_tag_u1_i),
+      .up_dc_data_rd_u1_o     (),
+      .dc_up_data_u2_i        (dc_up_data_u2_i),
+      .dc_up_check_u2_i       (dc_up_check_u2_i),
+      .up_dc_wr_u4_o          (),
+      .up_dc_touch_u4_o       (),
+      .regs_up_scrub_en_i     (regs_up_scrub_en_i),
+      .lp_up_scrub_i          (lp_up_scrub_i),
+      .up_lq_scrub_done_u4_o  (),
+      .up_regs_event_u4_o     ()
+  );
+
+  // --------------------------------------------------------------------------
+  // Operations between admission and array write
+  // --------------------------------------------------------------------------
+
+  // An operation is admitted when U0 reads its tags and every resource it
+  // asks for is granted. A drain in U1 is dropped when the drain in U2 fails,
+  // and a dropped drain writes nothing.
+  logic                 admit;
+  stage_t [WRITE_STAGE:1] stage_q;
+  logic                 set_conflict;
+
+  assign admit = up_dc_tag_rd_u0.valid &&
+      (!(|up_coh_reserve_u0) || coh_up_reserve_u0_i.granted);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q[1] <= '{valid: admit, drain: up_sb_drain_ready, set: up_dc_tag_rd_u0.set};
+      stage_q[2] <= stage_q[1];
+      if (stage_q[1].drain && up_sb_fail_u2.valid) stage_q[2].valid <= 1'b0;
+      for (int stage = 3; stage <= WRITE_STAGE; stage++) stage_q[stage] <= stage_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    set_conflict = 1'b0;
+    for (int stage = 1; stage <= WRITE_STAGE; stage++) begin
+      if (stage_q[stage].valid && stage_q[stage].set == up_dc_tag_rd_u0.set) set_conflict = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Snoop wait
+  // --------------------------------------------------------------------------
+
+  logic                snoop_waits;
+  logic                snoop_same;
+  logic   [WAIT_W-1:0] snoop_wait_q;
+  coh_snp_t            snoop_q;
+
+  assign snoop_waits = coh_up_snp_valid_i && !up_coh_snp_ready;
+  assign snoop_same  = snoop_wait_q != '0 && coh_up_snp_i == snoop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_wait_q <= '0;
+      snoop_q      <= '0;
+    end else begin
+      snoop_q <= coh_up_snp_i;
+      if (!snoop_waits) snoop_wait_q <= '0;
+      else if (!snoop_same) snoop_wait_q <= WAIT_W'(1);
+      else if (snoop_wait_q != '1) snoop_wait_q <= snoop_wait_q + WAIT_W'(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      p_set_interlock : assert (!admit || !set_conflict);
+      p_snoop_wait : assert (snoop_wait_q <= WAIT_W'(SNOOP_WAIT));
+
+    end
+  end
+
+endmodule
