@@ -14,3 +14,4 @@ rtl/chk/lgh_prefetch_chk.sv
 rtl/chk/lgh_coh_rspo_credit_sva.sv
 rtl/chk/lgh_coh_snoop_credit_sva.sv
 rtl/chk/lgh_sb_order_sva.sv
+rtl/chk/lgh_update_pipe_order_sva.sv

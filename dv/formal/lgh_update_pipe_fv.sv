@@ -6,31 +6,31 @@
 module lgh_update_pipe_fv
   import lgh_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         coh_up_snp_valid_i,
-    input coh_snp_t                     coh_up_snp_i,
-    input logic                         amo_up_req_valid_i,
-    input amo_up_req_t                  amo_up_req_i,
-    input logic                         mshr_up_install_valid_i,
-    input mshr_install_t                mshr_up_install_i,
-    input mshr_barred_t                 mshr_up_barred_i,
-    input amo_hold_t                    amo_up_hold_i,
-    input logic                         sb_up_drain_valid_i,
-    input sb_drain_t                    sb_up_drain_i,
-    input logic                         sb_up_head_valid_i,
-    input sb_drain_t                    sb_up_head_i,
-    input logic                         sb_up_probe_valid_i,
-    input line_addr_t                   sb_up_probe_i,
-    input logic                         pf_up_req_valid_i,
-    input pf_req_t                      pf_up_req_i,
-    input coh_reserve_t                 coh_up_reserve_u0_i,
-    input wb_match_t                    coh_up_wb_match_u2_i,
-    input dc_up_tag_t                   dc_up_tag_u1_i,
-    input line_data_t                   dc_up_data_u2_i,
-    input line_check_t                  dc_up_check_u2_i,
-    input logic                         regs_up_scrub_en_i,
-    input scrub_req_t  [LP_N-1:0]       lp_up_scrub_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     coh_up_snp_valid_i,
+    input coh_snp_t                 coh_up_snp_i,
+    input logic                     amo_up_req_valid_i,
+    input amo_up_req_t              amo_up_req_i,
+    input logic                     mshr_up_install_valid_i,
+    input mshr_install_t            mshr_up_install_i,
+    input mshr_barred_t             mshr_up_barred_i,
+    input amo_hold_t                amo_up_hold_i,
+    input logic                     sb_up_drain_valid_i,
+    input sb_drain_t                sb_up_drain_i,
+    input logic                     sb_up_head_valid_i,
+    input sb_drain_t                sb_up_head_i,
+    input logic                     sb_up_probe_valid_i,
+    input line_addr_t               sb_up_probe_i,
+    input logic                     pf_up_req_valid_i,
+    input pf_req_t                  pf_up_req_i,
+    input coh_reserve_t             coh_up_reserve_u0_i,
+    input wb_match_t                coh_up_wb_match_u2_i,
+    input dc_up_tag_t               dc_up_tag_u1_i,
+    input line_data_t               dc_up_data_u2_i,
+    input line_check_t              dc_up_check_u2_i,
+    input logic                     regs_up_scrub_en_i,
+    input scrub_req_t    [LP_N-1:0] lp_up_scrub_i
 );
 
   // verilog_format: off
@@ -140,12 +140,11 @@ module lgh_update_pipe_fv
   // An operation is admitted when U0 reads its tags and every resource it
   // asks for is granted. A drain in U1 is dropped when the drain in U2 fails,
   // and a dropped drain writes nothing.
-  logic                 admit;
+  logic                   admit;
   stage_t [WRITE_STAGE:1] stage_q;
-  logic                 set_conflict;
+  logic                   set_conflict;
 
-  assign admit = up_dc_tag_rd_u0.valid &&
-      (!(|up_coh_reserve_u0) || coh_up_reserve_u0_i.granted);
+  assign admit = up_dc_tag_rd_u0.valid && (!(|up_coh_reserve_u0) || coh_up_reserve_u0_i.granted);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,10 +168,10 @@ module lgh_update_pipe_fv
   // Snoop wait
   // --------------------------------------------------------------------------
 
-  logic                snoop_waits;
-  logic                snoop_same;
-  logic   [WAIT_W-1:0] snoop_wait_q;
-  coh_snp_t            snoop_q;
+  logic                  snoop_waits;
+  logic                  snoop_same;
+  logic     [WAIT_W-1:0] snoop_wait_q;
+  coh_snp_t              snoop_q;
 
   assign snoop_waits = coh_up_snp_valid_i && !up_coh_snp_ready;
   assign snoop_same  = snoop_wait_q != '0 && coh_up_snp_i == snoop_q;
