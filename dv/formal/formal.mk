@@ -1,11 +1,11 @@
 # ----------------------------------------------------------------------------
 # formal.mk
-# SymbiYosys proofs of the store buffer, coherence, MSHR, LQ and update pipe
+# SymbiYosys proofs of the LSU queues and pipes
 # ----------------------------------------------------------------------------
 
 FORMAL_DIR   := dv/formal
 FORMAL_BUILD := build/formal
-FORMAL_JOBS  := lgh_sb lgh_coh_snoop lgh_coh_rspo lgh_update_pipe
+FORMAL_JOBS  := lgh_sb lgh_coh_snoop lgh_coh_rspo lgh_mshr lgh_lq lgh_update_pipe
 FORMAL_LIMIT := 900
 
 .PHONY: formal
