@@ -1,0 +1,295 @@
+// ----------------------------------------------------------------------------
+// lgh_lq_fv.sv
+// Load queue squash proof harness with core model
+// ----------------------------------------------------------------------------
+
+module lgh_lq_fv
+  import lgh_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic        [  DISP_N-1:0] disp_valid_i,
+    input disp_t       [  DISP_N-1:0] disp_i,
+    input sq_pos_t     [  DISP_N-1:0] disp_sq_i,
+    input commit_t                    commit_i,
+    input logic                       flush_valid_i,
+    input flush_t                     flush_i,
+    input lq_pos_t     [    LP_N-1:0] info_idx_i,
+    input lp_lq_wb_t   [    LP_N-1:0] wb_i,
+    input line_event_t                inv_i,
+    input set_event_t                 lost_i,
+    input sp_viol_t                   viol_i,
+    input sp_sq_wr_t                  addr_i,
+    input logic                       std_valid_i,
+    input st_data_t                   std_i,
+    input tlb_wake_t                  tlb_wake_i,
+    input mshr_event_t                installed_i,
+    input mshr_event_t                retire_i,
+    input logic                       wb_retire_i,
+    input up_sb_done_t                drain_done_i,
+    input logic                       scrub_done_i,
+    input sq_order_t                  order_i,
+    input logic                       order_done_i,
+    input logic        [LQ_IDX_W-1:0] watch_i
+);
+
+  // verilog_format: off
+  localparam int unsigned PTR_W = LQ_IDX_W + 1;
+  localparam int unsigned LIMIT = LQ_N - DISP_N;
+  // verilog_format: on
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [LQ_IDX_W-1:0] idx_t;
+
+  lq_pos_t [DISP_N-1:0] disp_pos;
+  logic                 disp_ready;
+  logic                 squash_valid;
+  squash_t              squash;
+  logic                 reset_seen_q;
+
+  // --------------------------------------------------------------------------
+  // Reset in the first cycle only
+  // --------------------------------------------------------------------------
+
+  initial reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk_i) reset_seen_q <= 1'b1;
+
+  always_comb begin
+    if (!reset_seen_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+  end
+
+  // --------------------------------------------------------------------------
+  // Core model
+  // --------------------------------------------------------------------------
+
+  // The core dispatches only while the LQ is ready, commits loads that it
+  // holds, flushes no committed load, and commits no load at or after the
+  // one a squash names. Load pipes never write back one entry from both
+  // pipes in a cycle.
+  ptr_t              head_q;
+  ptr_t              tail_q;
+  ptr_t              used;
+  ptr_t              flush_offset;
+  ptr_t              squash_offset;
+  logic [DISP_N-1:0] disp_load;
+  ptr_t [DISP_N-1:0] disp_ptr;
+  ptr_t              disp_count;
+
+  assign used          = tail_q - head_q;
+  assign flush_offset  = ptr_t'(flush_i.lq) - head_q;
+  assign squash_offset = ptr_t'(squash.lq) - head_q;
+
+  always_comb begin
+    disp_count = '0;
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      disp_load[slot] = disp_valid_i[slot] && disp_i[slot].op == MOP_LOAD;
+      disp_ptr[slot]  = tail_q + disp_count;
+      disp_count      = disp_count + ptr_t'(disp_load[slot]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (disp_ready || disp_valid_i == '0);
+      assume (ptr_t'(commit_i.ld_count) <= used);
+      assume (!flush_valid_i ||
+              (flush_offset >= ptr_t'(commit_i.ld_count) && flush_offset <= used));
+      assume (!squash_valid || ptr_t'(commit_i.ld_count) <= squash_offset);
+      assume (!(wb_i[0].valid && wb_i[1].valid && wb_i[0].lq.idx == wb_i[1].lq.idx));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      head_q <= head_q + ptr_t'(commit_i.ld_count);
+      tail_q <= flush_valid_i ? ptr_t'(flush_i.lq) : tail_q + disp_count;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Unit under proof
+  // --------------------------------------------------------------------------
+
+  lgh_lq u_lq (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .core_lq_disp_valid_i  (disp_valid_i),
+      .core_lq_disp_i        (disp_i),
+      .sq_lq_disp_pos_i      (disp_sq_i),
+      .lq_disp_pos_o         (disp_pos),
+      .lq_disp_ready_o       (disp_ready),
+      .core_lq_commit_i      (commit_i),
+      .core_lq_flush_valid_i (flush_valid_i),
+      .core_lq_flush_i       (flush_i),
+      .lp_lq_info_idx_la_i   (info_idx_i),
+      .lq_lp_info_la_o       (),
+      .lq_lp_replay_soon_o   (),
+      .lq_lp_replay_la_o     (),
+      .lp_lq_wb_lw_i         (wb_i),
+      .up_lq_inv_u4_i        (inv_i),
+      .up_lq_lost_u4_i       (lost_i),
+      .sp_lq_viol_sm_i       (viol_i),
+      .sp_lq_addr_sm_i       (addr_i),
+      .core_lq_std_valid_i   (std_valid_i),
+      .core_lq_std_i         (std_i),
+      .tlb_lq_wake_i         (tlb_wake_i),
+      .up_lq_installed_u4_i  (installed_i),
+      .mshr_lq_retire_i      (retire_i),
+      .coh_lq_wb_retire_i    (wb_retire_i),
+      .up_lq_drain_done_u4_i (drain_done_i),
+      .up_lq_scrub_done_u4_i (scrub_done_i),
+      .sq_lq_order_i         (order_i),
+      .sq_lq_ord_done_i      (order_done_i),
+      .lq_mshr_free_o        (),
+      .lq_core_squash_valid_o(squash_valid),
+      .lq_core_squash_o      (squash),
+      .lq_ssp_viol_o         ()
+  );
+
+  // --------------------------------------------------------------------------
+  // Watched load
+  // --------------------------------------------------------------------------
+
+  // One entry, chosen freely and held, stands for every entry
+  idx_t       watch_q;
+  logic       watch_valid_q;
+  lq_pos_t    watch_pos_q;
+  sq_pos_t    watch_sq_q;
+  logic       watch_exec_q;
+  line_addr_t watch_line_q;
+  logic       watch_mark_q;
+  logic       watch_due_q;
+  ptr_t       watch_offset;
+  logic       watch_free;
+  logic       watch_oldest;
+  logic       watch_exempt;
+  logic       watch_hit;
+  logic       watch_wb;
+  lp_lq_wb_t  watch_wb_data;
+
+  assign watch_offset = ptr_t'(watch_pos_q) - head_q;
+  assign watch_free = watch_valid_q && (watch_offset < ptr_t'(commit_i.ld_count) ||
+                                        (flush_valid_i && watch_offset >= flush_offset));
+
+  // Rule 2 exempts the oldest load left after this cycle's commits
+  assign watch_oldest = watch_offset == ptr_t'(commit_i.ld_count);
+  assign watch_exempt = watch_oldest && !(order_i.valid && sq_older(order_i.sq, watch_sq_q));
+
+  assign watch_hit = (inv_i.valid && inv_i.line == watch_line_q) ||
+      (lost_i.valid && lost_i.set == watch_line_q[SET_W-1:0]);
+
+  always_comb begin
+    watch_wb      = 1'b0;
+    watch_wb_data = '0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      if (wb_i[pipe].valid && wb_i[pipe].lq == watch_pos_q) begin
+        watch_wb      = watch_valid_q && !watch_free;
+        watch_wb_data = wb_i[pipe];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) watch_q <= watch_i;
+  end
+
+  always_comb begin
+    if (rst_ni) assume (watch_i == watch_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_valid_q <= 1'b0;
+      watch_pos_q   <= '0;
+      watch_sq_q    <= '0;
+      watch_exec_q  <= 1'b0;
+      watch_line_q  <= '0;
+      watch_mark_q  <= 1'b0;
+      watch_due_q   <= 1'b0;
+    end else begin
+      watch_mark_q <= (watch_mark_q ||
+                       (watch_exec_q && !watch_exempt && watch_hit)) && watch_valid_q && !watch_free;
+      watch_due_q <= watch_mark_q && watch_valid_q && !watch_free;
+
+      // Only a completed load with its address counts as executed here
+      if (watch_wb) begin
+        watch_exec_q <= watch_wb_data.outcome == LDO_DONE && watch_wb_data.pa_valid &&
+            !watch_wb_data.second;
+        watch_line_q <= watch_wb_data.pa[PA_W-1:LINE_OFF_W];
+      end
+
+      if (watch_free) begin
+        watch_valid_q <= 1'b0;
+        watch_exec_q  <= 1'b0;
+      end
+
+      for (int slot = 0; slot < DISP_N; slot++) begin
+        if (disp_load[slot] && !flush_valid_i && disp_ptr[slot][LQ_IDX_W-1:0] == watch_q) begin
+          watch_valid_q <= 1'b1;
+          watch_pos_q   <= lq_pos_t'(disp_ptr[slot]);
+          watch_sq_q    <= disp_sq_i[slot];
+          watch_exec_q  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      p_squash_live : assert (!squash_valid || squash_offset < used);
+      p_squash_marked : assert (!watch_due_q || (squash_valid && squash_offset <= watch_offset));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Induction invariants
+  // --------------------------------------------------------------------------
+
+  // These tie the core model and the watched load to the queue state so that
+  // the properties close under induction.
+  logic queue_match;
+
+  always_comb begin
+    queue_match = 1'b1;
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      ptr_t offset;
+      ptr_t position;
+      offset   = ptr_t'(idx_t'(idx_t'(entry) - head_q[LQ_IDX_W-1:0]));
+      position = head_q + offset;
+      if (u_lq.valid_q[entry] != (offset < used)) queue_match = 1'b0;
+      if (u_lq.valid_q[entry] && u_lq.wrap_q[entry] != position[LQ_IDX_W]) queue_match = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      i_pointers : assert (u_lq.head_q == head_q && u_lq.tail_q == tail_q && used <= ptr_t'(LQ_N));
+      i_ready : assert (u_lq.ready_q == (used <= ptr_t'(LIMIT)));
+      i_queue : assert (queue_match);
+      i_marks : assert ((u_lq.mark_q & ~u_lq.valid_q) == '0);
+      i_squash :
+      assert (!u_lq.squash_valid_q || (u_lq.valid_q[u_lq.squash_q.lq.idx] &&
+                                       u_lq.wrap_q[u_lq.squash_q.lq.idx] == u_lq.squash_q.lq.wrap));
+      i_watch_valid :
+      assert (watch_valid_q == u_lq.valid_q[watch_q] &&
+              (!watch_valid_q || (watch_pos_q == {u_lq.wrap_q[watch_q], watch_q} &&
+                                  watch_sq_q == u_lq.sq_older_q[watch_q])));
+      i_watch_exec :
+      assert (!watch_exec_q || (u_lq.exec_q[watch_q] &&
+                                u_lq.word_q[watch_q][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
+                                watch_line_q));
+      i_watch_mark : assert (!watch_mark_q || u_lq.mark_q[watch_q]);
+    end
+  end
+
+endmodule
