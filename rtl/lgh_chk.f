@@ -15,3 +15,5 @@ rtl/chk/lgh_coh_rspo_credit_sva.sv
 rtl/chk/lgh_coh_snoop_credit_sva.sv
 rtl/chk/lgh_sb_order_sva.sv
 rtl/chk/lgh_update_pipe_order_sva.sv
+rtl/chk/lgh_mshr_proof_sva.sv
+rtl/chk/lgh_lq_squash_sva.sv

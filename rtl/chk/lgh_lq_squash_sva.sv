@@ -1,0 +1,185 @@
+// ----------------------------------------------------------------------------
+// lgh_lq_squash_sva.sv
+// Load queue invalidation squash assertions
+// ----------------------------------------------------------------------------
+
+// Assertions read single fields of wide structs and sample the reset
+// synchronously in disable iff, which lint would otherwise report.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module lgh_lq_squash_sva
+  import lgh_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic        [DISP_N-1:0] core_lq_disp_valid_i,
+    input disp_t       [DISP_N-1:0] core_lq_disp_i,
+    input sq_pos_t     [DISP_N-1:0] sq_lq_disp_pos_i,
+    input commit_t                  core_lq_commit_i,
+    input logic                     core_lq_flush_valid_i,
+    input flush_t                   core_lq_flush_i,
+    input lp_lq_wb_t   [  LP_N-1:0] lp_lq_wb_lw_i,
+    input line_event_t              up_lq_inv_u4_i,
+    input set_event_t               up_lq_lost_u4_i,
+    input sq_order_t                sq_lq_order_i,
+    input logic                     lq_core_squash_valid_o,
+    input squash_t                  lq_core_squash_o
+);
+
+  localparam int unsigned PTR_W = LQ_IDX_W + 1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [LQ_IDX_W-1:0] idx_t;
+
+  // --------------------------------------------------------------------------
+  // Queue positions
+  // --------------------------------------------------------------------------
+
+  ptr_t              head_q;
+  ptr_t              tail_q;
+  ptr_t              used;
+  ptr_t              flush_offset;
+  ptr_t              squash_offset;
+  logic [DISP_N-1:0] disp_load;
+  ptr_t [DISP_N-1:0] disp_ptr;
+  ptr_t              disp_count;
+
+  assign used          = tail_q - head_q;
+  assign flush_offset  = ptr_t'(core_lq_flush_i.lq) - head_q;
+  assign squash_offset = ptr_t'(lq_core_squash_o.lq) - head_q;
+
+  always_comb begin
+    disp_count = '0;
+    for (int slot = 0; slot < DISP_N; slot++) begin
+      disp_load[slot] = core_lq_disp_valid_i[slot] && core_lq_disp_i[slot].op == MOP_LOAD;
+      disp_ptr[slot]  = tail_q + disp_count;
+      disp_count      = disp_count + ptr_t'(disp_load[slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      head_q <= head_q + ptr_t'(core_lq_commit_i.ld_count);
+      tail_q <= core_lq_flush_valid_i ? ptr_t'(core_lq_flush_i.lq) : tail_q + disp_count;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Every entry
+  // --------------------------------------------------------------------------
+
+  // Only a completed load with its address counts as executed here
+  logic       [LQ_N-1:0] valid_q;
+  lq_pos_t    [LQ_N-1:0] pos_q;
+  sq_pos_t    [LQ_N-1:0] sq_q;
+  logic       [LQ_N-1:0] exec_q;
+  line_addr_t [LQ_N-1:0] line_q;
+  logic       [LQ_N-1:0] mark_q;
+  logic       [LQ_N-1:0] due_q;
+  ptr_t       [LQ_N-1:0] offset;
+  logic       [LQ_N-1:0] free;
+  logic       [LQ_N-1:0] exempt;
+  logic       [LQ_N-1:0] hit;
+  logic       [LQ_N-1:0] wb_seen;
+  lp_lq_wb_t  [LQ_N-1:0] wb_data;
+  logic                  due_missed;
+
+  always_comb begin
+    due_missed = 1'b0;
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      offset[entry] = ptr_t'(pos_q[entry]) - head_q;
+      free[entry] = valid_q[entry] &&
+          (offset[entry] < ptr_t'(core_lq_commit_i.ld_count) ||
+           (core_lq_flush_valid_i && offset[entry] >= flush_offset));
+      exempt[entry] = offset[entry] == ptr_t'(core_lq_commit_i.ld_count) &&
+          !(sq_lq_order_i.valid && sq_older(sq_lq_order_i.sq, sq_q[entry]));
+      hit[entry] = (up_lq_inv_u4_i.valid && up_lq_inv_u4_i.line == line_q[entry]) ||
+          (up_lq_lost_u4_i.valid && up_lq_lost_u4_i.set == line_q[entry][SET_W-1:0]);
+
+      wb_seen[entry] = 1'b0;
+      wb_data[entry] = '0;
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        if (lp_lq_wb_lw_i[pipe].valid && lp_lq_wb_lw_i[pipe].lq == pos_q[entry]) begin
+          wb_seen[entry] = valid_q[entry] && !free[entry];
+          wb_data[entry] = lp_lq_wb_lw_i[pipe];
+        end
+      end
+
+      if (due_q[entry] && !(lq_core_squash_valid_o && squash_offset <= offset[entry])) begin
+        due_missed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      pos_q   <= '0;
+      sq_q    <= '0;
+      exec_q  <= '0;
+      line_q  <= '0;
+      mark_q  <= '0;
+      due_q   <= '0;
+    end else begin
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        mark_q[entry] <= (mark_q[entry] || (exec_q[entry] && !exempt[entry] && hit[entry])) &&
+            valid_q[entry] && !free[entry];
+        due_q[entry] <= mark_q[entry] && valid_q[entry] && !free[entry];
+
+        if (wb_seen[entry]) begin
+          exec_q[entry] <= wb_data[entry].outcome == LDO_DONE && wb_data[entry].pa_valid &&
+              !wb_data[entry].second;
+          line_q[entry] <= wb_data[entry].pa[PA_W-1:LINE_OFF_W];
+        end
+
+        if (free[entry]) begin
+          valid_q[entry] <= 1'b0;
+          exec_q[entry]  <= 1'b0;
+        end
+      end
+
+      for (int slot = 0; slot < DISP_N; slot++) begin
+        if (disp_load[slot] && !core_lq_flush_valid_i) begin
+          valid_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b1;
+          pos_q[disp_ptr[slot][LQ_IDX_W-1:0]]   <= lq_pos_t'(disp_ptr[slot]);
+          sq_q[disp_ptr[slot][LQ_IDX_W-1:0]]    <= sq_lq_disp_pos_i[slot];
+          exec_q[disp_ptr[slot][LQ_IDX_W-1:0]]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  a_squash_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lq_core_squash_valid_o |-> squash_offset < used);
+
+  a_squash_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !due_missed);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lgh_lq lgh_lq_squash_sva u_lgh_lq_squash_sva (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .core_lq_disp_valid_i  (core_lq_disp_valid_i),
+    .core_lq_disp_i        (core_lq_disp_i),
+    .sq_lq_disp_pos_i      (sq_lq_disp_pos_i),
+    .core_lq_commit_i      (core_lq_commit_i),
+    .core_lq_flush_valid_i (core_lq_flush_valid_i),
+    .core_lq_flush_i       (core_lq_flush_i),
+    .lp_lq_wb_lw_i         (lp_lq_wb_lw_i),
+    .up_lq_inv_u4_i        (up_lq_inv_u4_i),
+    .up_lq_lost_u4_i       (up_lq_lost_u4_i),
+    .sq_lq_order_i         (sq_lq_order_i),
+    .lq_core_squash_valid_o(lq_core_squash_valid_o),
+    .lq_core_squash_o      (lq_core_squash_o)
+);
