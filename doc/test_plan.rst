@@ -230,3 +230,165 @@ shares the job slots of one make. The following rules keep the run short:
    compile only the generated files their fault changes.
 4. The generated model code is compiled at -O1, which takes half the time of
    -O2 and simulates no slower.
+
+8. Formal Proofs
+================
+
+``make formal`` runs one SymbiYosys job for each harness in ``dv/formal``. A
+harness instantiates one unit at its full size, resets it in the first cycle
+and leaves every other input free, except where it assumes an obligation of a
+neighbor (section 8.3). A job passes only when every property holds in every
+reachable state, proven by k-induction at the stated depth or by PDR. A failed
+or undecided job, or one that runs past ``FORMAL_LIMIT`` (900 s), fails the
+target. The properties of the MSHR file, the load queue and the update pipe
+are also asserted in every top-level build by bound checkers in ``rtl/chk``.
+
+8.1 Jobs
+--------
+
+The jobs and their run times under ``make formal`` are listed below.
+
+===================  ======================  ================  ======  =========
+Job                  Unit                    Engine            Depth   Time (s)
+===================  ======================  ================  ======  =========
+``lgh_sb``           Store buffer            smtbmc yices      8
+``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR
+``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12
+``lgh_mshr``         MSHR file               smtbmc bitwuzla   1
+``lgh_lq``           Load queue              smtbmc bitwuzla   1
+``lgh_update_pipe``  Update pipe             smtbmc yices      8
+===================  ======================  ================  ======  =========
+
+The MSHR and load-queue proofs close at depth 1 because their harnesses
+assert induction invariants (``i_*``) that tie the port-side models to the
+entry state. These invariants are proven together with the properties.
+
+8.2 Properties
+--------------
+
+The properties of the MSHR file, the load queue and the update pipe are listed
+below with the assertion that checks each one in simulation.
+
+======================  ======================  ==============================================
+Proof property          Checker assertion       Statement
+======================  ======================  ==============================================
+``p_one_primary``       ``a_one_primary``       No two busy MSHR entries hold the same line.
+``p_merge_limit``       ``a_merge_limit``       An entry takes at most 8 merged loads
+                                                (``MSHR_SEC_N``). The load that opened it is
+                                                not counted.
+``p_credit_mirror``     ``a_credit_mirror``     The Get credit count equals the credits
+                                                returned less the Gets accepted, so it never
+                                                goes below zero.
+``p_credit_limit``      none                    The Get credit count never exceeds the home's
+                                                grant (4 in the harness).
+none                    ``a_credit_spent``      No Get is accepted without a credit.
+``p_spec_reserve``      ``a_spec_reserve``      A non-binding Get is accepted only while 2
+                                                credits are held, once 2 have been held.
+``p_install_offered``   ``a_install_offered``   The install port is valid while any entry
+                                                holds a complete grant (the last Data beat or
+                                                UpgradeAck) that the pipe has not taken.
+``p_install_granted``   ``a_install_granted``   The install names such an entry.
+``p_retire_prompt``     ``a_retire_prompt``     An entry retires in every cycle in which some
+                                                entry has had its install reported by U4 and
+                                                has no merged load left.
+``p_retire_installed``  ``a_retire_installed``  A retirement names such an entry.
+``p_squash_live``       ``a_squash_live``       A squash names a load between the LQ head and
+                                                tail, never a committed or flushed one.
+``p_squash_marked``     ``a_squash_marked``     An executed load that has not committed, is
+                                                not the exempt oldest load, and whose line
+                                                receives ``up_lq_inv_u4`` or whose set
+                                                receives ``up_lq_lost_u4`` is squashed. From
+                                                two cycles later, while it has not committed,
+                                                the squash request is raised and names it or
+                                                an older load.
+``p_set_interlock``     ``a_set_interlock``     No operation is admitted to U1 while an
+                                                operation on its set is in U1 to U4. A drain
+                                                dropped in U1 behind a failing drain does not
+                                                count.
+``p_snoop_wait``        ``a_snoop_wait``        A snoop that stays at the head of the snoop
+                                                source waits at most 4 cycles before it is
+                                                accepted.
+======================  ======================  ==============================================
+
+The install and retirement properties bound the life of an entry after its
+grant is complete. The entry is offered to the update pipe at once, reaches
+DONE in the cycle after U4 reports its install (five cycles after the pipe
+takes it), and retires in the first cycle in which its merged loads are
+released and no lower-numbered entry retires. Note that installs and
+retirements go to the lowest-numbered entry first, so the proof does not bound
+the wait behind lower-numbered entries under sustained traffic.
+
+For the load queue, a load counts as executed once it has been written back
+with ``LDO_DONE``, or once the fill it parked for with ``WAKE_FILL`` has been
+installed (rule 3), in both cases with a valid PA and ``second`` clear. The
+second half of a split load is not checked by these two properties.
+
+8.3 Assumptions
+---------------
+
+The obligations of the neighbors that each harness assumes are listed below.
+Every other input is free in every cycle.
+
+===================  ==========================================================
+Job                  Assumption
+===================  ==========================================================
+``lgh_mshr``         Request lines are one of 8 lines (PA[55:9] zero).
+``lgh_mshr``         The home returns 4 Get credits, one per cycle, from the
+                     first cycle after reset, then one for each Get it has
+                     taken. The coherence controller takes a Get only while
+                     it holds a credit.
+``lgh_mshr``         Each Get is answered once, with Data in beat order
+                     granting S, E or M for a GetS and M otherwise, or with
+                     UpgradeAck for an Upgrade whose line has not been
+                     invalidated since its entry was opened.
+``lgh_mshr``         The update pipe reports an install in U4, four cycles
+                     after it takes it, and sends no fill update.
+``lgh_lq``           The core dispatches only while the LQ is ready, commits
+                     no more loads than the LQ holds, flushes no committed
+                     load, and commits no load at or after the one a squash
+                     names.
+``lgh_lq``           The two load pipes never write back one LQ entry in the
+                     same cycle.
+``lgh_lq``           The watched entry (``watch_i``) is chosen freely and held
+                     from reset. It stands for every entry.
+``lgh_update_pipe``  None. The pipe is built with ``ECC_EN`` set, so scrubs
+                     are among the sources.
+===================  ==========================================================
+
+8.4 Fault Checks
+----------------
+
+Each property was shown to fail on a scratch copy of the RTL with the one-line
+fault below. Each faulted proof was run as a bounded check from reset, and the
+step is that of the first failure of the property. The two retirement faults
+were checked with every MSHR requester but load pipe 0 held idle, which keeps
+the ten-step search short.
+
+======================  ==================================================  ========
+Property                Fault                                               Step
+======================  ==================================================  ========
+``p_one_primary``       ``lgh_mshr_alloc``: an atomic may open an entry     2
+                        for the line a load pipe opens in the same cycle
+                        (``!amo_lp_line`` dropped)
+``p_merge_limit``       ``lgh_mshr``: ``merge_room`` compares with ``<=``   7
+``p_credit_mirror``     ``lgh_mshr``: the credit count changes only when a  6
+                        credit returns
+``p_credit_limit``      ``lgh_mshr``: the credit count resets to 5          1
+``p_spec_reserve``      ``lgh_mshr``: ``spec_credit_ok`` needs one credit   6
+                        after two have been held
+``p_install_offered``   ``lgh_mshr``: the install port drops while an       5
+                        install waits
+``p_install_granted``   ``lgh_mshr``: an entry in INSTALL is offered again  5
+``p_retire_prompt``     ``lgh_mshr``: an entry that sent a Get never        10
+                        retires
+``p_retire_installed``  ``lgh_mshr``: an entry retires with merged loads    10
+                        left
+``p_squash_live``       ``lgh_lq``: ``mark_q`` keeps the marks of loads     5
+                        freed in the cycle (``& ~free`` dropped)
+``p_squash_marked``     ``lgh_lq``: ``inv_mark`` is set only for loads      5
+                        that read a fill buffer
+``p_set_interlock``     ``lgh_update_pipe``: U4 is left out of the busy     5
+                        sets
+``p_snoop_wait``        ``lgh_update_pipe``: a snoop yields to a valid      6
+                        atomic
+======================  ==================================================  ========

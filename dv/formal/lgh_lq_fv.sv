@@ -157,21 +157,25 @@ module lgh_lq_fv
   // --------------------------------------------------------------------------
 
   // One entry, chosen freely and held, stands for every entry
-  idx_t       watch_q;
-  logic       watch_valid_q;
-  lq_pos_t    watch_pos_q;
-  sq_pos_t    watch_sq_q;
-  logic       watch_exec_q;
-  line_addr_t watch_line_q;
-  logic       watch_mark_q;
-  logic       watch_due_q;
-  ptr_t       watch_offset;
-  logic       watch_free;
-  logic       watch_oldest;
-  logic       watch_exempt;
-  logic       watch_hit;
-  logic       watch_wb;
-  lp_lq_wb_t  watch_wb_data;
+  idx_t             watch_q;
+  logic             watch_valid_q;
+  lq_pos_t          watch_pos_q;
+  sq_pos_t          watch_sq_q;
+  logic             watch_exec_q;
+  logic             watch_fill_q;
+  logic       [5:0] watch_tag_q;
+  logic             watch_filled;
+  logic             wb_fill;
+  line_addr_t       watch_line_q;
+  logic             watch_mark_q;
+  logic             watch_due_q;
+  ptr_t             watch_offset;
+  logic             watch_free;
+  logic             watch_oldest;
+  logic             watch_exempt;
+  logic             watch_hit;
+  logic             watch_wb;
+  lp_lq_wb_t        watch_wb_data;
 
   assign watch_offset = ptr_t'(watch_pos_q) - head_q;
   assign watch_free = watch_valid_q && (watch_offset < ptr_t'(commit_i.ld_count) ||
@@ -195,6 +199,10 @@ module lgh_lq_fv
     end
   end
 
+  // Rule 3 makes a load parked on its fill executed once the line is installed
+  assign watch_filled = watch_fill_q && installed_i.valid && watch_tag_q == 6'(installed_i.mshr);
+  assign wb_fill = installed_i.valid && watch_wb_data.wake_tag == 6'(installed_i.mshr);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) watch_q <= watch_i;
   end
@@ -209,6 +217,8 @@ module lgh_lq_fv
       watch_pos_q   <= '0;
       watch_sq_q    <= '0;
       watch_exec_q  <= 1'b0;
+      watch_fill_q  <= 1'b0;
+      watch_tag_q   <= '0;
       watch_line_q  <= '0;
       watch_mark_q  <= 1'b0;
       watch_due_q   <= 1'b0;
@@ -217,16 +227,31 @@ module lgh_lq_fv
                        (watch_exec_q && !watch_exempt && watch_hit)) && watch_valid_q && !watch_free;
       watch_due_q <= watch_mark_q && watch_valid_q && !watch_free;
 
-      // Only a completed load with its address counts as executed here
+      // Only a load written back with its address and no second half counts
+      if (watch_filled) begin
+        watch_exec_q <= 1'b1;
+        watch_fill_q <= 1'b0;
+      end
+
       if (watch_wb) begin
-        watch_exec_q <= watch_wb_data.outcome == LDO_DONE && watch_wb_data.pa_valid &&
-            !watch_wb_data.second;
+        watch_exec_q <= 1'b0;
+        watch_fill_q <= 1'b0;
+        watch_tag_q  <= watch_wb_data.wake_tag;
         watch_line_q <= watch_wb_data.pa[PA_W-1:LINE_OFF_W];
+        if (watch_wb_data.pa_valid && !watch_wb_data.second) begin
+          if (watch_wb_data.outcome == LDO_DONE) begin
+            watch_exec_q <= 1'b1;
+          end else if (watch_wb_data.outcome == LDO_PARK && watch_wb_data.wake == WAKE_FILL) begin
+            watch_exec_q <= wb_fill;
+            watch_fill_q <= !wb_fill;
+          end
+        end
       end
 
       if (watch_free) begin
         watch_valid_q <= 1'b0;
         watch_exec_q  <= 1'b0;
+        watch_fill_q  <= 1'b0;
       end
 
       for (int slot = 0; slot < DISP_N; slot++) begin
@@ -235,6 +260,7 @@ module lgh_lq_fv
           watch_pos_q   <= lq_pos_t'(disp_ptr[slot]);
           watch_sq_q    <= disp_sq_i[slot];
           watch_exec_q  <= 1'b0;
+          watch_fill_q  <= 1'b0;
         end
       end
     end
@@ -289,6 +315,12 @@ module lgh_lq_fv
                                 u_lq.word_q[watch_q][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
                                 watch_line_q));
       i_watch_mark : assert (!watch_mark_q || u_lq.mark_q[watch_q]);
+      i_recent_fill : assert (!u_lq.recent_q[0].fill && !u_lq.recent_q[1].fill);
+      i_watch_fill :
+      assert (!watch_fill_q || (u_lq.wait_q[watch_q] && u_lq.wake_q[watch_q] == WAKE_FILL &&
+                                u_lq.tag_q[watch_q] == watch_tag_q &&
+                                u_lq.word_q[watch_q][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
+                                watch_line_q));
     end
   end
 

@@ -19,6 +19,7 @@ module lgh_lq_squash_sva
     input logic                     core_lq_flush_valid_i,
     input flush_t                   core_lq_flush_i,
     input lp_lq_wb_t   [  LP_N-1:0] lp_lq_wb_lw_i,
+    input mshr_event_t              up_lq_installed_u4_i,
     input line_event_t              up_lq_inv_u4_i,
     input set_event_t               up_lq_lost_u4_i,
     input sq_order_t                sq_lq_order_i,
@@ -71,21 +72,26 @@ module lgh_lq_squash_sva
   // Every entry
   // --------------------------------------------------------------------------
 
-  // Only a completed load with its address counts as executed here
-  logic       [LQ_N-1:0] valid_q;
-  lq_pos_t    [LQ_N-1:0] pos_q;
-  sq_pos_t    [LQ_N-1:0] sq_q;
-  logic       [LQ_N-1:0] exec_q;
-  line_addr_t [LQ_N-1:0] line_q;
-  logic       [LQ_N-1:0] mark_q;
-  logic       [LQ_N-1:0] due_q;
-  ptr_t       [LQ_N-1:0] offset;
-  logic       [LQ_N-1:0] free;
-  logic       [LQ_N-1:0] exempt;
-  logic       [LQ_N-1:0] hit;
-  logic       [LQ_N-1:0] wb_seen;
-  lp_lq_wb_t  [LQ_N-1:0] wb_data;
-  logic                  due_missed;
+  // Only a load written back with its address and no second half counts.
+  // Rule 3 makes a load parked on its fill executed once the line is installed.
+  logic       [LQ_N-1:0]      valid_q;
+  lq_pos_t    [LQ_N-1:0]      pos_q;
+  sq_pos_t    [LQ_N-1:0]      sq_q;
+  logic       [LQ_N-1:0]      exec_q;
+  logic       [LQ_N-1:0]      fill_q;
+  logic       [LQ_N-1:0][5:0] tag_q;
+  logic       [LQ_N-1:0]      filled;
+  logic       [LQ_N-1:0]      wb_fill;
+  line_addr_t [LQ_N-1:0]      line_q;
+  logic       [LQ_N-1:0]      mark_q;
+  logic       [LQ_N-1:0]      due_q;
+  ptr_t       [LQ_N-1:0]      offset;
+  logic       [LQ_N-1:0]      free;
+  logic       [LQ_N-1:0]      exempt;
+  logic       [LQ_N-1:0]      hit;
+  logic       [LQ_N-1:0]      wb_seen;
+  lp_lq_wb_t  [LQ_N-1:0]      wb_data;
+  logic                       due_missed;
 
   always_comb begin
     due_missed = 1'b0;
@@ -108,6 +114,11 @@ module lgh_lq_squash_sva
         end
       end
 
+      filled[entry] = fill_q[entry] && up_lq_installed_u4_i.valid &&
+          tag_q[entry] == 6'(up_lq_installed_u4_i.mshr);
+      wb_fill[entry] = up_lq_installed_u4_i.valid &&
+          wb_data[entry].wake_tag == 6'(up_lq_installed_u4_i.mshr);
+
       if (due_q[entry] && !(lq_core_squash_valid_o && squash_offset <= offset[entry])) begin
         due_missed = 1'b1;
       end
@@ -120,6 +131,8 @@ module lgh_lq_squash_sva
       pos_q   <= '0;
       sq_q    <= '0;
       exec_q  <= '0;
+      fill_q  <= '0;
+      tag_q   <= '0;
       line_q  <= '0;
       mark_q  <= '0;
       due_q   <= '0;
@@ -129,15 +142,31 @@ module lgh_lq_squash_sva
             valid_q[entry] && !free[entry];
         due_q[entry] <= mark_q[entry] && valid_q[entry] && !free[entry];
 
+        if (filled[entry]) begin
+          exec_q[entry] <= 1'b1;
+          fill_q[entry] <= 1'b0;
+        end
+
         if (wb_seen[entry]) begin
-          exec_q[entry] <= wb_data[entry].outcome == LDO_DONE && wb_data[entry].pa_valid &&
-              !wb_data[entry].second;
+          exec_q[entry] <= 1'b0;
+          fill_q[entry] <= 1'b0;
+          tag_q[entry]  <= wb_data[entry].wake_tag;
           line_q[entry] <= wb_data[entry].pa[PA_W-1:LINE_OFF_W];
+          if (wb_data[entry].pa_valid && !wb_data[entry].second) begin
+            if (wb_data[entry].outcome == LDO_DONE) begin
+              exec_q[entry] <= 1'b1;
+            end else if (wb_data[entry].outcome == LDO_PARK && wb_data[entry].wake == WAKE_FILL)
+            begin
+              exec_q[entry] <= wb_fill[entry];
+              fill_q[entry] <= !wb_fill[entry];
+            end
+          end
         end
 
         if (free[entry]) begin
           valid_q[entry] <= 1'b0;
           exec_q[entry]  <= 1'b0;
+          fill_q[entry]  <= 1'b0;
         end
       end
 
@@ -147,6 +176,7 @@ module lgh_lq_squash_sva
           pos_q[disp_ptr[slot][LQ_IDX_W-1:0]]   <= lq_pos_t'(disp_ptr[slot]);
           sq_q[disp_ptr[slot][LQ_IDX_W-1:0]]    <= sq_lq_disp_pos_i[slot];
           exec_q[disp_ptr[slot][LQ_IDX_W-1:0]]  <= 1'b0;
+          fill_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b0;
         end
       end
     end
@@ -177,6 +207,7 @@ bind lgh_lq lgh_lq_squash_sva u_lgh_lq_squash_sva (
     .core_lq_flush_valid_i (core_lq_flush_valid_i),
     .core_lq_flush_i       (core_lq_flush_i),
     .lp_lq_wb_lw_i         (lp_lq_wb_lw_i),
+    .up_lq_installed_u4_i  (up_lq_installed_u4_i),
     .up_lq_inv_u4_i        (up_lq_inv_u4_i),
     .up_lq_lost_u4_i       (up_lq_lost_u4_i),
     .sq_lq_order_i         (sq_lq_order_i),
