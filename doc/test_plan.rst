@@ -310,13 +310,14 @@ none                    ``a_credit_spent``      No Get is accepted without a cre
                                                 accepted.
 ======================  ======================  ==============================================
 
-The install and retirement properties bound the life of an entry after its
-grant is complete. The entry is offered to the update pipe at once, reaches
-DONE in the cycle after U4 reports its install (five cycles after the pipe
-takes it), and retires in the first cycle in which its merged loads are
-released and no lower-numbered entry retires. Note that installs and
-retirements go to the lowest-numbered entry first, so the proof does not bound
-the wait behind lower-numbered entries under sustained traffic.
+The install and retirement properties cover the life of an entry after its
+grant is complete. The install port stays valid while such an entry waits for
+the update pipe. An entry retires only after U4 has reported its install (four
+cycles after the pipe takes it) and every load merged on it has been released,
+and in every cycle in which such an entry waits, one of them retires. Note that
+the MSHR file serves installs and retirements lowest-numbered entry first, so
+the wait of one entry behind lower-numbered entries is not bounded under
+sustained traffic.
 
 For the load queue, a load counts as executed once it has been written back
 with ``LDO_DONE``, or once the fill it parked for with ``WAKE_FILL`` has been
