@@ -246,17 +246,18 @@ are also asserted in every top-level build by bound checkers in ``rtl/chk``.
 8.1 Jobs
 --------
 
-The jobs and their run times under ``make formal`` are listed below.
+The jobs are listed below with the CPU time of each, as SymbiYosys reports it
+under ``make formal``.
 
 ===================  ======================  ================  ======  =========
-Job                  Unit                    Engine            Depth   Time (s)
+Job                  Unit                    Engine            Depth   CPU (s)
 ===================  ======================  ================  ======  =========
-``lgh_sb``           Store buffer            smtbmc yices      8
-``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR
-``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12
-``lgh_mshr``         MSHR file               smtbmc bitwuzla   1
-``lgh_lq``           Load queue              smtbmc bitwuzla   1
-``lgh_update_pipe``  Update pipe             smtbmc yices      8
+``lgh_sb``           Store buffer            smtbmc yices      8       183
+``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     69
+``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      3
+``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       79
+``lgh_lq``           Load queue              smtbmc bitwuzla   1       105
+``lgh_update_pipe``  Update pipe             smtbmc yices      8       14
 ===================  ======================  ================  ======  =========
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
