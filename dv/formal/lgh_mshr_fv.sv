@@ -63,7 +63,7 @@ module lgh_mshr_fv
       else assume (rst_ni);
   end
 
-  // Eight lines in eight sets are enough for merges, takeovers and refusals
+  // Eight lines are enough for merges, takeovers and capacity refusals
   always_comb begin
     if (rst_ni) begin
       for (int pipe = 0; pipe < LP_N; pipe++) begin
