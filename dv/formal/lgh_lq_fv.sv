@@ -34,12 +34,14 @@ module lgh_lq_fv
 );
 
   // verilog_format: off
-  localparam int unsigned PTR_W = LQ_IDX_W + 1;
-  localparam int unsigned LIMIT = LQ_N - DISP_N;
+  localparam int unsigned PTR_W      = LQ_IDX_W + 1;
+  localparam int unsigned LIMIT      = LQ_N - DISP_N;
+  localparam int unsigned WAKE_TAG_W = 6;
   // verilog_format: on
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [LQ_IDX_W-1:0] idx_t;
+  typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
 
   lq_pos_t [DISP_N-1:0] disp_pos;
   logic                 disp_ready;
@@ -157,25 +159,25 @@ module lgh_lq_fv
   // --------------------------------------------------------------------------
 
   // One entry, chosen freely and held, stands for every entry
-  idx_t             watch_q;
-  logic             watch_valid_q;
-  lq_pos_t          watch_pos_q;
-  sq_pos_t          watch_sq_q;
-  logic             watch_exec_q;
-  logic             watch_fill_q;
-  logic       [5:0] watch_tag_q;
-  logic             watch_filled;
-  logic             wb_fill;
-  line_addr_t       watch_line_q;
-  logic             watch_mark_q;
-  logic             watch_due_q;
-  ptr_t             watch_offset;
-  logic             watch_free;
-  logic             watch_oldest;
-  logic             watch_exempt;
-  logic             watch_hit;
-  logic             watch_wb;
-  lp_lq_wb_t        watch_wb_data;
+  idx_t       watch_q;
+  logic       watch_valid_q;
+  lq_pos_t    watch_pos_q;
+  sq_pos_t    watch_sq_q;
+  logic       watch_exec_q;
+  logic       watch_fill_q;
+  wake_tag_t  watch_tag_q;
+  logic       watch_filled;
+  logic       wb_fill;
+  line_addr_t watch_line_q;
+  logic       watch_mark_q;
+  logic       watch_due_q;
+  ptr_t       watch_offset;
+  logic       watch_free;
+  logic       watch_oldest;
+  logic       watch_exempt;
+  logic       watch_hit;
+  logic       watch_wb;
+  lp_lq_wb_t  watch_wb_data;
 
   assign watch_offset = ptr_t'(watch_pos_q) - head_q;
   assign watch_free = watch_valid_q && (watch_offset < ptr_t'(commit_i.ld_count) ||
@@ -200,8 +202,8 @@ module lgh_lq_fv
   end
 
   // Rule 3 makes a load parked on its fill executed once the line is installed
-  assign watch_filled = watch_fill_q && installed_i.valid && watch_tag_q == 6'(installed_i.mshr);
-  assign wb_fill = installed_i.valid && watch_wb_data.wake_tag == 6'(installed_i.mshr);
+  assign watch_filled = watch_fill_q && installed_i.valid && watch_tag_q == wake_tag_t'(installed_i.mshr);
+  assign wb_fill = installed_i.valid && watch_wb_data.wake_tag == wake_tag_t'(installed_i.mshr);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) watch_q <= watch_i;

@@ -27,10 +27,14 @@ module lgh_lq_squash_sva
     input squash_t                  lq_core_squash_o
 );
 
-  localparam int unsigned PTR_W = LQ_IDX_W + 1;
+  // verilog_format: off
+  localparam int unsigned PTR_W      = LQ_IDX_W + 1;
+  localparam int unsigned WAKE_TAG_W = 6;
+  // verilog_format: on
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [LQ_IDX_W-1:0] idx_t;
+  typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
 
   // --------------------------------------------------------------------------
   // Queue positions
@@ -74,24 +78,24 @@ module lgh_lq_squash_sva
 
   // Only a load written back with its address and no second half counts.
   // Rule 3 makes a load parked on its fill executed once the line is installed.
-  logic       [LQ_N-1:0]      valid_q;
-  lq_pos_t    [LQ_N-1:0]      pos_q;
-  sq_pos_t    [LQ_N-1:0]      sq_q;
-  logic       [LQ_N-1:0]      exec_q;
-  logic       [LQ_N-1:0]      fill_q;
-  logic       [LQ_N-1:0][5:0] tag_q;
-  logic       [LQ_N-1:0]      filled;
-  logic       [LQ_N-1:0]      wb_fill;
-  line_addr_t [LQ_N-1:0]      line_q;
-  logic       [LQ_N-1:0]      mark_q;
-  logic       [LQ_N-1:0]      due_q;
-  ptr_t       [LQ_N-1:0]      offset;
-  logic       [LQ_N-1:0]      free;
-  logic       [LQ_N-1:0]      exempt;
-  logic       [LQ_N-1:0]      hit;
-  logic       [LQ_N-1:0]      wb_seen;
-  lp_lq_wb_t  [LQ_N-1:0]      wb_data;
-  logic                       due_missed;
+  logic       [LQ_N-1:0] valid_q;
+  lq_pos_t    [LQ_N-1:0] pos_q;
+  sq_pos_t    [LQ_N-1:0] sq_q;
+  logic       [LQ_N-1:0] exec_q;
+  logic       [LQ_N-1:0] fill_q;
+  wake_tag_t  [LQ_N-1:0] tag_q;
+  logic       [LQ_N-1:0] filled;
+  logic       [LQ_N-1:0] wb_fill;
+  line_addr_t [LQ_N-1:0] line_q;
+  logic       [LQ_N-1:0] mark_q;
+  logic       [LQ_N-1:0] due_q;
+  ptr_t       [LQ_N-1:0] offset;
+  logic       [LQ_N-1:0] free;
+  logic       [LQ_N-1:0] exempt;
+  logic       [LQ_N-1:0] hit;
+  logic       [LQ_N-1:0] wb_seen;
+  lp_lq_wb_t  [LQ_N-1:0] wb_data;
+  logic                  due_missed;
 
   always_comb begin
     due_missed = 1'b0;
@@ -115,9 +119,9 @@ module lgh_lq_squash_sva
       end
 
       filled[entry] = fill_q[entry] && up_lq_installed_u4_i.valid &&
-          tag_q[entry] == 6'(up_lq_installed_u4_i.mshr);
+          tag_q[entry] == wake_tag_t'(up_lq_installed_u4_i.mshr);
       wb_fill[entry] = up_lq_installed_u4_i.valid &&
-          wb_data[entry].wake_tag == 6'(up_lq_installed_u4_i.mshr);
+          wb_data[entry].wake_tag == wake_tag_t'(up_lq_installed_u4_i.mshr);
 
       if (due_q[entry] && !(lq_core_squash_valid_o && squash_offset <= offset[entry])) begin
         due_missed = 1'b1;
