@@ -42,7 +42,7 @@ constexpr int kReplayW    = 1 + kPosW + kPosW + 64 + 2 + 1 + kXlatW + 1 + 4 + 1 
 constexpr int kInfoW      = 8 + kPosW;
 constexpr int kDispW      = 3 + 4 + 1 + 1 + 8 + 16;
 constexpr int kViolW      = 1 + kPosW + kPosW + 53 + 8 + 53 + 8;
-constexpr int kAddrW      = 1 + kPosW + 64 + 56 + 2 + 8 + 69 + 1 + 3 + 1 + 1 + 1 + 53 + 8;
+constexpr int kAddrW      = 1 + kPosW + 64 + 56 + 2 + 8 + 69 + 1 + 1 + 3 + 1 + 1 + 1 + 53 + 8;
 constexpr int kStdW       = kPosW + 64;
 constexpr int kWakeW      = 1 + 3 + kXlatW;
 constexpr int kSetW       = 6;
@@ -586,6 +586,7 @@ void Bench::Step() {
     packer.Put(4, Pick(16));
     packer.Put(64, rng_());
     packer.Put(1, ev.addr_park);
+    packer.Put(1, ev.addr_park && Pick(2));
     packer.Put(3, Pick(8));
     packer.Put(1, Pick(2));
     packer.Put(1, Pick(2));
