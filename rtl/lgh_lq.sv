@@ -337,17 +337,17 @@ module lgh_lq
     end
   end
 
-  // A load that read its fill buffer and finished releases its MSHR at once.
-  // Holding the entry until commit could leave an older load with no MSHR
-  // while younger merged loads wait for it to commit.
+  // A load that read its fill buffer releases its MSHR at once, whether it
+  // finished or parked. Holding the entry until commit could leave an older
+  // load with no MSHR while younger merged loads wait for it to commit, and a
+  // load parked behind an older SC or store would keep the entry, and with it
+  // the SB head's ownership request for the line, from ever retiring.
   logic [LQ_N-1:0] fill_release;
   logic [LQ_N-1:0] fill_release_q;
 
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
-      fill_release[entry] = wb_write[entry] && fill_q[entry] &&
-          (wb_entry[entry].outcome != LDO_PARK ||
-           wb_entry[entry].half_done);
+      fill_release[entry] = wb_write[entry] && fill_q[entry];
     end
   end
 
@@ -535,10 +535,12 @@ module lgh_lq
               wait_q[entry]  <= 1'b0;
               woken_q[entry] <= 1'b0;
             end
+            // A load that parks after reading its fill gives the fill up and
+            // reads the cache when it replays, as a new execution
             LDO_PARK: begin
-              exec_q[entry] <= fill_q[entry] || wb_fill[wb_pipe[entry]] || split_half[entry] ||
+              exec_q[entry] <= (!fill_q[entry] && wb_fill[wb_pipe[entry]]) || split_half[entry] ||
                   wb_entry[entry].half_done;
-              fill_q[entry] <= (fill_q[entry] || wb_fill[wb_pipe[entry]]) &&
+              fill_q[entry] <= !fill_q[entry] && wb_fill[wb_pipe[entry]] &&
                   !wb_entry[entry].half_done;
               wait_q[entry] <= !wb_woken[wb_pipe[entry]];
               woken_q[entry] <= wb_woken[wb_pipe[entry]];

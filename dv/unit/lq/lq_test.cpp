@@ -823,7 +823,12 @@ void Bench::Step() {
       entry.size  = w.size;
       entry.sign  = w.sign;
       entry.xlat  = WalkKeep(w.wake, w.tag, ev) ? ev.walk_xlat : w.xlat;
-      if (fill) {
+      // A load that parks after reading its fill gives the fill up and
+      // releases its MSHR, and replays as a new execution
+      if (entry.fill) {
+        release_mask |= 1ull << w.lq.idx;
+        entry.fill = false;
+      } else if (fill) {
         entry.fill = true;
         entry.mshr = ev.fill_mshr;
       }
