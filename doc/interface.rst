@@ -390,7 +390,10 @@ performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
    after it.
 3. A load that waited for a miss counts as executed from the moment the line
    is installed. Rule 1 applies to it from then on, and it reads the line as
-   installed plus every store of this hart written to the line since.
+   installed plus every store of this hart written to the line since. If it
+   cannot complete when it reads that line (for example behind an older SC
+   to the same bytes), it gives the installed line up, is no longer executed,
+   and reads the cache when it replays.
 4. A squash and a commit of the same load in the same cycle resolve in favor of
    the commit. No squash is reported for a committed load. A snoop answer
    leaves only after the squash check for its line.

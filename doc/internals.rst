@@ -370,8 +370,11 @@ accepted in the previous cycle, whose victim is chosen from the list before
 the new entry shows. It retires an entry when the install is done and every
 LQ entry merged on it has been released on ``lq_mshr_free``, and pulses
 ``mshr_retire_o``. The LQ releases an entry when it is freed and when its
-load finishes after reading the fill buffer, so a merged load never holds an
-MSHR until it commits.
+load finishes or parks after reading the fill buffer, so a merged load never
+holds an MSHR until it commits. A load that parks there (for example behind an
+older SC to its bytes) gives the fill up and reads the cache when it replays.
+Otherwise the entry, and with it an ownership request of the SB head for the
+same line, could wait on the SC, which waits on the SB through a FENCE.
 ``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
 matching entry to retire before it allocates an MSHR for the line.
 
