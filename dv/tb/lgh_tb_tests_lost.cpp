@@ -170,12 +170,14 @@ LostLine PickLost(Random* random, uint64_t pa) {
 // takes a two-bit flip in the update pipe's tag copy. With scrubs off, only
 // the demand operation that finds the error can invalidate the way.
 void SharedStart(Harness* harness, Tally* tally, const LostLine& lost, bool scrub,
-                 std::vector<Phase>* first, std::vector<Phase>* second) {
+                 std::vector<Phase>* first, std::vector<Phase>* second,
+                 std::vector<ProgOp> warm = {}) {
   const uint64_t control = scrub ? QuietControl() : QuietControl() & ~kControlScrub;
   first->push_back(Regs(harness, {Write(kRegControl, control)}));
   second->push_back(Idle(harness));
 
-  first->push_back(Idle(harness));
+  warm.push_back(FenceOp());
+  first->push_back(Ops(harness, warm));
   second->push_back(Ops(harness, {LoadOp(lost.pa, 8), FenceOp()}));
 
   const uint64_t neighbor = (lost.pa & ~63ull) | ((lost.pa + 8) & 63);
@@ -337,6 +339,69 @@ bool TestLostStore(TestRun* run, bool scrub) {
 }
 
 // ----------------------------------------------------------------------------
+// Set broadcast
+// ----------------------------------------------------------------------------
+
+// Loads of another line of the lost set, held back from commit by an older
+// FENCE so that rule 2 does not exempt them, must be squashed by the loss
+bool TestLostSetSquash(TestRun* run, bool scrub) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 2);
+  config.single_reference = false;
+  config.tso_check        = true;
+  Harness    harness(config, run->context, &report);
+  if (!EccBuilt()) {
+    report.Fail(0, "ECC is not built, so no tag error can be injected");
+    return Finish(run, &harness, &report, false);
+  }
+  Random         random(run->seed);
+  Tally          tally{&harness, &report};
+  const LostLine lost     = PickLost(&random, kData + 0x5c0);
+  const uint64_t neighbor = lost.pa + kSetStride * random.Range(1, 6) + 8 * random.Range(0, 7);
+  std::printf("  lost line %s, same-set line %s, tag flips %s\n", Hex(lost.pa).c_str(),
+              Hex(neighbor).c_str(), Hex(lost.flips).c_str());
+
+  std::vector<Phase> first, second;
+  SharedStart(&harness, &tally, lost, scrub, &first, &second, {LoadOp(neighbor, 8)});
+
+  // Store of hart 1 once the loads have their values
+  ProgOp held       = FenceOp();
+  held.commit_delay = 3 * kSettle;
+  ProgOp late       = FenceOp();
+  late.commit_delay = kSettle / 3;
+  std::vector<ProgOp> reads = {held};
+  for (unsigned count = 0; count < 4; count++) {
+    ProgOp load      = LoadOp(neighbor, 8);
+    load.issue_delay = 0;
+    reads.push_back(load);
+  }
+  reads.push_back(FenceOp());
+
+  // Squashes counted over the phase
+  uint64_t before = 0, after = 0;
+  first.push_back(Ops(&harness, reads));
+  first.back().before = [&]() { before = harness.CoreOf(0).Stats().squashes; };
+  second.push_back(Ops(&harness, {late, StoreOp(lost.pa, 8, 1), FenceOp()}));
+  first.push_back(Idle(&harness));
+  first.back().before = [&]() { after = harness.CoreOf(0).Stats().squashes; };
+  second.push_back(Idle(&harness));
+
+  LossLogged(&harness, &tally, lost, &first, &second);
+  harness.CoreOf(0).SetProgram(first);
+  harness.CoreOf(1).SetProgram(second);
+  bool ok = harness.Run();
+
+  std::printf("  squashes while the loads waited: %llu\n",
+              static_cast<unsigned long long>(after - before));
+  if (after == before)
+    report.Fail(harness.Cycle(), "no load of " + Hex(neighbor) + " was squashed when a way of " +
+                                     "its set was lost");
+  if (tally.checks != 3)
+    report.Fail(harness.Cycle(), "interrupt checked " + std::to_string(tally.checks) + " times");
+  return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
 // FwdGetM of a lost dirty line
 // ----------------------------------------------------------------------------
 
@@ -412,6 +477,8 @@ const TestTable kTable({
     {"lost_tag_inv_scrub", [](TestRun* run) { return TestLostInv(run, true); }},
     {"lost_tag_store", [](TestRun* run) { return TestLostStore(run, false); }},
     {"lost_tag_store_scrub", [](TestRun* run) { return TestLostStore(run, true); }},
+    {"lost_tag_set", [](TestRun* run) { return TestLostSetSquash(run, false); }},
+    {"lost_tag_set_scrub", [](TestRun* run) { return TestLostSetSquash(run, true); }},
     {"lost_tag_fwdgetm", TestLostFwdGetM},
 });
 
