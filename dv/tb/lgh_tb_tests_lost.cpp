@@ -4,6 +4,7 @@
 // ----------------------------------------------------------------------------
 
 #include <cstdio>
+#include <functional>
 #include <string>
 #include <vector>
 
