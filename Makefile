@@ -81,6 +81,7 @@ test: test-ref $(UNIT_TESTS) test-top
 
 include dv/model/model.mk
 include syn/syn.mk
+include dv/gate/gate.mk
 include dv/formal/formal.mk
 
 clean:

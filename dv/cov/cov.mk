@@ -10,7 +10,7 @@ endif
 COV_DIR      := dv/cov
 COV_BUILD    := build/cov
 COV_TOPS     := default minimal
-COV_UNITS    := coh lq sb sq
+COV_UNITS    := coh lq sb sq up up-ecc dtlb ssp prefetch
 COV_HOOK_SV  := $(COV_DIR)/lgh_cov_dump.sv
 COV_HOOK_CPP := $(abspath $(COV_DIR)/lgh_cov_dump.cpp)
 COV_HOOK     := $(COV_HOOK_SV) $(COV_HOOK_CPP)
@@ -36,7 +36,10 @@ cov_file = +verilator+coverage+file+$(abspath $(COV_BUILD))/$(1)/data/run
 
 cov-build: $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/Vlgh_lsu) \
            $(COV_BUILD)/unit-coh/Vlgh_coh_tb $(COV_BUILD)/unit-lq/Vlgh_lq \
-           $(COV_BUILD)/unit-sb/Vlgh_sb $(COV_BUILD)/unit-sq/Vlgh_sq_tb
+           $(COV_BUILD)/unit-sb/Vlgh_sb $(COV_BUILD)/unit-sq/Vlgh_sq_tb \
+           $(COV_BUILD)/unit-up/Vlgh_up_tb $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb \
+           $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb \
+           $(COV_BUILD)/unit-prefetch/Vlgh_prefetch
 
 cov-force:
 
@@ -52,6 +55,9 @@ $(COV_BUILD)/%/Vlgh_lsu: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST) $(COV_HO
 	  -CFLAGS "$(TB_CFLAGS) $(if $(filter minimal,$*),-DLGH_TB_MINIMAL)" -o Vlgh_lsu \
 	  > $(COV_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(COV_BUILD)/$*/build.log; exit 1; }
+
+# One top-level model is built at a time to bound the memory of the build
+$(COV_BUILD)/minimal/Vlgh_lsu: | $(COV_BUILD)/default/Vlgh_lsu
 
 $(COV_BUILD)/default/tests.status $(COV_BUILD)/minimal/tests.status: \
   $(COV_BUILD)/%/tests.status: $(COV_BUILD)/%/Vlgh_lsu cov-force
@@ -100,6 +106,54 @@ $(COV_BUILD)/unit-sq/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp $(COV_
 	  > $(COV_BUILD)/unit-sq/build.log 2>&1 \
 	  || { tail -40 $(COV_BUILD)/unit-sq/build.log; exit 1; }
 
+$(COV_BUILD)/unit-up/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/up_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-up/lgh_cov_bind.sv,lgh_up_tb)
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_up_tb --Mdir $(COV_BUILD)/unit-up -CFLAGS "-O1 -std=c++17" \
+	  $(UP_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-up/lgh_cov_bind.sv \
+	  $(abspath $(UP_UNIT_DIR)/up_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-up/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-up/build.log; exit 1; }
+
+$(COV_BUILD)/unit-up-ecc/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/ecc_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-up-ecc/lgh_cov_bind.sv,lgh_up_tb)
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_up_tb --Mdir $(COV_BUILD)/unit-up-ecc -CFLAGS "-O1 -std=c++17" \
+	  $(UP_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-up-ecc/lgh_cov_bind.sv \
+	  $(abspath $(UP_UNIT_DIR)/ecc_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-up-ecc/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-up-ecc/build.log; exit 1; }
+
+$(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb: $(DTLB_SOURCES) $(DTLB_UNIT_DIR)/dtlb_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-dtlb/lgh_cov_bind.sv,lgh_dtlb_tb)
+	+verilator --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  $(COV_VFLAGS) --top-module lgh_dtlb_tb --Mdir $(COV_BUILD)/unit-dtlb \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(DTLB_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-dtlb/lgh_cov_bind.sv \
+	  $(abspath $(DTLB_UNIT_DIR)/dtlb_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-dtlb/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-dtlb/build.log; exit 1; }
+
+$(COV_BUILD)/unit-ssp/Vlgh_ssp_tb: $(SSP_SOURCES) $(SSP_UNIT_DIR)/ssp_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-ssp/lgh_cov_bind.sv,lgh_ssp_tb)
+	+verilator --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  $(COV_VFLAGS) --top-module lgh_ssp_tb --Mdir $(COV_BUILD)/unit-ssp \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(SSP_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-ssp/lgh_cov_bind.sv \
+	  $(abspath $(SSP_UNIT_DIR)/ssp_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-ssp/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-ssp/build.log; exit 1; }
+
+$(COV_BUILD)/unit-prefetch/Vlgh_prefetch: $(PF_SOURCES) $(PF_UNIT_DIR)/prefetch_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-prefetch/lgh_cov_bind.sv,lgh_prefetch)
+	+verilator --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  $(COV_VFLAGS) --top-module lgh_prefetch --Mdir $(COV_BUILD)/unit-prefetch \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(PF_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-prefetch/lgh_cov_bind.sv \
+	  $(abspath $(PF_UNIT_DIR)/prefetch_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-prefetch/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-prefetch/build.log; exit 1; }
+
 # Same seeds and arguments as the unit runs
 $(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb cov-force
 	@$(call cov_run,unit-coh,\
@@ -121,6 +175,34 @@ $(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb cov-force
 	@$(call cov_run,unit-sq,\
 	  for seed in $(SQ_SEEDS); do $< $$seed $(call cov_file,unit-sq) || exit 1; done)
 
+$(COV_BUILD)/unit-up/tests.status: $(COV_BUILD)/unit-up/Vlgh_up_tb cov-force
+	@$(call cov_run,unit-up,\
+	  for seed in $(UP_SEEDS); do $< $$seed $(call cov_file,unit-up) || exit 1; done)
+
+$(COV_BUILD)/unit-up-ecc/tests.status: $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb cov-force
+	@$(call cov_run,unit-up-ecc,$< $(call cov_file,unit-up-ecc))
+
+$(COV_BUILD)/unit-dtlb/tests.status: $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb cov-force
+	@$(call cov_run,unit-dtlb,\
+	  for seed in $(DTLB_SEEDS); do \
+	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-dtlb) \
+	      || exit 1; \
+	  done)
+
+$(COV_BUILD)/unit-ssp/tests.status: $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb cov-force
+	@$(call cov_run,unit-ssp,\
+	  for seed in $(SSP_SEEDS); do \
+	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-ssp) \
+	      || exit 1; \
+	  done)
+
+$(COV_BUILD)/unit-prefetch/tests.status: $(COV_BUILD)/unit-prefetch/Vlgh_prefetch cov-force
+	@$(call cov_run,unit-prefetch,\
+	  for seed in $(PF_SEEDS); do \
+	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-prefetch) \
+	      || exit 1; \
+	  done)
+
 # ----------------------------------------------------------------------------
 # Merge and report
 # ----------------------------------------------------------------------------
@@ -128,21 +210,31 @@ $(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb cov-force
 coverage: $(COV_RUNS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-report
 
-# Merges and reports the data already written, without running anything
+# Each build is reported with the unit data, which has no build of its own.
+# The data already written is merged and reported, and nothing is run.
+COV_UNIT_DATA = $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/data)
+
 cov-report:
-	@data="$$(find $(COV_BUILD) -path '*/data/*.dat' | sort)"; \
-	[ -n "$$data" ] || { echo "FAIL coverage: no coverage data was written"; exit 1; }; \
-	verilator_coverage --write $(COV_BUILD)/merged.dat $$data; \
-	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat; \
-	rm -rf $(COV_BUILD)/annotated; \
-	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null
 	@status=0; \
-	python3 $(COV_REPORT) --info $(COV_BUILD)/merged.info --data $(COV_BUILD)/merged.dat \
-	  --exclude $(COV_EXCLUDE) --minimum $(COV_MIN) > $(COV_BUILD)/report.txt || status=1; \
-	cat $(COV_BUILD)/report.txt; \
+	for top in $(COV_TOPS); do \
+	  out=$(COV_BUILD)/report-$$top; \
+	  rm -rf $$out && mkdir -p $$out; \
+	  data="$$(find $(COV_BUILD)/$$top/data $(COV_UNIT_DATA) -name '*.dat' 2>/dev/null | sort)"; \
+	  if [ -z "$$data" ]; then \
+	    echo "FAIL coverage: no coverage data was written for $$top"; status=1; continue; \
+	  fi; \
+	  verilator_coverage --write $$out/merged.dat $$data; \
+	  verilator_coverage --write-info $$out/merged.info $$out/merged.dat; \
+	  verilator_coverage --annotate $$out/annotated $$out/merged.dat > /dev/null; \
+	  echo "coverage of the $$top build"; \
+	  python3 $(COV_REPORT) --info $$out/merged.info --data $$out/merged.dat \
+	    --exclude $(COV_EXCLUDE) --minimum $(COV_MIN) > $$out/report.txt || status=1; \
+	  cat $$out/report.txt; \
+	  echo; \
+	done; \
 	for run in $(COV_RUNS); do \
-	  if [ "$$(cat $$run)" != 0 ]; then \
-	    echo "FAIL coverage: a run failed, see $$(dirname $$run)/tests.log"; \
+	  if [ ! -f $$run ] || [ "$$(cat $$run)" != 0 ]; then \
+	    echo "FAIL coverage: a run failed or did not run, see $$(dirname $$run)/tests.log"; \
 	    status=1; \
 	  fi; \
 	done; \

@@ -263,6 +263,7 @@ class Test {
       for (int cycle = 0; cycle < phase.cycles && errors_ < 20; cycle++) step();
     }
     report();
+    dut_.final();
     return errors_ == 0 ? 0 : 1;
   }
 

@@ -144,6 +144,7 @@ class Bench {
       (this->*test.body)();
       std::printf("  %-20s %s\n", test.name, errors_ == before ? "pass" : "FAIL");
     }
+    dut_.final();
     std::printf("%s: %lu checks, %d errors\n", errors_ == 0 ? "PASS" : "FAIL", checks_, errors_);
     return errors_ == 0 ? 0 : 1;
   }

@@ -273,6 +273,7 @@ class Test {
     for (uint64_t count : counts) {
       if (count == 0) error("coverage hole");
     }
+    dut_.final();
     std::printf("%s: %lu checks, %d errors\n", errors_ == 0 ? "PASS" : "FAIL", checks_, errors_);
     return errors_ == 0 ? 0 : 1;
   }

@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# gate_reset.py
+# Reset X-check testbench and result scan
+# ----------------------------------------------------------------------------
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign", "parameter",
+            "localparam", "always", "initial", "specify", "endspecify", "supply0", "supply1"}
+MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\(")
+PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+|reg\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\\S+|[A-Za-z_$][\w$]*)\s*;")
+INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_$][\w$]*)\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\(")
+STATE_FLOP = re.compile(r"^DFFASRHQN")
+CONTROL = re.compile(r"(_valid_o|_ready_o|_credit_o|_irq_error_o|_disp_lq_o|_disp_sq_o)$")
+
+CLOCK = "clk_i"
+RESET = "rst_ni"
+RESET_CYCLES = 4
+CHECK_CYCLES = 16
+REPORT_LIMIT = 20
+
+
+def fail(message):
+    print(f"FAIL gate-reset: {message}")
+    sys.exit(1)
+
+
+# ----------------------------------------------------------------------------
+# Netlist
+# ----------------------------------------------------------------------------
+
+
+# A flop is control state when its reset or set pin is driven by the reset
+# port. Yosys maps every other flop to the same cell with both pins tied off.
+def read_netlist(path):
+    ports = defaultdict(list)
+    instances = defaultdict(list)
+    current = None
+    flop = None
+    try:
+        handle = open(path)
+    except OSError as error:
+        fail(f"cannot read {path} ({error.strerror})")
+    with handle:
+        for line in handle:
+            match = MODULE.match(line)
+            if match:
+                current = match.group(1)
+                continue
+            if current is None:
+                continue
+            if line.startswith("endmodule"):
+                current = None
+                continue
+            if flop is not None:
+                if re.search(r"\.(RESETN|SETN)\(\s*" + RESET + r"\s*\)", line):
+                    instances[current].append(flop)
+                    flop = None
+                elif line.strip().startswith(");"):
+                    flop = None
+                continue
+            match = PORT.match(line)
+            if match:
+                width = abs(int(match.group(2)) - int(match.group(3))) + 1 if match.group(2) else 1
+                ports[current].append((match.group(1), match.group(4), width))
+                continue
+            match = INSTANCE.match(line)
+            if match and match.group(1) not in KEYWORDS:
+                if STATE_FLOP.match(match.group(1)):
+                    flop = (match.group(1), match.group(2))
+                else:
+                    instances[current].append((match.group(1), match.group(2)))
+    return ports, instances
+
+
+def reference(path, name):
+    # An escaped identifier ends at whitespace
+    return f"{path}.{name} " if name.startswith("\\") else f"{path}.{name}"
+
+
+def walk(module, path, instances, modules, flops, units):
+    for kind, name in instances[module]:
+        if kind in modules:
+            units.append((kind, reference(path, name)))
+            walk(kind, reference(path, name), instances, modules, flops, units)
+        elif STATE_FLOP.match(kind):
+            flops.append(reference(path, name) + ".QN")
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+
+
+def write_bench(path, top, top_ports, flops, units, unit_ports):
+    inputs = [(name, width) for direction, name, width in top_ports if direction == "input"]
+    outputs = [(name, width) for direction, name, width in top_ports if direction == "output"]
+    names = {name for name, _ in inputs}
+    if CLOCK not in names or RESET not in names:
+        fail(f"{top} has no {CLOCK} or {RESET} input")
+
+    out = []
+    out.append("`timescale 1ns / 1ps")
+    out.append("module lgh_gate_reset_tb;")
+    out.append("")
+    for name, width in inputs + outputs:
+        out.append(f"  wire [{width - 1}:0] {name}_w;" if (name, width) in outputs else
+                   f"  reg  [{width - 1}:0] {name}_r;")
+    out.append("  integer state_x = 0;")
+    out.append("  integer control_x = 0;")
+    out.append("  integer payload_x = 0;")
+    out.append("  integer unit_x = 0;")
+    out.append("")
+    out.append("  // Design under test")
+    out.append(f"  {top} dut (")
+    connections = [f"      .{name}({name}_r)" for name, _ in inputs]
+    connections += [f"      .{name}({name}_w)" for name, _ in outputs]
+    out.append(",\n".join(connections))
+    out.append("  );")
+    out.append("")
+    out.append("  always #1 clk_i_r = ~clk_i_r;")
+    out.append("")
+
+    # State flops
+    out.append("  task check_state(input integer cycle);")
+    out.append("    begin")
+    for flop in flops:
+        label = flop.replace("\\", "").replace(" ", "")
+        out.append(f"      if ({flop} !== 1'b0 && {flop} !== 1'b1) begin")
+        out.append("        state_x = state_x + 1;")
+        out.append(f"        if (state_x <= {REPORT_LIMIT}) $display(\"X state flop cycle %0d %s\", cycle, "
+                   f"\"{label}\");")
+        out.append("      end")
+    out.append("    end")
+    out.append("  endtask")
+    out.append("")
+
+    # Outputs, with a payload allowed to be X while its valid is low
+    out.append("  task check_outputs(input integer cycle);")
+    out.append("    begin")
+    valids = {name for name, _ in outputs if name.endswith("_valid_o")}
+    for name, width in outputs:
+        signal = f"{name}_w"
+        valid = name[:-2] + "_valid_o"
+        if CONTROL.search(name) or width == 1:
+            out.append(f"      if (^{signal} === 1'bx) begin")
+            out.append("        control_x = control_x + 1;")
+            out.append(f"        if (control_x <= {REPORT_LIMIT}) $display(\"X control output cycle %0d "
+                       f"{name} %b\", cycle, {signal});")
+            out.append("      end")
+        elif valid in valids:
+            out.append(f"      if (^{signal} === 1'bx && {valid}_w !== '0) begin")
+            out.append("        control_x = control_x + 1;")
+            out.append(f"        if (control_x <= {REPORT_LIMIT}) $display(\"X payload with valid set "
+                       f"cycle %0d {name}\", cycle);")
+            out.append("      end")
+        else:
+            out.append(f"      if (^{signal} === 1'bx) begin")
+            out.append("        payload_x = payload_x + 1;")
+            out.append(f"        if (payload_x <= {REPORT_LIMIT}) $display(\"X output without valid "
+                       f"cycle %0d {name}\", cycle);")
+            out.append("      end")
+
+    # Control outputs of every unit inside the block
+    for kind, instance in units:
+        for direction, name, width in unit_ports[kind]:
+            if direction != "output" or not (width == 1 or CONTROL.search(name)):
+                continue
+            signal = reference(instance, name)
+            label = (instance + "." + name).replace("\\", "").replace(" ", "")
+            out.append(f"      if (^{signal} === 1'bx) begin")
+            out.append("        unit_x = unit_x + 1;")
+            out.append(f"        if (unit_x <= {REPORT_LIMIT}) $display(\"X unit control output cycle %0d "
+                       f"%s\", cycle, \"{label}\");")
+            out.append("      end")
+    out.append("    end")
+    out.append("  endtask")
+    out.append("")
+
+    # Reset from X, then idle inputs
+    out.append("  integer cycle;")
+    out.append("  initial begin")
+    for name, width in inputs:
+        out.append(f"    {name}_r = {width}'d0;")
+    out.append(f"    repeat ({RESET_CYCLES}) @(posedge clk_i_r);")
+    out.append("    @(negedge clk_i_r);")
+    out.append(f"    {RESET}_r = 1'b1;")
+    out.append(f"    for (cycle = 1; cycle <= {CHECK_CYCLES}; cycle = cycle + 1) begin")
+    out.append("      @(negedge clk_i_r);")
+    out.append("      check_state(cycle);")
+    out.append("      check_outputs(cycle);")
+    out.append("    end")
+    out.append(f"    $display(\"RESULT flops {len(flops)} units {len(units)} state_x %0d control_x %0d "
+               f"unit_x %0d payload_x %0d\", state_x, control_x, unit_x, payload_x);")
+    out.append("    $finish;")
+    out.append("  end")
+    out.append("")
+    out.append("endmodule")
+
+    with open(path, "w") as handle:
+        handle.write("\n".join(out) + "\n")
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--bench", required=True)
+    args = parser.parse_args()
+
+    ports, instances = read_netlist(args.netlist)
+    if args.top not in ports:
+        fail(f"{args.netlist} holds no module {args.top}")
+    modules = set(ports)
+    flops, units = [], []
+    walk(args.top, "dut", instances, modules, flops, units)
+    if not flops:
+        fail(f"{args.top} holds no asynchronous-reset flop")
+    write_bench(args.bench, args.top, ports[args.top], flops, units, ports)
+    print(f"gate-reset bench {args.top}: {len(flops)} state flops, {len(units)} unit instances")
+
+
+if __name__ == "__main__":
+    main()
