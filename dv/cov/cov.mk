@@ -32,7 +32,7 @@ cov_run = rm -rf $(COV_BUILD)/$(1)/data && mkdir -p $(COV_BUILD)/$(1)/data && \
 
 cov_file = +verilator+coverage+file+$(abspath $(COV_BUILD))/$(1)/data/run
 
-.PHONY: coverage cov-build cov-report cov-force
+.PHONY: coverage cov-build cov-report
 
 cov-build: $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/Vlgh_lsu) \
            $(COV_BUILD)/unit-coh/Vlgh_coh_tb $(COV_BUILD)/unit-lq/Vlgh_lq \
@@ -40,8 +40,6 @@ cov-build: $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/Vlgh_lsu) \
            $(COV_BUILD)/unit-up/Vlgh_up_tb $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb \
            $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb \
            $(COV_BUILD)/unit-prefetch/Vlgh_prefetch
-
-cov-force:
 
 # ----------------------------------------------------------------------------
 # Top-level testbench
@@ -59,9 +57,22 @@ $(COV_BUILD)/%/Vlgh_lsu: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST) $(COV_HO
 # One top-level model is built at a time to bound the memory of the build
 $(COV_BUILD)/minimal/Vlgh_lsu: | $(COV_BUILD)/default/Vlgh_lsu
 
-$(COV_BUILD)/default/tests.status $(COV_BUILD)/minimal/tests.status: \
-  $(COV_BUILD)/%/tests.status: $(COV_BUILD)/%/Vlgh_lsu cov-force
-	@$(call cov_run,$*,bash $(TB_RUN) $< $(TB_LIST) $* top "$(TB_PLUSARGS) $(call cov_file,$*)")
+# Every listed test is a job of its own with its own data, and runs again
+# only when its model is built again or its status is removed
+define cov_top_rules
+$(COV_BUILD)/$(1)/logs-top/%.log.status: $(COV_BUILD)/$(1)/Vlgh_lsu
+	@rm -f $(COV_BUILD)/$(1)/data/$$*-*.dat && mkdir -p $(COV_BUILD)/$(1)/data
+	@bash $(TB_RUN) run $$< $$* 1 \
+	  "$(TB_PLUSARGS) +verilator+coverage+file+$(abspath $(COV_BUILD))/$(1)/data/$$*"
+	@echo "coverage run $(1) $$*: exit $$$$(cat $$@)"
+
+$(COV_BUILD)/$(1)/tests.status: $(foreach job,$(call tb_jobs,$(1)),$(COV_BUILD)/$(1)/logs-top/$(job).log.status)
+	@status=0; bash $(TB_RUN) summary $(COV_BUILD)/$(1)/logs-top $(TB_LIST) $(1) top \
+	  > $(COV_BUILD)/$(1)/tests.log 2>&1 || status=$$$$?; \
+	echo $$$$status > $$@; \
+	echo "coverage run $(1): exit $$$$status"
+endef
+$(foreach top,$(COV_TOPS),$(eval $(call cov_top_rules,$(top))))
 
 # ----------------------------------------------------------------------------
 # Unit testbenches
@@ -155,7 +166,7 @@ $(COV_BUILD)/unit-prefetch/Vlgh_prefetch: $(PF_SOURCES) $(PF_UNIT_DIR)/prefetch_
 	  || { tail -40 $(COV_BUILD)/unit-prefetch/build.log; exit 1; }
 
 # Same seeds and arguments as the unit runs
-$(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb cov-force
+$(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb
 	@$(call cov_run,unit-coh,\
 	  for seed in $(COH_SEEDS); do \
 	    $< $(COH_PLUSARGS) +verilator+seed+$$seed $(call cov_file,unit-coh) \
@@ -163,40 +174,40 @@ $(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb cov-force
 	  done; \
 	  $< $(COH_PLUSARGS) $(call cov_file,unit-coh) $(COH_DIRECTED) 1)
 
-$(COV_BUILD)/unit-lq/tests.status: $(COV_BUILD)/unit-lq/Vlgh_lq cov-force
+$(COV_BUILD)/unit-lq/tests.status: $(COV_BUILD)/unit-lq/Vlgh_lq
 	@$(call cov_run,unit-lq,\
 	  for seed in $(LQ_SEEDS); do $< $$seed $(call cov_file,unit-lq) || exit 1; done)
 
-$(COV_BUILD)/unit-sb/tests.status: $(COV_BUILD)/unit-sb/Vlgh_sb cov-force
+$(COV_BUILD)/unit-sb/tests.status: $(COV_BUILD)/unit-sb/Vlgh_sb
 	@$(call cov_run,unit-sb,\
 	  for seed in $(LQ_SEEDS); do $< $$seed $(call cov_file,unit-sb) || exit 1; done)
 
-$(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb cov-force
+$(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb
 	@$(call cov_run,unit-sq,\
 	  for seed in $(SQ_SEEDS); do $< $$seed $(call cov_file,unit-sq) || exit 1; done)
 
-$(COV_BUILD)/unit-up/tests.status: $(COV_BUILD)/unit-up/Vlgh_up_tb cov-force
+$(COV_BUILD)/unit-up/tests.status: $(COV_BUILD)/unit-up/Vlgh_up_tb
 	@$(call cov_run,unit-up,\
 	  for seed in $(UP_SEEDS); do $< $$seed $(call cov_file,unit-up) || exit 1; done)
 
-$(COV_BUILD)/unit-up-ecc/tests.status: $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb cov-force
+$(COV_BUILD)/unit-up-ecc/tests.status: $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb
 	@$(call cov_run,unit-up-ecc,$< $(call cov_file,unit-up-ecc))
 
-$(COV_BUILD)/unit-dtlb/tests.status: $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb cov-force
+$(COV_BUILD)/unit-dtlb/tests.status: $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb
 	@$(call cov_run,unit-dtlb,\
 	  for seed in $(DTLB_SEEDS); do \
 	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-dtlb) \
 	      || exit 1; \
 	  done)
 
-$(COV_BUILD)/unit-ssp/tests.status: $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb cov-force
+$(COV_BUILD)/unit-ssp/tests.status: $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb
 	@$(call cov_run,unit-ssp,\
 	  for seed in $(SSP_SEEDS); do \
 	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-ssp) \
 	      || exit 1; \
 	  done)
 
-$(COV_BUILD)/unit-prefetch/tests.status: $(COV_BUILD)/unit-prefetch/Vlgh_prefetch cov-force
+$(COV_BUILD)/unit-prefetch/tests.status: $(COV_BUILD)/unit-prefetch/Vlgh_prefetch
 	@$(call cov_run,unit-prefetch,\
 	  for seed in $(PF_SEEDS); do \
 	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-prefetch) \
