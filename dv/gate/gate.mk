@@ -31,9 +31,9 @@ gate-setup:
 # ----------------------------------------------------------------------------
 
 # Verilator cannot read the sequential UDPs of the library, so the flops come
-# from dff.v of the platform and from the local model of the reset flop.
+# from local models
 GATE_VCELLS    = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/*RVT*.v)) \
-                 $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v
+                 $(GATE_CELL_DIR)/empty.v
 GATE_RTL       = $(filter-out $(foreach unit,$(GATE_UNITS),rtl/$(unit).sv), \
                    $(shell grep -v '^[-+]' $(TB_FILELIST)))
 GATE_CHECKERS  = $(filter-out $(foreach unit,$(GATE_UNITS),rtl/chk/$(unit)_chk.sv), \
@@ -77,22 +77,34 @@ gate: $(GATE_BUILD)/default/Vlgh_lsu
 # ----------------------------------------------------------------------------
 
 # Every flop and macro row starts at X. The reset is held for four cycles,
-# then every input stays idle for sixteen cycles.
+# then every input stays idle for sixteen cycles. Icarus runs out of memory
+# on the whole block, so the block netlist is checked unit by unit, each unit
+# with its own submodules. A unit netlist is checked whole.
 GATE_ICELLS    = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_RESET_DIR = $(GATE_BUILD)/reset-$(GATE_TOP)
+GATE_SPLIT     = $(if $(filter lgh_lsu,$(GATE_TOP)),--split)
 
 gate-reset: gate-setup
 	@test -f "$(GATE_NETLIST)" || \
 	  { echo "FAIL gate-reset: no netlist $(GATE_NETLIST), run make synth DESIGN=$(GATE_TOP)"; exit 1; }
-	@mkdir -p $(GATE_RESET_DIR)
-	@python3 $(GATE_DIR)/gate_reset.py --netlist $(GATE_NETLIST) --top $(GATE_TOP) \
-	  --bench $(GATE_RESET_DIR)/lgh_gate_reset_tb.v
-	@iverilog -g2012 -o $(GATE_RESET_DIR)/sim -s lgh_gate_reset_tb \
-	  $(GATE_RESET_DIR)/lgh_gate_reset_tb.v $(GATE_NETLIST) $(GATE_MACRO) $(GATE_ICELLS) \
-	  > $(GATE_RESET_DIR)/build.log 2>&1 || { grep -v 'sorry: ifnone' $(GATE_RESET_DIR)/build.log | tail -20; exit 1; }
-	@vvp -n $(GATE_RESET_DIR)/sim > $(GATE_RESET_DIR)/sim.log 2>&1 || \
-	  { tail -20 $(GATE_RESET_DIR)/sim.log; exit 1; }
-	@grep -v '^warning: ce_in' $(GATE_RESET_DIR)/sim.log | tail -45
-	@grep -Eq '^RESULT .* state_x 0 control_x 0 unit_x 0 ' $(GATE_RESET_DIR)/sim.log || \
-	  { echo "FAIL gate-reset $(GATE_TOP)"; exit 1; }
-	@echo "PASS gate-reset $(GATE_TOP)"
+	@rm -rf $(GATE_RESET_DIR) && mkdir -p $(GATE_RESET_DIR)
+	@python3 $(GATE_DIR)/gate_reset.py --netlist $(GATE_NETLIST) --top $(GATE_TOP) $(GATE_SPLIT) \
+	  --output $(GATE_RESET_DIR)
+	@status=0; \
+	for bench in $$(find $(GATE_RESET_DIR) -name bench.v | sort); do \
+	  dir=$$(dirname $$bench); name=$${dir#$(GATE_RESET_DIR)}; name=$${name#/}; \
+	  netlist=$$dir/netlist.v; [ -f $$netlist ] || netlist=$(GATE_NETLIST); \
+	  if ! iverilog -g2012 -o $$dir/sim -s lgh_gate_reset_tb $$bench $$netlist $(GATE_MACRO) \
+	         $(GATE_ICELLS) > $$dir/build.log 2>&1; then \
+	    echo "FAIL gate-reset $(GATE_TOP) $$name: Icarus build failed, see $$dir/build.log"; \
+	    status=1; continue; \
+	  fi; \
+	  vvp -n $$dir/sim > $$dir/sim.log 2>&1 || true; \
+	  grep -v '^warning: ce_in' $$dir/sim.log | grep -v 'finish called' | tail -n 22 | sed "s|^|$$name: |"; \
+	  if grep -Eq '^RESULT .* state_x 0 control_x 0 unit_x 0 ' $$dir/sim.log; then \
+	    echo "PASS gate-reset $(GATE_TOP) $$name"; \
+	  else \
+	    echo "FAIL gate-reset $(GATE_TOP) $$name"; status=1; \
+	  fi; \
+	done; \
+	exit $$status

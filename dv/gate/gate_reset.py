@@ -5,6 +5,7 @@
 # ----------------------------------------------------------------------------
 
 import argparse
+import os
 import re
 import sys
 from collections import defaultdict
@@ -39,6 +40,7 @@ def fail(message):
 def read_netlist(path):
     ports = defaultdict(list)
     instances = defaultdict(list)
+    spans = {}
     current = None
     flop = None
     try:
@@ -46,14 +48,16 @@ def read_netlist(path):
     except OSError as error:
         fail(f"cannot read {path} ({error.strerror})")
     with handle:
-        for line in handle:
+        for number, line in enumerate(handle):
             match = MODULE.match(line)
             if match:
                 current = match.group(1)
+                spans[current] = [number, number]
                 continue
             if current is None:
                 continue
             if line.startswith("endmodule"):
+                spans[current][1] = number
                 current = None
                 continue
             if flop is not None:
@@ -74,7 +78,7 @@ def read_netlist(path):
                     flop = (match.group(1), match.group(2))
                 else:
                     instances[current].append((match.group(1), match.group(2)))
-    return ports, instances
+    return ports, instances, spans
 
 
 def reference(path, name):
@@ -210,23 +214,54 @@ def write_bench(path, top, top_ports, flops, units, unit_ports):
 # ----------------------------------------------------------------------------
 
 
+def used_modules(top, instances, modules):
+    found = [top]
+    for kind, _ in instances[top]:
+        if kind in modules and kind not in found:
+            found += [name for name in used_modules(kind, instances, modules) if name not in found]
+    return found
+
+
+def write_unit(directory, top, ports, instances, spans, lines):
+    os.makedirs(directory, exist_ok=True)
+    modules = set(ports)
+    flops, units = [], []
+    walk(top, "dut", instances, modules, flops, units)
+    if not flops:
+        fail(f"{top} holds no asynchronous-reset flop")
+    write_bench(os.path.join(directory, "bench.v"), top, ports[top], flops, units, ports)
+    if lines is not None:
+        with open(os.path.join(directory, "netlist.v"), "w") as handle:
+            for name in used_modules(top, instances, modules):
+                first, last = spans[name]
+                handle.writelines(lines[first:last + 1])
+    print(f"gate-reset bench {top.strip()}: {len(flops)} state flops, {len(units)} unit instances")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--bench", required=True)
+    parser.add_argument("--output", required=True, help="directory of the bench, or of one per unit")
+    parser.add_argument("--split", action="store_true",
+                        help="one bench and netlist per unit instance of the top")
     args = parser.parse_args()
 
-    ports, instances = read_netlist(args.netlist)
+    ports, instances, spans = read_netlist(args.netlist)
     if args.top not in ports:
         fail(f"{args.netlist} holds no module {args.top}")
-    modules = set(ports)
-    flops, units = [], []
-    walk(args.top, "dut", instances, modules, flops, units)
-    if not flops:
-        fail(f"{args.top} holds no asynchronous-reset flop")
-    write_bench(args.bench, args.top, ports[args.top], flops, units, ports)
-    print(f"gate-reset bench {args.top}: {len(flops)} state flops, {len(units)} unit instances")
+    if not args.split:
+        write_unit(args.output, args.top, ports, instances, spans, None)
+        return
+
+    # Each unit goes to a directory named after its instance
+    lines = open(args.netlist).readlines()
+    children = [(kind, name) for kind, name in instances[args.top] if kind in ports]
+    if not children:
+        fail(f"{args.top} holds no unit instance")
+    for kind, name in children:
+        label = re.sub(r"[^\w.]", "_", name.lstrip("\\"))
+        write_unit(os.path.join(args.output, label), kind, ports, instances, spans, lines)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,23 @@
 // ----------------------------------------------------------------------------
 // lgh_gate_cells.v
-// Asynchronous-reset flop model for Verilator
+// Flop cell models for Verilator
 // ----------------------------------------------------------------------------
 
-// The library model of this flop is a sequential UDP, which Verilator does
-// not read. Icarus takes the library model itself.
+// The library models of these flops are sequential UDPs, which Verilator
+// does not read. Icarus takes the library models themselves.
+
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) begin
+    Q <= D;
+  end
+
+endmodule
+
 module DFFASRHQNx1_ASAP7_75t_R (
     output reg QN,
     input      D,
