@@ -230,3 +230,127 @@ shares the job slots of one make. The following rules keep the run short:
    compile only the generated files their fault changes.
 4. The generated model code is compiled at -O1, which takes half the time of
    -O2 and simulates no slower.
+
+8. Coverage
+===========
+
+Line, branch and cover-point coverage is measured by ``make coverage``,
+outside CI. Every RTL file is compiled with Verilator line and user coverage,
+and a hook bound into each testbench top writes the counts at the end of the
+run. Each build (default and minimal) runs every listed top-level test as a
+job of its own. The unit tests run once, with the default parameters, and
+their data is merged into the report of each build. The units measured are
+``unit-coh``, ``unit-lq`` with its store-buffer test, ``unit-sq``,
+``unit-up`` with its ECC cases, ``unit-dtlb``, ``unit-ssp`` and
+``unit-prefetch``.
+
+A build passes when at least 90 % of the lines and 90 % of the branches of
+the files in ``rtl/`` are hit, every cover property in ``rtl/chk/`` is hit
+and every run passes. A point that cannot be reached is excluded in
+``dv/cov/exclusions.txt`` with the source text it must still match and the
+reason. The per-file figures of a build are written to
+``build/cov/report-<build>/report.txt``.
+
+The measured figures are listed below.
+
+=========  ========  =========  ============  =================================
+Build      Lines     Branches   Cover points  Make target
+=========  ========  =========  ============  =================================
+default    99.1 %    98.8 %     25 of 25      ``make coverage``
+minimal    98.5 %    98.0 %     25 of 25      ``make coverage``
+=========  ========  =========  ============  =================================
+
+The top-level tests alone reach 98.8 % of the lines and 97.4 % of the
+branches in the default build, and 96.1 % and 94.1 % in the minimal build.
+In the minimal build the cover points of the store-set predictor and the
+prefetcher are hit only by ``unit-ssp`` and ``unit-prefetch``, because these
+units are not built there. No point is excluded.
+
+Random traffic rarely reaches some of the cover points. The directed
+top-level tests below reach them and check the behaviour around them against
+the specification and the reference model.
+
+===================  ===========================  ==============================
+Test                 Cover points                 Checks
+===================  ===========================  ==============================
+cover_lr_expiry      c_hold_expires,              A FwdGetM to a line reserved by
+                     c_lr_hold_limit              an LR is held for exactly 32
+                                                  cycles, the SnoopData carries
+                                                  the stored value and the late
+                                                  SC fails (specification
+                                                  section 6.6)
+cover_wb_split       c_wb_data_split_by_snoop     FwdGetMs swept over a dirty
+                                                  eviction. The SnoopData and
+                                                  WbData carry the stored values
+                                                  and at least one snoop answer
+                                                  goes between the WbData beats
+                                                  (specification section 6.3)
+cover_takeover       c_takeover                   Sixteen store misses behind a
+                                                  slow home. Every line gets
+                                                  exactly one ownership request
+                                                  although probe GetMs are still
+                                                  open at the head
+                                                  (specification section 15.4)
+===================  ===========================  ==============================
+
+The unit tests also reach ``c_wb_data_split_by_snoop`` and ``c_takeover``
+(``unit-coh``) and ``c_hold_expires`` (``unit-up``).
+
+The test ``cover_sc_younger_load`` is listed as a known failure on both
+builds. Each round stores to a line, then runs a FENCE, an LR and an SC of
+that line and a load of it, with the core holding the SC commit back for 240
+cycles. When the load misses before the store has been performed, the FENCE
+never completes and the run stops on the watchdog, although rule 7 of the
+specification requires it to perform once the store has been performed.
+
+9. Netlist and Reset Checks
+===========================
+
+Both checks run outside CI on netlists that are never committed.
+
+``make gate`` runs ``basic`` and ``tso_random_2`` (seed 1) on the default
+build with synthesized unit netlists in place of their RTL. The units are
+listed in ``GATE_UNITS`` (by default ``lgh_lq``, ``lgh_update_pipe``,
+``lgh_sq`` and ``lgh_mshr``), and each netlist is made by ``make synth
+DESIGN=<unit>``. The submodules of a netlist are renamed with the unit as
+prefix, so that they cannot clash with the RTL. The combinational cells come
+from the ASAP7 RVT models. The flops (``DFFHQx4`` and ``DFFASRHQNx1``) come
+from local models, because Verilator does not read the sequential UDPs of the
+library. The register-file macro is modelled after the RAM wrapper, and a
+read of the row being written returns X. The checkers bound inside the
+replaced units are left out.
+
+``make gate-reset`` simulates a netlist under Icarus with the library cell
+models, so that every flop and macro row starts at X. The reset is held for
+four cycles and released, and every input is then held at zero for sixteen
+cycles. The check fails when any of the following is X in those cycles:
+
+1. A flop whose reset or set pin is driven by ``rst_ni``.
+2. A valid, ready, credit, interrupt or dispatch-position output of the
+   netlist top, or a payload output while its valid is high.
+3. A one-bit or control output of a unit inside the top.
+
+Icarus runs out of memory on the whole block, so the block netlist
+(``GATE_TOP=lgh_lsu``, the default) is checked unit by unit, each unit
+instance of the top with its own submodules. A unit netlist is checked whole
+with ``GATE_TOP=<unit>``, and the netlist path can be given with
+``GATE_NETLIST``. Synthesis flattens ``lgh_coh`` into the top, so its own
+flops are checked on the netlist of ``make synth DESIGN=lgh_coh``.
+
+The results are listed below.
+
+=============  ======================================================  ======
+Check          Netlist                                                 Result
+=============  ======================================================  ======
+gate           ``lgh_update_pipe`` in the RTL top, ``basic`` and       Pass
+               ``tso_random_2``
+gate-reset     Block, 17 unit instances one by one, 37,550 of the      Pass
+               37,891 reset flops
+gate-reset     ``lgh_coh``, 1,456 reset flops                          Pass
+gate-reset     ``lgh_lq``, ``lgh_update_pipe``, ``lgh_sq`` and         Pass
+               ``lgh_mshr``, each whole
+=============  ======================================================  ======
+
+With all four units of ``GATE_UNITS`` in place, Verilator needed more than
+5 GB while it was still reading the netlists, so the default list could not
+be built on the shared machine.

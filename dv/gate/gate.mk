@@ -48,8 +48,14 @@ $(GATE_BUILD)/units/%.v: $(GATE_SYN_DIR)/%/base/1_2_yosys.v $(GATE_DIR)/gate_pre
 $(GATE_SYN_DIR)/%/base/1_2_yosys.v:
 	@echo "FAIL gate: no netlist of $*, run make synth DESIGN=$* first"; exit 1
 
+# The model is built again when the set of replaced units changes
+$(GATE_BUILD)/units.txt: force
+	@mkdir -p $(@D)
+	@echo '$(GATE_UNITS)' | cmp -s - $@ || echo '$(GATE_UNITS)' > $@
+
 $(GATE_BUILD)/default/Vlgh_lsu: $(foreach unit,$(GATE_UNITS),$(GATE_BUILD)/units/$(unit).v) \
-                                $(TB_SRCS) $(TB_HDRS) $(GATE_MACRO) $(GATE_FLOP) | gate-setup
+                                $(GATE_BUILD)/units.txt $(TB_SRCS) $(TB_HDRS) $(GATE_MACRO) \
+                                $(GATE_FLOP) | gate-setup
 	@mkdir -p $(@D)
 	@echo "gate build $(GATE_UNITS)"
 	+@verilator $(GATE_VFLAGS) --build --build-jobs 3 -Mdir $(@D) \
