@@ -310,9 +310,8 @@ Both checks run outside CI on netlists that are never committed.
 
 ``make gate`` runs ``basic`` and ``tso_random_2`` (seed 1) on the default
 build with synthesized unit netlists in place of their RTL. The units are
-listed in ``GATE_UNITS`` (by default ``lgh_lq``, ``lgh_update_pipe``,
-``lgh_sq`` and ``lgh_mshr``), and each netlist is made by ``make synth
-DESIGN=<unit>``. The submodules of a netlist are renamed with the unit as
+listed in ``GATE_UNITS`` (by default ``lgh_update_pipe`` and ``lgh_mshr``),
+and each netlist is made by ``make synth DESIGN=<unit>``. The submodules of a netlist are renamed with the unit as
 prefix, so that they cannot clash with the RTL. The combinational cells come
 from the ASAP7 RVT models. The flops (``DFFHQx4`` and ``DFFASRHQNx1``) come
 from local models, because Verilator does not read the sequential UDPs of the
@@ -342,8 +341,10 @@ The results are listed below.
 =============  ======================================================  ======
 Check          Netlist                                                 Result
 =============  ======================================================  ======
-gate           ``lgh_update_pipe`` in the RTL top, ``basic`` and       Pass
-               ``tso_random_2``
+gate           ``lgh_update_pipe`` and ``lgh_mshr`` in the RTL top,    Pass
+               ``basic`` and ``tso_random_2``
+gate           ``lgh_update_pipe`` alone in the RTL top, the same      Pass
+               tests
 gate-reset     Block, 17 unit instances one by one, 37,550 of the      Pass
                37,891 reset flops
 gate-reset     ``lgh_coh``, 1,456 reset flops                          Pass
@@ -351,6 +352,7 @@ gate-reset     ``lgh_lq``, ``lgh_update_pipe``, ``lgh_sq`` and         Pass
                ``lgh_mshr``, each whole
 =============  ======================================================  ======
 
-With all four units of ``GATE_UNITS`` in place, Verilator needed more than
-5 GB while it was still reading the netlists, so the default list could not
-be built on the shared machine.
+With ``lgh_lq`` and ``lgh_sq`` added as well, Verilator needed more than
+5 GB while it was still reading the netlists, and the build was stopped on
+the shared machine. The whole block is larger still, so it is not simulated
+under Verilator.

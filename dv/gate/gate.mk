@@ -7,7 +7,8 @@ GATE_DIR      := dv/gate
 GATE_BUILD    := build/gate
 GATE_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_SYN_DIR  ?= build/syn/results/asap7
-GATE_UNITS    ?= lgh_lq lgh_update_pipe lgh_sq lgh_mshr
+# Verilator needed more than 5 GB with lgh_lq and lgh_sq added as well
+GATE_UNITS    ?= lgh_update_pipe lgh_mshr
 GATE_TESTS    ?= basic-1 tso_random_2-1
 GATE_PARAMS   := lgh_update_pipe:ECC_EN=1
 GATE_MACRO    := $(GATE_DIR)/lgh_gate_macro.v
