@@ -10,7 +10,7 @@ endif
 COV_DIR      := dv/cov
 COV_BUILD    := build/cov
 COV_TOPS     := default minimal
-COV_UNITS    := coh lq sb sq
+COV_UNITS    := coh lq sb sq up up-ecc dtlb ssp prefetch
 COV_HOOK_SV  := $(COV_DIR)/lgh_cov_dump.sv
 COV_HOOK_CPP := $(abspath $(COV_DIR)/lgh_cov_dump.cpp)
 COV_HOOK     := $(COV_HOOK_SV) $(COV_HOOK_CPP)
@@ -32,13 +32,14 @@ cov_run = rm -rf $(COV_BUILD)/$(1)/data && mkdir -p $(COV_BUILD)/$(1)/data && \
 
 cov_file = +verilator+coverage+file+$(abspath $(COV_BUILD))/$(1)/data/run
 
-.PHONY: coverage cov-build cov-report cov-force
+.PHONY: coverage cov-build cov-report
 
 cov-build: $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/Vlgh_lsu) \
            $(COV_BUILD)/unit-coh/Vlgh_coh_tb $(COV_BUILD)/unit-lq/Vlgh_lq \
-           $(COV_BUILD)/unit-sb/Vlgh_sb $(COV_BUILD)/unit-sq/Vlgh_sq_tb
-
-cov-force:
+           $(COV_BUILD)/unit-sb/Vlgh_sb $(COV_BUILD)/unit-sq/Vlgh_sq_tb \
+           $(COV_BUILD)/unit-up/Vlgh_up_tb $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb \
+           $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb \
+           $(COV_BUILD)/unit-prefetch/Vlgh_prefetch
 
 # ----------------------------------------------------------------------------
 # Top-level testbench
@@ -53,9 +54,25 @@ $(COV_BUILD)/%/Vlgh_lsu: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST) $(COV_HO
 	  > $(COV_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(COV_BUILD)/$*/build.log; exit 1; }
 
-$(COV_BUILD)/default/tests.status $(COV_BUILD)/minimal/tests.status: \
-  $(COV_BUILD)/%/tests.status: $(COV_BUILD)/%/Vlgh_lsu cov-force
-	@$(call cov_run,$*,bash $(TB_RUN) $< $(TB_LIST) $* top "$(TB_PLUSARGS) $(call cov_file,$*)")
+# One top-level model is built at a time to bound the memory of the build
+$(COV_BUILD)/minimal/Vlgh_lsu: | $(COV_BUILD)/default/Vlgh_lsu
+
+# Every listed test is a job of its own with its own data, and runs again
+# only when its model is built again or its status is removed
+define cov_top_rules
+$(COV_BUILD)/$(1)/logs-top/%.log.status: $(COV_BUILD)/$(1)/Vlgh_lsu
+	@rm -f $(COV_BUILD)/$(1)/data/$$*-*.dat && mkdir -p $(COV_BUILD)/$(1)/data
+	@bash $(TB_RUN) run $$< $$* 1 \
+	  "$(TB_PLUSARGS) +verilator+coverage+file+$(abspath $(COV_BUILD))/$(1)/data/$$*"
+	@echo "coverage run $(1) $$*: exit $$$$(cat $$@)"
+
+$(COV_BUILD)/$(1)/tests.status: $(foreach job,$(call tb_jobs,$(1)),$(COV_BUILD)/$(1)/logs-top/$(job).log.status)
+	@status=0; bash $(TB_RUN) summary $(COV_BUILD)/$(1)/logs-top $(TB_LIST) $(1) top \
+	  > $(COV_BUILD)/$(1)/tests.log 2>&1 || status=$$$$?; \
+	echo $$$$status > $$@; \
+	echo "coverage run $(1): exit $$$$status"
+endef
+$(foreach top,$(COV_TOPS),$(eval $(call cov_top_rules,$(top))))
 
 # ----------------------------------------------------------------------------
 # Unit testbenches
@@ -100,8 +117,56 @@ $(COV_BUILD)/unit-sq/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp $(COV_
 	  > $(COV_BUILD)/unit-sq/build.log 2>&1 \
 	  || { tail -40 $(COV_BUILD)/unit-sq/build.log; exit 1; }
 
+$(COV_BUILD)/unit-up/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/up_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-up/lgh_cov_bind.sv,lgh_up_tb)
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_up_tb --Mdir $(COV_BUILD)/unit-up -CFLAGS "-O1 -std=c++17" \
+	  $(UP_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-up/lgh_cov_bind.sv \
+	  $(abspath $(UP_UNIT_DIR)/up_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-up/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-up/build.log; exit 1; }
+
+$(COV_BUILD)/unit-up-ecc/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/ecc_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-up-ecc/lgh_cov_bind.sv,lgh_up_tb)
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_up_tb --Mdir $(COV_BUILD)/unit-up-ecc -CFLAGS "-O1 -std=c++17" \
+	  $(UP_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-up-ecc/lgh_cov_bind.sv \
+	  $(abspath $(UP_UNIT_DIR)/ecc_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-up-ecc/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-up-ecc/build.log; exit 1; }
+
+$(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb: $(DTLB_SOURCES) $(DTLB_UNIT_DIR)/dtlb_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-dtlb/lgh_cov_bind.sv,lgh_dtlb_tb)
+	+verilator --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  $(COV_VFLAGS) --top-module lgh_dtlb_tb --Mdir $(COV_BUILD)/unit-dtlb \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(DTLB_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-dtlb/lgh_cov_bind.sv \
+	  $(abspath $(DTLB_UNIT_DIR)/dtlb_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-dtlb/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-dtlb/build.log; exit 1; }
+
+$(COV_BUILD)/unit-ssp/Vlgh_ssp_tb: $(SSP_SOURCES) $(SSP_UNIT_DIR)/ssp_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-ssp/lgh_cov_bind.sv,lgh_ssp_tb)
+	+verilator --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  $(COV_VFLAGS) --top-module lgh_ssp_tb --Mdir $(COV_BUILD)/unit-ssp \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(SSP_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-ssp/lgh_cov_bind.sv \
+	  $(abspath $(SSP_UNIT_DIR)/ssp_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-ssp/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-ssp/build.log; exit 1; }
+
+$(COV_BUILD)/unit-prefetch/Vlgh_prefetch: $(PF_SOURCES) $(PF_UNIT_DIR)/prefetch_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-prefetch/lgh_cov_bind.sv,lgh_prefetch)
+	+verilator --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  $(COV_VFLAGS) --top-module lgh_prefetch --Mdir $(COV_BUILD)/unit-prefetch \
+	  -CFLAGS "-O1 -std=c++17" \
+	  $(PF_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-prefetch/lgh_cov_bind.sv \
+	  $(abspath $(PF_UNIT_DIR)/prefetch_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-prefetch/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-prefetch/build.log; exit 1; }
+
 # Same seeds and arguments as the unit runs
-$(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb cov-force
+$(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb
 	@$(call cov_run,unit-coh,\
 	  for seed in $(COH_SEEDS); do \
 	    $< $(COH_PLUSARGS) +verilator+seed+$$seed $(call cov_file,unit-coh) \
@@ -109,17 +174,45 @@ $(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb cov-force
 	  done; \
 	  $< $(COH_PLUSARGS) $(call cov_file,unit-coh) $(COH_DIRECTED) 1)
 
-$(COV_BUILD)/unit-lq/tests.status: $(COV_BUILD)/unit-lq/Vlgh_lq cov-force
+$(COV_BUILD)/unit-lq/tests.status: $(COV_BUILD)/unit-lq/Vlgh_lq
 	@$(call cov_run,unit-lq,\
 	  for seed in $(LQ_SEEDS); do $< $$seed $(call cov_file,unit-lq) || exit 1; done)
 
-$(COV_BUILD)/unit-sb/tests.status: $(COV_BUILD)/unit-sb/Vlgh_sb cov-force
+$(COV_BUILD)/unit-sb/tests.status: $(COV_BUILD)/unit-sb/Vlgh_sb
 	@$(call cov_run,unit-sb,\
 	  for seed in $(LQ_SEEDS); do $< $$seed $(call cov_file,unit-sb) || exit 1; done)
 
-$(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb cov-force
+$(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb
 	@$(call cov_run,unit-sq,\
 	  for seed in $(SQ_SEEDS); do $< $$seed $(call cov_file,unit-sq) || exit 1; done)
+
+$(COV_BUILD)/unit-up/tests.status: $(COV_BUILD)/unit-up/Vlgh_up_tb
+	@$(call cov_run,unit-up,\
+	  for seed in $(UP_SEEDS); do $< $$seed $(call cov_file,unit-up) || exit 1; done)
+
+$(COV_BUILD)/unit-up-ecc/tests.status: $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb
+	@$(call cov_run,unit-up-ecc,$< $(call cov_file,unit-up-ecc))
+
+$(COV_BUILD)/unit-dtlb/tests.status: $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb
+	@$(call cov_run,unit-dtlb,\
+	  for seed in $(DTLB_SEEDS); do \
+	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-dtlb) \
+	      || exit 1; \
+	  done)
+
+$(COV_BUILD)/unit-ssp/tests.status: $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb
+	@$(call cov_run,unit-ssp,\
+	  for seed in $(SSP_SEEDS); do \
+	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-ssp) \
+	      || exit 1; \
+	  done)
+
+$(COV_BUILD)/unit-prefetch/tests.status: $(COV_BUILD)/unit-prefetch/Vlgh_prefetch
+	@$(call cov_run,unit-prefetch,\
+	  for seed in $(PF_SEEDS); do \
+	    $< $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(call cov_file,unit-prefetch) \
+	      || exit 1; \
+	  done)
 
 # ----------------------------------------------------------------------------
 # Merge and report
@@ -128,21 +221,31 @@ $(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb cov-force
 coverage: $(COV_RUNS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-report
 
-# Merges and reports the data already written, without running anything
+# Each build is reported with the unit data, which has no build of its own.
+# The data already written is merged and reported, and nothing is run.
+COV_UNIT_DATA = $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/data)
+
 cov-report:
-	@data="$$(find $(COV_BUILD) -path '*/data/*.dat' | sort)"; \
-	[ -n "$$data" ] || { echo "FAIL coverage: no coverage data was written"; exit 1; }; \
-	verilator_coverage --write $(COV_BUILD)/merged.dat $$data; \
-	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat; \
-	rm -rf $(COV_BUILD)/annotated; \
-	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null
 	@status=0; \
-	python3 $(COV_REPORT) --info $(COV_BUILD)/merged.info --data $(COV_BUILD)/merged.dat \
-	  --exclude $(COV_EXCLUDE) --minimum $(COV_MIN) > $(COV_BUILD)/report.txt || status=1; \
-	cat $(COV_BUILD)/report.txt; \
+	for top in $(COV_TOPS); do \
+	  out=$(COV_BUILD)/report-$$top; \
+	  rm -rf $$out && mkdir -p $$out; \
+	  data="$$(find $(COV_BUILD)/$$top/data $(COV_UNIT_DATA) -name '*.dat' 2>/dev/null | sort)"; \
+	  if [ -z "$$data" ]; then \
+	    echo "FAIL coverage: no coverage data was written for $$top"; status=1; continue; \
+	  fi; \
+	  verilator_coverage --write $$out/merged.dat $$data; \
+	  verilator_coverage --write-info $$out/merged.info $$out/merged.dat; \
+	  verilator_coverage --annotate $$out/annotated $$out/merged.dat > /dev/null; \
+	  echo "coverage of the $$top build"; \
+	  python3 $(COV_REPORT) --info $$out/merged.info --data $$out/merged.dat \
+	    --exclude $(COV_EXCLUDE) --minimum $(COV_MIN) > $$out/report.txt || status=1; \
+	  cat $$out/report.txt; \
+	  echo; \
+	done; \
 	for run in $(COV_RUNS); do \
-	  if [ "$$(cat $$run)" != 0 ]; then \
-	    echo "FAIL coverage: a run failed, see $$(dirname $$run)/tests.log"; \
+	  if [ ! -f $$run ] || [ "$$(cat $$run)" != 0 ]; then \
+	    echo "FAIL coverage: a run failed or did not run, see $$(dirname $$run)/tests.log"; \
 	    status=1; \
 	  fi; \
 	done; \
