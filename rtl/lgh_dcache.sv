@@ -272,18 +272,19 @@ module lgh_dcache
   // State, poison and rows written
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      state_wr_d[way].state_we = up_dc_wr_u3_i.valid && up_dc_wr_u3_i.state_we &&
-          (up_dc_wr_u3_i.way == way_idx_t'(way));
+      state_wr_d[way].state_we = (up_dc_wr_u3_i.valid && up_dc_wr_u3_i.state_we &&
+          (up_dc_wr_u3_i.way == way_idx_t'(way))) || up_dc_wr_u3_i.lost[way];
       state_wr_d[way].poison_we = up_dc_wr_u3_i.valid && up_dc_wr_u3_i.poison_we &&
           (up_dc_wr_u3_i.way == way_idx_t'(way));
       state_wr_d[way].set = up_dc_wr_u3_i.set;
-      state_wr_d[way].state = up_dc_wr_u3_i.state;
+      state_wr_d[way].state = up_dc_wr_u3_i.lost[way] ? COH_I : up_dc_wr_u3_i.state;
       state_wr_d[way].poison = up_dc_wr_u3_i.poison;
     end
 
     for (int bank = 0; bank < BANKS; bank++) begin
-      wr_row_d.banks[bank] = up_dc_wr_u3_i.valid && (up_dc_wr_u3_i.tag_we ||
-          up_dc_wr_u3_i.state_we || (|up_dc_wr_u3_i.data_we[bank*WORD_BYTES+:WORD_BYTES]));
+      wr_row_d.banks[bank] = (up_dc_wr_u3_i.valid && (up_dc_wr_u3_i.tag_we ||
+          up_dc_wr_u3_i.state_we || (|up_dc_wr_u3_i.data_we[bank*WORD_BYTES+:WORD_BYTES]))) ||
+          (|up_dc_wr_u3_i.lost);
     end
     wr_row_d.set = up_dc_wr_u3_i.set;
   end

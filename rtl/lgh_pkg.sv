@@ -902,17 +902,18 @@ package lgh_pkg;
 
   // Update-pipe array write, built in U3 and performed in U4
   typedef struct packed {
-    logic       valid;
-    set_idx_t   set;
-    way_idx_t   way;
-    logic       tag_we;
-    tag_t       tag;
-    logic       state_we;
-    coh_state_e state;
-    line_mask_t data_we;
-    line_data_t data;
-    logic       poison_we;
-    logic       poison;
+    logic            valid;
+    set_idx_t        set;
+    way_idx_t        way;
+    logic            tag_we;
+    tag_t            tag;
+    logic            state_we;
+    coh_state_e      state;
+    line_mask_t      data_we;
+    line_data_t      data;
+    logic            poison_we;
+    logic            poison;
+    logic [WAYS-1:0] lost;
   } up_dc_wr_t;
 
   typedef struct packed {

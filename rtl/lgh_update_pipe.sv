@@ -127,20 +127,24 @@ module lgh_update_pipe
 
   // U1 decision carried to U3
   typedef struct packed {
-    logic       hit;
-    way_idx_t   way;
-    coh_state_e state;
-    logic       evict;
-    tag_t       victim_tag;
-    coh_state_e victim_state;
-    logic       perform;
-    tag_t       tag;
-    logic       poison;
-    logic       tag_error;
-    logic       tag_bad;
-    ecc_syn_t   tag_syndrome;
-    logic       other_error;
-    way_idx_t   other_way;
+    logic            hit;
+    way_idx_t        way;
+    coh_state_e      state;
+    logic            evict;
+    tag_t            victim_tag;
+    coh_state_e      victim_state;
+    logic            perform;
+    tag_t            tag;
+    logic            poison;
+    logic            tag_error;
+    logic            tag_bad;
+    ecc_syn_t        tag_syndrome;
+    logic            other_error;
+    way_idx_t        other_way;
+    logic [WAYS-1:0] lost;
+    way_idx_t        lost_way;
+    tag_t            lost_tag;
+    ecc_syn_t        lost_syndrome;
   } up_look_t;
 
   typedef struct packed {
@@ -245,6 +249,7 @@ module lgh_update_pipe
   logic                       scrub_ok;
   logic                       tag_rewritten;
   logic                       lost_way;
+  logic        [    WAYS-1:0] own_state_way;
   logic                       poison_set;
   line_mask_t                 word_mask;
   ecc_event_t                 u4_event_d;
@@ -623,6 +628,16 @@ module lgh_update_pipe
         u1_look.other_way   = way_idx_t'(way);
       end
     end
+
+    // Every valid way with an uncorrectable tag is lost, and the first is logged
+    u1_look.lost = look_tag_bad;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (look_tag_bad[way]) begin
+        u1_look.lost_way      = way_idx_t'(way);
+        u1_look.lost_tag      = dc_up_tag_u1_i.tag[way];
+        u1_look.lost_syndrome = look_tag_syndrome[way];
+      end
+    end
   end
 
   assign look_way_valid = coh_state_e'(dc_up_tag_u1_i.state[u1_q.scrub.way]) != COH_I;
@@ -910,9 +925,7 @@ module lgh_update_pipe
       default:      poison_set = 1'b0;
     endcase
 
-    lost_way = u3_q.valid && u3_look_q.tag_bad &&
-        (((u3_q.kind == KIND_INSTALL) && !u3_q.upgrade && !u3_look_q.hit) ||
-         (u3_q.kind == KIND_SCRUB));
+    lost_way = ECC_EN && u3_q.valid && (|u3_look_q.lost);
   end
 
   // A scrub for what this operation leaves behind: its own uncorrectable
@@ -945,8 +958,12 @@ module lgh_update_pipe
       if ((scrub_ok || tag_rewritten) && u3_look_q.tag_error && !u3_look_q.tag_bad) begin
         u4_event_d.corrected = 1'b1;
         u4_event_d.syndrome  = u3_look_q.tag_syndrome;
-      end else if (lost_way) begin
+      end else if (lost_way && u3_look_q.tag_bad) begin
         u4_event_d.syndrome = u3_look_q.tag_syndrome;
+      end else if (lost_way) begin
+        u4_event_d.way      = u3_look_q.lost_way;
+        u4_event_d.addr     = {u3_look_q.lost_tag, u3_q.line[SET_W-1:0], 6'b0};
+        u4_event_d.syndrome = u3_look_q.lost_syndrome;
       end else if (scrub_ok && u3_q.scrub.tag_error) begin
         u4_event_d.corrected = 1'b1;
         u4_event_d.array     = u3_q.scrub.array;
@@ -1052,6 +1069,13 @@ module lgh_update_pipe
           u4_wr_d.poison    = 1'b1;
         end
       endcase
+    end
+
+    // Lost ways go to I, except a way that the operation writes itself
+    own_state_way = '0;
+    own_state_way[u3_look_q.way] = u4_wr_d.valid && u4_wr_d.state_we;
+    if (ECC_EN && u3_q.valid) begin
+      u4_wr_d.lost = u3_look_q.lost & ~own_state_way;
     end
   end
 

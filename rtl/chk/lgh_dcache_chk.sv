@@ -55,6 +55,18 @@ module lgh_dcache_chk
 
   localparam tag_matrix_t TAG_MATRIX = build_matrix();
 
+  typedef logic [TAG_W-1:0][ECC_TAG_CHK_W-2:0] position_table_t;
+
+  function automatic position_table_t build_positions();
+    position_table_t positions;
+    for (int unsigned data_bit = 0; data_bit < TAG_W; data_bit++) begin
+      positions[data_bit] = (ECC_TAG_CHK_W - 1)'(ecc_position(data_bit));
+    end
+    return positions;
+  endfunction
+
+  localparam position_table_t TAG_POSITIONS = build_positions();
+
   // With ECC, a copy holding an injected error may differ from the others
   function automatic logic tag_clean(tag_t tag, tag_check_t check);
     tag_check_t computed;
@@ -63,6 +75,27 @@ module lgh_dcache_chk
     end
     computed[ECC_TAG_CHK_W-1] = ^{tag, computed[ECC_TAG_CHK_W-2:0]};
     return !ECC_EN || (computed == check);
+  endfunction
+
+  // Decoded tag of a way that some lookup can match within one bit. An
+  // uncorrectable codeword is at least two bits from every tag, so it matches
+  // none.
+  function automatic logic tag_near(tag_t tag, tag_check_t check, output tag_t fixed);
+    tag_check_t computed;
+    int unsigned position;
+    logic parity_fail;
+    fixed = tag;
+    if (!ECC_EN) return 1'b1;
+    for (int unsigned check_bit = 0; check_bit < ECC_TAG_CHK_W - 1; check_bit++) begin
+      computed[check_bit] = ^(tag & TAG_MATRIX[check_bit]);
+    end
+    position = 32'(computed[ECC_TAG_CHK_W-2:0] ^ check[ECC_TAG_CHK_W-2:0]);
+    parity_fail = ^{tag, check};
+    if (!parity_fail) return position == 0;
+    for (int unsigned data_bit = 0; data_bit < TAG_W; data_bit++) begin
+      if (32'(TAG_POSITIONS[data_bit]) == position) fixed[data_bit] = !tag[data_bit];
+    end
+    return position <= TAG_W + ECC_TAG_CHK_W - 1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -182,11 +215,40 @@ module lgh_dcache_chk
     end
   end
 
+  // No two valid ways that one lookup could both match
+  logic [LP_N-1:0]           unique_near;
+  logic [LP_N-1:0][WAYS-1:0] way_near;
+  tag_t [LP_N-1:0][WAYS-1:0] near_tag;
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        way_near[pipe][way] = tag_near(dc_lp_rd_lt_o[pipe].tag[way],
+                                       dc_lp_rd_lt_o[pipe].tag_check[way], near_tag[pipe][way]) &&
+            (coh_state_e'(dc_lp_rd_lt_o[pipe].state[way]) != COH_I);
+      end
+      unique_near[pipe] = 1'b1;
+      for (int first = 0; first < WAYS; first++) begin
+        for (int second = first + 1; second < WAYS; second++) begin
+          if (way_near[pipe][first] && way_near[pipe][second] &&
+              near_tag[pipe][first] == near_tag[pipe][second]) begin
+            unique_near[pipe] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_unique
     a_one_way_per_line :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
         lp_dc_req_la_i[pipe].valid
     ) && !dc_lp_rd_lt_o[pipe].collide |-> unique_tags[pipe]);
+
+    a_one_near_way :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        lp_dc_req_la_i[pipe].valid
+    ) && !dc_lp_rd_lt_o[pipe].collide |-> unique_near[pipe]);
   end
 
   // --------------------------------------------------------------------------

@@ -53,7 +53,9 @@ module lgh_update_pipe_chk
     input logic          u4_busy_q,
     input set_idx_t      u4_set_q,
     input logic          look_victim_ok,
-    input logic          drain_fail_u2
+    input logic          drain_fail_u2,
+    input set_event_t    up_lost_u4_o,
+    input ecc_event_t    up_regs_event_u4_o
 );
 
   logic     [     3:0] stage_valid;
@@ -63,6 +65,9 @@ module lgh_update_pipe_chk
   logic                done_seen_q;
   sb_idx_t             done_last_q;
   logic                handshake_count_ok;
+  logic     [WAYS-1:0] way_lost;
+  logic                lost_found;
+  logic     [WAYS-1:0] u4_lost_ways;
 
   typedef logic [ECC_TAG_CHK_W-2:0][TAG_W-1:0] tag_matrix_t;
 
@@ -95,6 +100,16 @@ module lgh_update_pipe_chk
     return $countones({stored, check} ^ {tag, tag_encode(tag)}) <= 1;
   endfunction
 
+  function automatic logic tag_uncorrectable(tag_t stored, tag_check_t check);
+    tag_check_t  computed;
+    int unsigned position;
+    logic        parity_fail;
+    computed    = tag_encode(stored);
+    position    = 32'(computed[ECC_TAG_CHK_W-2:0] ^ check[ECC_TAG_CHK_W-2:0]);
+    parity_fail = ^{stored, check};
+    return ECC_EN && (parity_fail ? (position > TAG_W + ECC_TAG_CHK_W - 1) : (position != 0));
+  endfunction
+
   // --------------------------------------------------------------------------
   // Stage occupancy
   // --------------------------------------------------------------------------
@@ -107,8 +122,12 @@ module lgh_update_pipe_chk
       way_hit[way] = (coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I) &&
           tag_hit(dc_up_tag_u1_i.tag[way], dc_up_tag_u1_i.check[way], u1_line[LINE_W-1:SET_W]);
       way_shared[way] = coh_state_e'(dc_up_tag_u1_i.state[way]) == COH_S;
+      way_lost[way] = (coh_state_e'(dc_up_tag_u1_i.state[way]) != COH_I) &&
+          tag_uncorrectable(dc_up_tag_u1_i.tag[way], dc_up_tag_u1_i.check[way]);
     end
   end
+
+  assign lost_found = u1_valid && !u1_cancel && (|way_lost);
 
   // Stages advance every cycle
   a_u1_advances :
@@ -240,6 +259,43 @@ module lgh_update_pipe_chk
                    up_sb_done_u4_o.valid && up_dc_wr_u4_o.state_we |->
                    up_dc_wr_u4_o.state == COH_M);
 
+  // --------------------------------------------------------------------------
+  // Ways lost to tag errors
+  // --------------------------------------------------------------------------
+
+  // Ways set to I in U4, and the way whose state the operation writes itself
+  always_comb begin
+    u4_lost_ways = up_dc_wr_u4_o.lost;
+    if (up_dc_wr_u4_o.valid && up_dc_wr_u4_o.state_we) begin
+      u4_lost_ways[up_dc_wr_u4_o.way] = 1'b1;
+    end
+  end
+
+  a_lost_way_broadcast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lost_found |-> ##3 up_lost_u4_o.valid && up_lost_u4_o.set == $past(
+      u1_line[SET_W-1:0], 3
+  ));
+
+  a_lost_way_logged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lost_found |-> ##3 up_regs_event_u4_o.uncorrectable && up_regs_event_u4_o.tag);
+
+  a_lost_way_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_found |-> ##3 (u4_lost_ways & $past(
+      way_lost, 3
+  )) == $past(
+      way_lost, 3
+  ));
+
+  a_lost_needs_finding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_lost_u4_o.valid |-> $past(
+      lost_found, 3
+  ));
+
+  c_lost_way :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) up_lost_u4_o.valid);
+
   c_drain_fail :
   cover property (@(posedge clk_i) disable iff (!rst_ni) drain_fail_u2);
 
@@ -258,14 +314,14 @@ bind lgh_update_pipe lgh_update_pipe_chk #(
 ) u_lgh_update_pipe_chk (
     .*,
     .up_dc_wr_u4_o(u4_wr_q),
-    .u1_valid  (u1_q.valid),
-    .u1_line   (u1_q.line),
-    .u1_install(u1_q.kind == KIND_INSTALL),
-    .u1_upgrade(u1_q.upgrade),
-    .u1_evict  (u1_look.evict),
-    .u1_snoop  (u1_q.kind == KIND_SNOOP),
-    .u2_valid  (u2_q.valid),
-    .u2_set    (u2_q.line[SET_W-1:0]),
-    .u3_valid  (u3_q.valid),
-    .u3_set    (u3_q.line[SET_W-1:0])
+    .u1_valid     (u1_q.valid),
+    .u1_line      (u1_q.line),
+    .u1_install   (u1_q.kind == KIND_INSTALL),
+    .u1_upgrade   (u1_q.upgrade),
+    .u1_evict     (u1_look.evict),
+    .u1_snoop     (u1_q.kind == KIND_SNOOP),
+    .u2_valid     (u2_q.valid),
+    .u2_set       (u2_q.line[SET_W-1:0]),
+    .u3_valid     (u3_q.valid),
+    .u3_set       (u3_q.line[SET_W-1:0])
 );

@@ -43,6 +43,9 @@ constexpr int kSetW      = 6;
 constexpr int kTagW      = 44;
 constexpr int kWaitLimit = 40;
 
+// Two flipped tag bits, which the code detects and cannot correct
+constexpr uint64_t kLostFlip = 0x5ull << 8;
+
 using Line = std::array<uint64_t, kWords>;
 
 // ----------------------------------------------------------------------------
@@ -112,6 +115,13 @@ struct Seen {
   bool done = false;
   bool amo_rsp = false;
   bool amo_poison = false;
+  int lost_count = 0;
+  int lost_set = 0;
+  uint64_t lost_cycle = 0;
+  uint64_t event_cycle = 0;
+  uint64_t rsp_cycle = 0;
+  bool fail = false;
+  bool fail_shared = false;
 };
 
 class Bench {
@@ -137,6 +147,9 @@ class Bench {
         {"poison_amo", &Bench::PoisonAmo},
         {"scrub_coalesce", &Bench::ScrubCoalesce},
         {"scrub_disabled", &Bench::ScrubDisabled},
+        {"lost_inv", &Bench::LostInv},
+        {"lost_fwdgetm", &Bench::LostFwdGetM},
+        {"lost_drain_install", &Bench::LostDrainInstall},
     };
     for (const Case& test : cases) {
       const int before = errors_;
@@ -174,6 +187,7 @@ class Bench {
         seen_.way = dut_.event_way_o;
         seen_.syndrome = dut_.event_syndrome_o;
         seen_.addr = dut_.event_addr_o;
+        seen_.event_cycle = cycle_;
       }
       seen_.event = true;
       seen_.event_count++;
@@ -184,6 +198,7 @@ class Bench {
     }
     if (dut_.rsp_valid_o) {
       seen_.rsp = true;
+      seen_.rsp_cycle = cycle_;
       seen_.rsp_msg = dut_.rsp_msg_o;
       seen_.rsp_dirty = dut_.rsp_dirty_o;
       seen_.rsp_poison = dut_.rsp_poison_o;
@@ -201,6 +216,17 @@ class Bench {
     if (dut_.inv_valid_o) {
       seen_.inv = true;
       seen_.inv_line = dut_.inv_line_o;
+    }
+    if (dut_.lost_valid_o) {
+      if (seen_.lost_count == 0) {
+        seen_.lost_set = dut_.lost_set_o;
+        seen_.lost_cycle = cycle_;
+      }
+      seen_.lost_count++;
+    }
+    if (dut_.fail_valid_o) {
+      seen_.fail = true;
+      seen_.fail_shared = dut_.fail_shared_o;
     }
     if (dut_.inj_used_o) seen_.inj_used = true;
     if (dut_.done_valid_o) seen_.done = true;
@@ -336,6 +362,8 @@ class Bench {
     bool poison = false;
     uint64_t stored_tag = 0;
     uint32_t tag_check = 0;
+    int matches = 0;
+    uint32_t states = 0;
   };
 
   Read Load(uint64_t line, int bank) {
@@ -354,6 +382,8 @@ class Bench {
     read.word = dut_.ld_word0_o;
     read.check = dut_.ld_check0_o;
     read.poison = dut_.ld_poison0_o;
+    read.matches = dut_.ld_matches0_o;
+    read.states = dut_.ld_states0_o;
     for (int way = 0; way < kWays; way++) {
       const uint64_t tag = TagOf(way);
       const int state = (dut_.ld_states0_o >> (2 * way)) & 3;
@@ -680,6 +710,80 @@ class Bench {
     Idle(10);
     Check(seen_.scrub_count == 1 && seen_.corrected, "scrub runs once enabled");
     Check(Load(line, 0).word == data[0], "word corrected");
+  }
+
+  // --------------------------------------------------------------------------
+  // Ways lost to an uncorrectable update-pipe tag, with scrubs off
+  // --------------------------------------------------------------------------
+
+  // Only the update pipe's copy takes the flips, so the loads still hit
+  int InstallLost(uint64_t line, int grant, const Line& data) {
+    Arm(kArrayTagUp, kLostFlip, 0);
+    Install(line, grant, data);
+    Check(seen_.inj_used, "injection taken by the install");
+    dut_.scrub_en_i = 0;
+    Read read = Load(line, 0);
+    Check(read.hit && read.state == grant, "load copy still hits");
+    seen_ = Seen{};
+    return read.way;
+  }
+
+  // The operation that found the loss invalidates the way, broadcasts the set
+  // and logs the stored tag bits, all in its U4
+  void CheckLoss(uint64_t line, int way) {
+    const uint64_t tag = line >> kSetW;
+    const int set = static_cast<int>(line & ((1u << kSetW) - 1));
+    Check(seen_.lost_count == 1 && seen_.lost_set == set, "loss broadcast once for the set");
+    Check(seen_.event_count == 1 && seen_.uncorrectable && seen_.tag, "loss logged once");
+    Check(seen_.event_cycle == seen_.lost_cycle, "logged in the broadcast cycle");
+    Check(seen_.array == kArrayTagUp && seen_.way == way, "array and way logged");
+    Check(seen_.syndrome == Syndrome(tag ^ kLostFlip, Encode(tag, kTagW), kTagW), "syndrome logged");
+    Check(seen_.addr == (LineOf(tag ^ kLostFlip, set) << 6), "stored tag bits logged");
+    Check(!seen_.evict, "no Put");
+    Check(!seen_.scrub_done, "no scrub ran");
+    Read read = Load(line, 0);
+    Check(!read.hit && read.matches == 0, "no way matches in the load copy");
+    Check(((read.states >> (2 * way)) & 3) == kStateI, "lost way invalid");
+  }
+
+  void LostInv() {
+    const uint64_t line = LineOf(0x2a2a2a, 21);
+    const int way = InstallLost(line, kStateS, MakeLine(15));
+    Snoop(line, kSnpInv);
+    Check(seen_.rsp && seen_.rsp_msg == kRspInvAck, "InvAck");
+    Check(seen_.rsp_cycle == seen_.lost_cycle + 1, "answer leaves the cycle after the broadcast");
+    CheckLoss(line, way);
+  }
+
+  void LostFwdGetM() {
+    const uint64_t line = LineOf(0x1b1b1b, 33);
+    const int way = InstallLost(line, kStateM, MakeLine(16));
+    Snoop(line, kSnpFwdGetM);
+    Check(seen_.rsp && seen_.rsp_msg == kRspSnoopAck && !seen_.rsp_dirty, "SnoopAck");
+    Check(seen_.rsp_cycle == seen_.lost_cycle + 1, "answer leaves the cycle after the broadcast");
+    CheckLoss(line, way);
+  }
+
+  // A store to a shared line whose way is lost, then the install of its GetM
+  void LostDrainInstall() {
+    const uint64_t line = LineOf(0x0d0d0d, 42);
+    const Line old_data = MakeLine(17);
+    const int way = InstallLost(line, kStateS, old_data);
+    const int word = 3;
+    Line store{};
+    store[word] = 0x1234567800000000ull;
+    Drain(line, 0xffull << (word * 8), store);
+    Check(seen_.fail && !seen_.fail_shared && !seen_.done, "drain fails as a miss");
+    CheckLoss(line, way);
+
+    Line fill = old_data;
+    fill[word] = store[word];
+    seen_ = Seen{};
+    Install(line, kStateM, fill);
+    Check(seen_.lost_count == 0 && !seen_.event, "install finds nothing lost");
+    Read read = Load(line, word);
+    Check(read.hit && read.matches == 1, "one valid way holds the line");
+    Check(read.state == kStateM && read.word == store[word], "load reads its own store");
   }
 
   Vlgh_up_tb dut_;

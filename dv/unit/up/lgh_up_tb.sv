@@ -178,7 +178,9 @@ module lgh_up_tb
     output logic                  ld_poison0_o,
     output logic [WAYS*TAG_W-1:0] ld_tags0_o,
     output logic [    WAYS*7-1:0] ld_tag_checks0_o,
-    output logic [    WAYS*2-1:0] ld_states0_o
+    output logic [    WAYS*2-1:0] ld_states0_o,
+    output logic                  lost_valid_o,
+    output logic [     SET_W-1:0] lost_set_o
 );
 
   logic                          up_coh_snp_ready;
@@ -540,5 +542,8 @@ module lgh_up_tb
   assign ld_tags0_o       = dc_lp_rd_lt[0].tag;
   assign ld_tag_checks0_o = dc_lp_rd_lt[0].tag_check;
   assign ld_states0_o     = dc_lp_rd_lt[0].state;
+
+  assign lost_valid_o     = up_lost_u4.valid;
+  assign lost_set_o       = up_lost_u4.set;
 
 endmodule
