@@ -779,10 +779,13 @@ reads in U2, and corrects them in U3.
 
 Every tag compare tolerates one flipped bit. The looked-up tag is encoded, and
 a valid way whose stored 51-bit codeword differs from it in at most one bit is
-a hit. Two valid ways can never both be near, because the code has a distance
-of four. A snoop, drain, atomic or install therefore never misses a line it
-holds because of a single-bit tag error, and a load never sends a Get for a
-line already held for that reason.
+a hit. Two valid ways can never both be near. The tags of two different lines
+differ in at least four codeword bits, and a line is never held in two ways,
+because a way whose tag the update pipe cannot read is invalidated by the first
+operation that finds it, at the latest in the cycle of that operation's own
+write (section 10.7). A snoop, drain, atomic or
+install therefore never misses a line it holds because of a single-bit tag
+error, and a load never sends a Get for a line already held for that reason.
 
 10.3 Errors found by loads
 --------------------------
@@ -871,14 +874,23 @@ Drain or SC merging into the word     The store is performed, and the line is
                                       poisoned and becomes M
 Eviction of a dirty victim            WbData carries poison on both beats
 Tag of a valid way, update pipe's     The way counts as not matching and is
-copy                                  not chosen as a victim. A scrub is asked
-                                      for, which invalidates it
+copy                                  not chosen as a victim. It is
+                                      invalidated in the operation's own U4
+                                      as a lost way (section 10.7)
 ====================================  =========================================
 
 An uncorrectable word elsewhere in a line that an atomic or a store writes
-poisons the line as well. An install that writes a way whose tag is
-uncorrectable overwrites it, and the loss of that way is logged like the
-scrub's invalidation.
+poisons the line as well.
+
+Every update-pipe operation checks the tags of all eight ways of its set in
+U1. This includes prefetches, probes, scrubs and a drain that fails in U2.
+Each valid way whose tag in the update pipe's copy is uncorrectable is set to
+I in the U4 of that operation, in the same cycle as the operation's own write.
+The set is broadcast as lost in that cycle, and one event is logged for the
+operation with the lowest-numbered lost way, the stored tag bits and its
+syndrome. The operation is not delayed, and a snoop still answers in U5 after
+the squash check of rule 4. An install that chooses such a way as its free way
+writes its own line there instead, and the loss is logged in the same way.
 
 10.6 Poison
 -----------
@@ -910,19 +922,25 @@ minimal build as well.
 10.7 Ways lost to tag errors
 ----------------------------
 
-A way invalidated for an uncorrectable tag sends no Put, because its line
-address is unknown. For the same reason the loss is treated as an eviction of
-every line of the set. Every executed, uncommitted load whose line lies in the
-set is squashed under rule 1, and an LR reservation on a line of the set is
-cleared. The home still records the block as holding that line. A
-later snoop to it is answered as for a line not held, with InvAck for Inv and
-SnoopAck for FwdGetS and FwdGetM. A later miss to it sends a Get. With
-``ECC_EN`` the home must serve a Get from a block that it records as holding
-the line as if the block held nothing, and it must take data from memory when
-the recorded owner answers SnoopAck. An Upgrade is therefore answered with
-Data granting M, and the block installs that data over its copy of the line
-when the copy is still valid. Data of a line that was in M is lost, and
-the error interrupt reports it.
+A way is lost when an update-pipe operation or a scrub finds it valid with an
+uncorrectable tag in the update pipe's copy (sections 10.4 and 10.5). The way
+is invalidated in the U4 of that operation, in the state flops that all three
+tag copies share, so a load never hits it afterwards even though the load
+pipes' own copies of its tag may still be clean. A load that reads the set in
+the cycle of that write sees a write collision and replays.
+
+A lost way sends no Put, because its line address is unknown. For the same
+reason the loss is treated as an eviction of every line of the set. Every
+executed, uncommitted load whose line lies in the set is squashed under rule
+1, and an LR reservation on a line of the set is cleared. The home still
+records the block as holding that line. A later snoop to it is answered as for
+a line not held, with InvAck for Inv and SnoopAck for FwdGetS and FwdGetM. A
+later miss to it sends a Get. With ``ECC_EN`` the home must serve a Get from a
+block that it records as holding the line as if the block held nothing, and it
+must take data from memory when the recorded owner answers SnoopAck. An
+Upgrade is therefore answered with Data granting M, and the block installs
+that data over its copy of the line when the copy is still valid. Data of a
+line that was in M is lost, and the error interrupt reports it.
 
 10.8 Logging
 ------------

@@ -629,7 +629,7 @@ module lgh_update_pipe
       end
     end
 
-    // Every valid way with an uncorrectable tag is lost, and the first is logged
+    // Every valid way with an uncorrectable tag is lost, and the lowest is logged
     u1_look.lost = look_tag_bad;
     for (int way = WAYS - 1; way >= 0; way--) begin
       if (look_tag_bad[way]) begin
@@ -955,15 +955,13 @@ module lgh_update_pipe
     u4_event_d.addr  = {u3_look_q.tag, u3_q.line[SET_W-1:0], 6'b0};
 
     if (ECC_EN && u3_q.valid) begin
-      if ((scrub_ok || tag_rewritten) && u3_look_q.tag_error && !u3_look_q.tag_bad) begin
-        u4_event_d.corrected = 1'b1;
-        u4_event_d.syndrome  = u3_look_q.tag_syndrome;
-      end else if (lost_way && u3_look_q.tag_bad) begin
-        u4_event_d.syndrome = u3_look_q.tag_syndrome;
-      end else if (lost_way) begin
+      if (lost_way) begin
         u4_event_d.way      = u3_look_q.lost_way;
         u4_event_d.addr     = {u3_look_q.lost_tag, u3_q.line[SET_W-1:0], 6'b0};
         u4_event_d.syndrome = u3_look_q.lost_syndrome;
+      end else if ((scrub_ok || tag_rewritten) && u3_look_q.tag_error) begin
+        u4_event_d.corrected = 1'b1;
+        u4_event_d.syndrome  = u3_look_q.tag_syndrome;
       end else if (scrub_ok && u3_q.scrub.tag_error) begin
         u4_event_d.corrected = 1'b1;
         u4_event_d.array     = u3_q.scrub.array;
@@ -984,7 +982,8 @@ module lgh_update_pipe
       end
 
       u4_event_d.corrected     = u4_event_d.corrected || (|u3_fix_q) ||
-          (scrub_ok && u3_q.scrub.tag_error);
+          (scrub_ok && u3_q.scrub.tag_error) ||
+          ((scrub_ok || tag_rewritten) && u3_look_q.tag_error && !u3_look_q.tag_bad);
       u4_event_d.uncorrectable = (|u3_bad_q) || lost_way;
       u4_event_d.tag = lost_way;
       u4_event_d.poisoned      = poison_set ||
