@@ -209,3 +209,99 @@ test or run.
      - An Upgrade or hold that would bar the last evictable way of a set is
        delayed.
      - ``make model`` (message model at two ways); ``unit-coh`` all_ways_sm_a
+
+3. Later Changes
+================
+
+The changes that closed timing and the correctness findings of the options
+were read in the same way before release. The reading covered the lost-way
+broadcast, the scrub rule for barred lines, the update pipe's read of every
+way, the write registers held per bank in the arrays, the LQ and MSHR
+restructuring and the store waits of the predictor. The protocol models and
+the new top-level tests found further cases. The findings are listed below in
+the form of section 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - L1
+     - A load that executed on a way lost to an uncorrectable tag is not
+       squashed before it commits, because the line address of the way is
+       unknown and nothing is broadcast.
+     - High
+     - The loss is broadcast by its set, and every executed, uncommitted load
+       of that set is squashed under rule 1. A reservation in the set is
+       cleared.
+     - ``unit-lq`` (lost-set marks); ``test-top`` lost_tag_set,
+       lost_tag_set_scrub
+   * - L2
+     - A way whose update-pipe tag is uncorrectable is answered as not held
+       by an Inv, while the load pipes, whose tag copies are clean, still hit
+       it. The hart reads a flag set after the remote store and then the old
+       data.
+     - High
+     - The update-pipe operation that first finds such a way invalidates it
+       in its own U4, broadcasts the set and logs the loss, before its snoop
+       answer leaves.
+     - ``unit-up`` lost_inv and lost_fwdgetm; ``test-top`` lost_tag_inv,
+       lost_tag_fwdgetm
+   * - L3
+     - After a drain misses on such a way, the install of the GetM places the
+       line in a second way, and a load sees both ways near.
+     - High
+     - As L2. The checker asserts that a load pipe never sees two near valid
+       ways outside a collide.
+     - ``unit-up`` lost_drain_install; ``test-top`` lost_tag_store
+   * - L4
+     - A scrub drops a clean line with PutS while its Upgrade is outstanding,
+       so an MSHR entry and a writeback entry of one line are open together.
+     - Medium
+     - A scrub leaves a line barred by an Upgrade or GetM entry to its
+       install, whose data replaces the word.
+     - ``make model`` (message model, the counterexample of the protocol
+       models section 4.7). No directed RTL test yet
+   * - L5
+     - A way lost while its Upgrade is outstanding leaves the entry in SM_A
+       with no copy of the line, and an UpgradeAck cannot be installed.
+     - High
+     - Under ECC the home answers every Upgrade with data, and the MSHR file
+       installs Data granting M in SM_A over the copy when it is still
+       valid.
+     - ``make model`` (lgh_msg_lost); ``unit-coh`` upgrade_tag_lost
+   * - L6
+     - A store, a FENCE, an LR, an SC held at commit and a load of one line:
+       the load merges on the line's miss, parks behind the SC and keeps the
+       MSHR entry, so the SB head's ownership request, the FENCE and the SC
+       wait on one another for ever.
+     - High
+     - A load that parks after reading its fill gives the fill up and
+       releases the entry, and reads the cache when it replays (rule 3).
+     - ``test-top`` cover_sc_younger_load; ``unit-lq``
+   * - L7
+     - An injection register write in the cycle before an array write: the
+       specification and the RTL disagreed on which write takes it.
+     - Low
+     - The specification gives the cycle (section 10.9), and the arrays
+       decide the injection one cycle before the write.
+     - No test yet
+   * - L8
+     - ECC_INJECT written again in the cycle that an armed injection is
+       decided: the next cycle's clear of the armed flag removes the new
+       arming, so the following write is not injected.
+     - Low
+     - Not fixed. Listed in the known issues.
+     - No test yet
+   * - L9
+     - A load that finds an uncorrectable word in a line whose Upgrade is
+       outstanding asks for a scrub every ten cycles until the install, and
+       each scrub logs the error again.
+     - Low
+     - Not fixed. Progress holds because the install has priority over
+       scrubs. Listed in the known issues.
+     - No test yet
