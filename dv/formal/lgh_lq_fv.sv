@@ -165,8 +165,11 @@ module lgh_lq_fv
   sq_pos_t    watch_sq_q;
   logic       watch_exec_q;
   logic       watch_fill_q;
+  logic       watch_wait_q;
+  logic       watch_held_q;
   wake_tag_t  watch_tag_q;
   logic       watch_filled;
+  logic       watch_install;
   logic       wb_fill;
   line_addr_t watch_line_q;
   logic       watch_mark_q;
@@ -201,8 +204,11 @@ module lgh_lq_fv
     end
   end
 
-  // Rule 3 makes a load parked on its fill executed once the line is installed
-  assign watch_filled = watch_fill_q && installed_i.valid && watch_tag_q == wake_tag_t'(installed_i.mshr);
+  // Rule 3 makes a load parked on its fill executed once the line is
+  // installed, and a load that holds the line gives it up when it parks again
+  assign watch_install = watch_wait_q && installed_i.valid &&
+      watch_tag_q == wake_tag_t'(installed_i.mshr);
+  assign watch_filled = watch_fill_q && watch_install;
   assign wb_fill = installed_i.valid && watch_wb_data.wake_tag == wake_tag_t'(installed_i.mshr);
 
   always_ff @(posedge clk_i) begin
@@ -220,6 +226,8 @@ module lgh_lq_fv
       watch_sq_q    <= '0;
       watch_exec_q  <= 1'b0;
       watch_fill_q  <= 1'b0;
+      watch_wait_q  <= 1'b0;
+      watch_held_q  <= 1'b0;
       watch_tag_q   <= '0;
       watch_line_q  <= '0;
       watch_mark_q  <= 1'b0;
@@ -230,6 +238,11 @@ module lgh_lq_fv
       watch_due_q <= watch_mark_q && watch_valid_q && !watch_free;
 
       // Only a load written back with its address and no second half counts
+      if (watch_install) begin
+        watch_wait_q <= 1'b0;
+        watch_held_q <= 1'b1;
+      end
+
       if (watch_filled) begin
         watch_exec_q <= 1'b1;
         watch_fill_q <= 1'b0;
@@ -240,11 +253,19 @@ module lgh_lq_fv
         watch_fill_q <= 1'b0;
         watch_tag_q  <= watch_wb_data.wake_tag;
         watch_line_q <= watch_wb_data.pa[PA_W-1:LINE_OFF_W];
+        if (watch_wb_data.outcome == LDO_PARK) begin
+          watch_wait_q <= watch_wb_data.wake == WAKE_FILL && !wb_fill;
+          watch_held_q <= !watch_held_q && watch_wb_data.wake == WAKE_FILL && wb_fill &&
+              !watch_wb_data.half_done;
+        end else begin
+          watch_wait_q <= 1'b0;
+          watch_held_q <= watch_held_q;
+        end
         if (watch_wb_data.pa_valid && !watch_wb_data.second) begin
           if (watch_wb_data.outcome == LDO_DONE) begin
             watch_exec_q <= 1'b1;
           end else if (watch_wb_data.outcome == LDO_PARK && watch_wb_data.wake == WAKE_FILL) begin
-            watch_exec_q <= wb_fill;
+            watch_exec_q <= wb_fill && !watch_held_q;
             watch_fill_q <= !wb_fill;
           end
         end
@@ -254,6 +275,8 @@ module lgh_lq_fv
         watch_valid_q <= 1'b0;
         watch_exec_q  <= 1'b0;
         watch_fill_q  <= 1'b0;
+        watch_wait_q  <= 1'b0;
+        watch_held_q  <= 1'b0;
       end
 
       for (int slot = 0; slot < DISP_N; slot++) begin
@@ -263,6 +286,8 @@ module lgh_lq_fv
           watch_sq_q    <= disp_sq_i[slot];
           watch_exec_q  <= 1'b0;
           watch_fill_q  <= 1'b0;
+          watch_wait_q  <= 1'b0;
+          watch_held_q  <= 1'b0;
         end
       end
     end
@@ -316,6 +341,11 @@ module lgh_lq_fv
       assert (!watch_exec_q || (u_lq.exec_q[watch_q] &&
                                 u_lq.word_q[watch_q][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
                                 watch_line_q));
+      i_watch_wait :
+      assert (watch_wait_q == (u_lq.wait_q[watch_q] && u_lq.wake_q[watch_q] == WAKE_FILL) &&
+              (!watch_wait_q || u_lq.tag_q[watch_q] == watch_tag_q) &&
+              (!watch_fill_q || watch_wait_q));
+      i_watch_held : assert (watch_held_q == u_lq.fill_q[watch_q]);
       i_watch_mark : assert (!watch_mark_q || u_lq.mark_q[watch_q]);
       i_recent_fill : assert (!u_lq.recent_q[0].fill && !u_lq.recent_q[1].fill);
       i_watch_fill :

@@ -78,13 +78,18 @@ module lgh_lq_squash_sva
 
   // Only a load written back with its address and no second half counts.
   // Rule 3 makes a load parked on its fill executed once the line is installed.
+  // A load that holds the line gives it up and is no longer executed when it
+  // parks again.
   logic       [LQ_N-1:0] valid_q;
   lq_pos_t    [LQ_N-1:0] pos_q;
   sq_pos_t    [LQ_N-1:0] sq_q;
   logic       [LQ_N-1:0] exec_q;
   logic       [LQ_N-1:0] fill_q;
+  logic       [LQ_N-1:0] wait_q;
+  logic       [LQ_N-1:0] held_q;
   wake_tag_t  [LQ_N-1:0] tag_q;
   logic       [LQ_N-1:0] filled;
+  logic       [LQ_N-1:0] install;
   logic       [LQ_N-1:0] wb_fill;
   line_addr_t [LQ_N-1:0] line_q;
   logic       [LQ_N-1:0] mark_q;
@@ -118,8 +123,9 @@ module lgh_lq_squash_sva
         end
       end
 
-      filled[entry] = fill_q[entry] && up_lq_installed_u4_i.valid &&
+      install[entry] = wait_q[entry] && up_lq_installed_u4_i.valid &&
           tag_q[entry] == wake_tag_t'(up_lq_installed_u4_i.mshr);
+      filled[entry] = fill_q[entry] && install[entry];
       wb_fill[entry] = up_lq_installed_u4_i.valid &&
           wb_data[entry].wake_tag == wake_tag_t'(up_lq_installed_u4_i.mshr);
 
@@ -136,6 +142,8 @@ module lgh_lq_squash_sva
       sq_q    <= '0;
       exec_q  <= '0;
       fill_q  <= '0;
+      wait_q  <= '0;
+      held_q  <= '0;
       tag_q   <= '0;
       line_q  <= '0;
       mark_q  <= '0;
@@ -145,6 +153,11 @@ module lgh_lq_squash_sva
         mark_q[entry] <= (mark_q[entry] || (exec_q[entry] && !exempt[entry] && hit[entry])) &&
             valid_q[entry] && !free[entry];
         due_q[entry] <= mark_q[entry] && valid_q[entry] && !free[entry];
+
+        if (install[entry]) begin
+          wait_q[entry] <= 1'b0;
+          held_q[entry] <= 1'b1;
+        end
 
         if (filled[entry]) begin
           exec_q[entry] <= 1'b1;
@@ -156,12 +169,20 @@ module lgh_lq_squash_sva
           fill_q[entry] <= 1'b0;
           tag_q[entry]  <= wb_data[entry].wake_tag;
           line_q[entry] <= wb_data[entry].pa[PA_W-1:LINE_OFF_W];
+          if (wb_data[entry].outcome == LDO_PARK) begin
+            wait_q[entry] <= wb_data[entry].wake == WAKE_FILL && !wb_fill[entry];
+            held_q[entry] <= !held_q[entry] && wb_data[entry].wake == WAKE_FILL &&
+                wb_fill[entry] && !wb_data[entry].half_done;
+          end else begin
+            wait_q[entry] <= 1'b0;
+            held_q[entry] <= held_q[entry];
+          end
           if (wb_data[entry].pa_valid && !wb_data[entry].second) begin
             if (wb_data[entry].outcome == LDO_DONE) begin
               exec_q[entry] <= 1'b1;
             end else if (wb_data[entry].outcome == LDO_PARK && wb_data[entry].wake == WAKE_FILL)
             begin
-              exec_q[entry] <= wb_fill[entry];
+              exec_q[entry] <= wb_fill[entry] && !held_q[entry];
               fill_q[entry] <= !wb_fill[entry];
             end
           end
@@ -171,6 +192,8 @@ module lgh_lq_squash_sva
           valid_q[entry] <= 1'b0;
           exec_q[entry]  <= 1'b0;
           fill_q[entry]  <= 1'b0;
+          wait_q[entry]  <= 1'b0;
+          held_q[entry]  <= 1'b0;
         end
       end
 
@@ -181,6 +204,8 @@ module lgh_lq_squash_sva
           sq_q[disp_ptr[slot][LQ_IDX_W-1:0]]    <= sq_lq_disp_pos_i[slot];
           exec_q[disp_ptr[slot][LQ_IDX_W-1:0]]  <= 1'b0;
           fill_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b0;
+          wait_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b0;
+          held_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b0;
         end
       end
     end
