@@ -252,12 +252,12 @@ under ``make formal``.
 ===================  ======================  ================  ======  =========
 Job                  Unit                    Engine            Depth   CPU (s)
 ===================  ======================  ================  ======  =========
-``lgh_sb``           Store buffer            smtbmc yices      8       183
-``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     69
-``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      3
-``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       79
-``lgh_lq``           Load queue              smtbmc bitwuzla   1       105
-``lgh_update_pipe``  Update pipe             smtbmc yices      8       14
+``lgh_sb``           Store buffer            smtbmc yices      8       109
+``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     60
+``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      2
+``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       63
+``lgh_lq``           Load queue              smtbmc bitwuzla   1       88
+``lgh_update_pipe``  Update pipe             smtbmc yices      8       49
 ===================  ======================  ================  ======  =========
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
@@ -322,8 +322,12 @@ sustained traffic.
 
 For the load queue, a load counts as executed once it has been written back
 with ``LDO_DONE``, or once the fill it parked for with ``WAKE_FILL`` has been
-installed (rule 3), in both cases with a valid PA and ``second`` clear. The
-second half of a split load is not checked by these two properties.
+installed (rule 3), in both cases with a valid PA and ``second`` clear. A load
+that holds an installed line and parks again without ``half_done`` gives the
+line up and no longer counts as executed. The harness follows whether the
+watched load holds a line (``watch_held_q``), and an induction invariant ties
+this to the ``fill_q`` bit of its entry. The second half of a split load is
+not checked by these two properties.
 
 8.3 Assumptions
 ---------------
@@ -389,6 +393,9 @@ Property                Fault                                               Step
                         freed in the cycle (``& ~free`` dropped)
 ``p_squash_marked``     ``lgh_lq``: ``inv_mark`` is set only for loads      5
                         that read a fill buffer
+``p_squash_marked``     ``lgh_lq``: ``fill_q`` is set again when a load     7
+                        that holds its fill parks on a new one
+                        (``!fill_q`` dropped in the ``LDO_PARK`` branch)
 ``p_set_interlock``     ``lgh_update_pipe``: U4 is left out of the busy     5
                         sets
 ``p_snoop_wait``        ``lgh_update_pipe``: a snoop yields to a valid      6
