@@ -237,12 +237,12 @@ module lgh_lq_fv
                        (watch_exec_q && !watch_exempt && watch_hit)) && watch_valid_q && !watch_free;
       watch_due_q <= watch_mark_q && watch_valid_q && !watch_free;
 
-      // Only a load written back with its address and no second half counts
       if (watch_install) begin
         watch_wait_q <= 1'b0;
         watch_held_q <= 1'b1;
       end
 
+      // Only a load written back with its address and no second half counts
       if (watch_filled) begin
         watch_exec_q <= 1'b1;
         watch_fill_q <= 1'b0;
@@ -253,6 +253,8 @@ module lgh_lq_fv
         watch_fill_q <= 1'b0;
         watch_tag_q  <= watch_wb_data.wake_tag;
         watch_line_q <= watch_wb_data.pa[PA_W-1:LINE_OFF_W];
+
+        // A writeback in the cycle of the install wins, and the line is not taken
         if (watch_wb_data.outcome == LDO_PARK) begin
           watch_wait_q <= watch_wb_data.wake == WAKE_FILL && !wb_fill;
           watch_held_q <= !watch_held_q && watch_wb_data.wake == WAKE_FILL && wb_fill &&
@@ -261,6 +263,7 @@ module lgh_lq_fv
           watch_wait_q <= 1'b0;
           watch_held_q <= watch_held_q;
         end
+
         if (watch_wb_data.pa_valid && !watch_wb_data.second) begin
           if (watch_wb_data.outcome == LDO_DONE) begin
             watch_exec_q <= 1'b1;

@@ -169,6 +169,8 @@ module lgh_lq_squash_sva
           fill_q[entry] <= 1'b0;
           tag_q[entry]  <= wb_data[entry].wake_tag;
           line_q[entry] <= wb_data[entry].pa[PA_W-1:LINE_OFF_W];
+
+          // A writeback in the cycle of the install wins, and the line is not taken
           if (wb_data[entry].outcome == LDO_PARK) begin
             wait_q[entry] <= wb_data[entry].wake == WAKE_FILL && !wb_fill[entry];
             held_q[entry] <= !held_q[entry] && wb_data[entry].wake == WAKE_FILL &&
@@ -177,6 +179,7 @@ module lgh_lq_squash_sva
             wait_q[entry] <= 1'b0;
             held_q[entry] <= held_q[entry];
           end
+
           if (wb_data[entry].pa_valid && !wb_data[entry].second) begin
             if (wb_data[entry].outcome == LDO_DONE) begin
               exec_q[entry] <= 1'b1;
