@@ -252,12 +252,12 @@ under ``make formal``.
 ===================  ======================  ================  ======  =========
 Job                  Unit                    Engine            Depth   CPU (s)
 ===================  ======================  ================  ======  =========
-``lgh_sb``           Store buffer            smtbmc yices      8       109
-``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     60
+``lgh_sb``           Store buffer            smtbmc yices      8       94
+``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     51
 ``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      2
-``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       63
-``lgh_lq``           Load queue              smtbmc bitwuzla   1       88
-``lgh_update_pipe``  Update pipe             smtbmc yices      8       49
+``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       53
+``lgh_lq``           Load queue              smtbmc bitwuzla   1       70
+``lgh_update_pipe``  Update pipe             smtbmc yices      8       39
 ===================  ======================  ================  ======  =========
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
