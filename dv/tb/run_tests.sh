@@ -7,8 +7,9 @@
 set -u
 
 usage() {
-  echo "usage: run_tests.sh run BINARY NAME-SEED SCALE PLUSARGS" >&2
+  echo "usage: run_tests.sh run BINARY NAME-SEED SCALE PLUSARGS [MODE]" >&2
   echo "       run_tests.sh summary LOGS LIST BUILD MODE [NAME]" >&2
+  echo "       run_tests.sh sweep LOGS LIST BUILD FIRST COUNT NAME..." >&2
   echo "       run_tests.sh BINARY LIST BUILD MODE PLUSARGS" >&2
   exit 2
 }
@@ -92,13 +93,67 @@ summary() {
 }
 
 # ----------------------------------------------------------------------------
+# Seed sweep
+# ----------------------------------------------------------------------------
+
+# A failing seed counts as known only where the list marks that test and seed
+# as a known failure of this build
+known_failure() {
+  local list=$1 build=$2 name=$3 seed=$4
+  awk -v name="$name" -v seed="$seed" -v build="$build" \
+    '$1 == name && $2 == seed && $3 == "fail" && ($4 == "all" || $4 == build) { found = 1 }
+     END { exit !found }' "$list"
+}
+
+sweep() {
+  local logs=$1 list=$2 build=$3 first=$4 count=$5
+  shift 5
+  local status=0 name seed log code passed failed known missing seeds
+  for name in "$@"; do
+    passed=0 failed=0 known=0 missing=0 seeds=""
+    for ((seed = first; seed < first + count; seed++)); do
+      log=$logs/$name-$seed.log
+      if [ ! -f "$log.status" ]; then
+        missing=$((missing + 1))
+        continue
+      fi
+      code=$(cat "$log.status")
+      if [ "$code" = 0 ] && grep -q "^PASS $name" "$log"; then
+        passed=$((passed + 1))
+        continue
+      fi
+      failed=$((failed + 1))
+      if [ "$code" -lt 124 ] && known_failure "$list" "$build" "$name" "$seed"; then
+        known=$((known + 1))
+        seeds="$seeds $seed(known)"
+      else
+        status=1
+        seeds="$seeds $seed"
+        [ "$code" -ge 124 ] && seeds="$seeds(exit $code)"
+      fi
+    done
+    printf 'REGRESS %-8s %-16s %4d passed %4d failed %4d not run' \
+      "$build" "$name" "$passed" "$failed" "$missing"
+    [ -n "$seeds" ] && printf ', failing seeds%s' "$seeds"
+    printf '\n'
+    [ "$missing" -eq 0 ] || status=1
+  done
+  return $status
+}
+
+# ----------------------------------------------------------------------------
 # Commands
 # ----------------------------------------------------------------------------
 
 case ${1:-} in
   run)
-    [ "$#" -eq 5 ] || usage
-    run_one "$2" "$3" "$4" "$5"
+    [ "$#" -eq 5 ] || [ "$#" -eq 6 ] || usage
+    run_one "$2" "$3" "$4" "$5" "${6:-top}"
+    ;;
+  sweep)
+    [ "$#" -ge 7 ] || usage
+    shift
+    sweep "$@"
     ;;
   summary)
     [ "$#" -ge 5 ] || usage

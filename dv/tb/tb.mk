@@ -40,7 +40,7 @@ tb_status   = $(foreach job,$(call tb_jobs,$(1)),$(TB_BUILD)/$(1)/logs-top/$(job
 
 TB_BINS     := $(foreach config,$(TB_CONFIGS),$(TB_BUILD)/$(config)/Vlgh_lsu)
 
-.PHONY: tb-build test-top test-top-one test-soak
+.PHONY: tb-build test-top test-top-one test-soak regress regress-summary
 .PRECIOUS: $(TB_BUILD)/%/Vlgh_lsu.mk
 
 tb-build: $(TB_BINS)
@@ -100,5 +100,46 @@ test-soak: tb-build
 	for config in $(TB_CONFIGS); do \
 	  bash $(TB_RUN) $(TB_BUILD)/$$config/Vlgh_lsu $(TB_LIST) $$config soak "$(TB_PLUSARGS)" \
 	    || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Seed sweep of the random tests, outside CI
+# ----------------------------------------------------------------------------
+
+REGRESS_SEEDS ?= 200
+REGRESS_START ?= 1
+REGRESS_DIR   ?= build/regress
+REGRESS_TESTS ?= tso_random_2 tso_random_4 tso_atomics ecc_random_tso ecc_tag_tso \
+                 misalign_tso ssp_tso_2 ssp_tso_4 pf_tso_streams
+REGRESS_LIST  := $(shell seq $(REGRESS_START) $$(($(REGRESS_START) + $(REGRESS_SEEDS) - 1)))
+
+# Jobs go seed by seed across every test and build, so that a sweep cut short
+# has run each test about equally often
+regress_status = $(foreach seed,$(REGRESS_LIST),$(foreach test,$(REGRESS_TESTS), \
+                   $(foreach config,$(TB_CONFIGS), \
+                     $(REGRESS_DIR)/$(config)/logs-regress/$(test)-$(seed).log.status)))
+
+# The sweep runs a copy of each binary, renamed into place, so that a rebuild
+# while the sweep runs does not mix revisions within one sweep. A job whose
+# status is newer than the copy is not run again.
+$(REGRESS_DIR)/%/Vlgh_lsu: $(TB_BUILD)/%/Vlgh_lsu
+	@mkdir -p $(@D)
+	cp $< $@.new && mv $@.new $@
+
+define regress_config_rules
+$(REGRESS_DIR)/$(1)/logs-regress/%.log.status: $(REGRESS_DIR)/$(1)/Vlgh_lsu
+	@bash $(TB_RUN) run $$< $$* 1 "$(TB_PLUSARGS)" regress
+endef
+$(foreach config,$(TB_CONFIGS),$(eval $(call regress_config_rules,$(config))))
+
+regress: $(regress_status)
+	@$(MAKE) --no-print-directory regress-summary
+
+regress-summary:
+	@status=0; \
+	for config in $(TB_CONFIGS); do \
+	  bash $(TB_RUN) sweep $(REGRESS_DIR)/$$config/logs-regress $(TB_LIST) $$config \
+	    $(REGRESS_START) $(REGRESS_SEEDS) $(REGRESS_TESTS) || status=1; \
 	done; \
 	exit $$status
