@@ -115,6 +115,14 @@ data, ``data`` repeats the data the epoch began with. The last epoch of every
 written line must carry the line's final data, so the harness reads or
 flushes every line still held in E or M when the run ends.
 
+A block that lost the line's way to an uncorrectable tag error is still
+recorded as its owner (section 10.7 of the specification). In tests that
+enable this, its epoch ends when it answers a forward with SnoopAck or asks
+for the line again, and ``data`` is then the data the home holds. These
+tests inject only on a hart that never stores, so a lost line is always
+clean. A store lost with a dirty line would be left in no epoch and would
+fail the derivation.
+
 Within an epoch the owner's writes to an address are performed in program
 order. For every location, a value at the epoch end that differs from the
 value at its start must be one of the owner's writes that is not yet placed,

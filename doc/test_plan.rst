@@ -32,6 +32,8 @@ unit-ssp        Store-set predictor, against a C++ table model
 unit-prefetch   Stride prefetcher, against a stream and counter model
 test-top        Top-level tests of section 3 on the default and minimal builds
 test-soak       Longer random runs of the top-level tests (outside CI)
+regress         Seed sweep of the random top-level tests on both builds
+                (outside CI, section 8)
 model           Murphi models of the message protocol and the update pipe
                 (outside CI)
 ==============  ===============================================================
@@ -109,8 +111,17 @@ reset_mid               Reset in mid-traffic and an access on every input in
                         the first cycle after reset (R21)
 registers               Register map and reset values
 atomics                 Every AMO opcode on 32 and 64 bits, LR and SC
+lr_hold_limit           An SC committed long after a snoop reached its
+                        reserved line. The hold must stay within 32 cycles,
+                        the answer within 48, and the SC must fail
+amo_upgrade_inv         An Inv that reaches the block while the Upgrade of an
+                        AMO on an S line is open. The InvAck must leave within
+                        48 cycles, and the AMO result must match the
+                        reference model
 misaligned              Misaligned accesses (faults in this release)
-measure_load_to_use     Load-to-use on a hit
+measure_load_to_use     Load-to-use on a hit and with SQ forwarding, and in
+                        the default build of a split load whose halves both
+                        hit (at most 9 cycles)
 measure_throughput      Sustained loads per cycle
 ======================  =======================================================
 
@@ -124,7 +135,9 @@ reservation hold and the snoop issue to U0 inside each block. A snoop may be
 held by an LR reservation only in cycles 1 to 32 after its arrival (section
 6.6 of the specification). The assertion ``a_lr_hold_from_arrival`` checks the
 same bound on every snoop-buffer entry, and ``a_hold_starts_clear`` checks
-that a hold never starts on a line with a waiting snoop.
+that a hold never starts on a line with a waiting snoop. ``lr_hold_limit``
+keeps the SC back for about 300 cycles, so the reservation is the only thing
+that can end the hold.
 
 4. Cover Points
 ===============
@@ -176,6 +189,15 @@ ECC                          Poisoned fill on both builds (``ecc_poison_fill``)
 ECC                          Random single-bit injections under multi-hart TSO
                              traffic (``ecc_random_tso``)
 ECC                          Interrupt raise, mask and clear (``ecc_irq``)
+ECC                          A way lost to an uncorrectable tag in the update
+                             pipe's copy, found by a snoop to another line of
+                             the set. The executed, uncommitted load of the
+                             lost line must be named on the squash port, and
+                             its replay fetches the line again
+                             (``ecc_tag_lost``)
+ECC                          Random uncorrectable tag injections on the hart
+                             that only loads, under four-hart TSO traffic with
+                             atomics on one set (``ecc_tag_tso``)
 Misaligned split             Random split loads and stores on two harts with
                              the TSO checker (``misalign_tso``)
 Misaligned split             Second-half faults of a load, a store and a walk
@@ -230,3 +252,32 @@ shares the job slots of one make. The following rules keep the run short:
    compile only the generated files their fault changes.
 4. The generated model code is compiled at -O1, which takes half the time of
    -O2 and simulates no slower.
+
+8. Seed Sweep
+=============
+
+``make -j N regress`` runs every random top-level test on both builds over a
+range of seeds, one make job per test, seed and build, and prints per test
+and build the number of runs that passed, failed and did not run, with the
+failing seeds. It is not part of ``make test``. The sweep runs copies of the
+two testbench binaries, so a rebuild during a sweep does not change the
+revision under test. A run whose log is newer than the copy is not repeated,
+so an interrupted sweep can be resumed, and ``make regress-summary`` prints
+the counts so far. The variables are listed below.
+
+==================  ==========================================  ==============
+Variable            Meaning                                     Default
+==================  ==========================================  ==============
+``REGRESS_SEEDS``   Number of seeds per test and build          200
+``REGRESS_START``   First seed                                  1
+``REGRESS_TESTS``   Tests of the sweep                          The random
+                                                                tests below
+``REGRESS_DIR``     Folder of the binary copies and logs        build/regress
+==================  ==========================================  ==============
+
+The random tests are ``tso_random_2``, ``tso_random_4``, ``tso_atomics``,
+``ecc_random_tso``, ``ecc_tag_tso``, ``misalign_tso``, ``ssp_tso_2``,
+``ssp_tso_4`` and ``pf_tso_streams``. A failing seed counts as a known
+failure only when ``dv/tb/tests.list`` lists that test and seed with the
+expectation ``fail`` for the build. Every other failure makes the target
+fail.

@@ -191,6 +191,7 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
         Fail("squash names ROB ID " + std::to_string(view.squash.rob_id) +
              ", which is no uncommitted load");
       } else {
+        squash_cycles_.emplace(std::make_pair(phase_, rob_[index].index), cycle);
         // A load executed by the install of its miss may be named before its
         // result comes, so any uncommitted load is a legal target
         if (random_.Chance(0.7)) {

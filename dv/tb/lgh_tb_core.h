@@ -153,6 +153,8 @@ class Core {
   };
   const std::map<std::pair<size_t, size_t>, LoadTiming>& LoadTimings() const { return timings_; }
   std::map<std::pair<size_t, size_t>, uint64_t> CommitCycles() const { return commit_cycles_; }
+  // First cycle in which the squash port named a load, by phase and position
+  const std::map<std::pair<size_t, size_t>, uint64_t>& SquashCycles() const { return squash_cycles_; }
 
  private:
   struct Entry {
@@ -219,6 +221,7 @@ class Core {
   std::map<std::pair<size_t, int>, uint64_t> registers_;
   std::map<std::pair<size_t, size_t>, LoadTiming> timings_;
   std::map<std::pair<size_t, size_t>, uint64_t>   commit_cycles_;
+  std::map<std::pair<size_t, size_t>, uint64_t>   squash_cycles_;
   CoreStats               stats_;
 };
 

@@ -293,6 +293,7 @@ void Home::MeasureLrHold(unsigned hart, const HoldProbe& probe) {
     if (!probe.hold_valid || !probe.hold_lr || probe.hold_line != snoop.line) continue;
     const unsigned held = static_cast<unsigned>(cycle_ - snoop.sent);
     max_lr_hold_        = std::max(max_lr_hold_, held);
+    snoop.lr_hold       = std::max(snoop.lr_hold, held);
     if (!snoop.lr_held) lr_held_snoops_++;
     snoop.lr_held = true;
     if (held > kLrHoldBound && !snoop.late) {
@@ -368,6 +369,7 @@ void Home::AcceptResponse(unsigned hart, const HomeRspo& beat) {
       const auto snoop = port.snoops.find(beat.tag);
       if (snoop != port.snoops.end() && snoop->second.sent != ~0ull) {
         snoop->second.answering = true;
+        snoop->second.answered  = cycle_;
         const unsigned latency = static_cast<unsigned>(cycle_ - snoop->second.sent);
         max_snoop_latency_     = std::max(max_snoop_latency_, latency);
         if (latency > kSnoopBound && !snoop->second.late)
@@ -460,6 +462,8 @@ void Home::HandleSnoopAnswer(unsigned hart, const HomeRspo& first, const LineDat
   const Snoop snoop = found->second;
   port.snoops.erase(found);
   snoops_answered_++;
+  snoop_records_.push_back(
+      {hart, snoop.msg, snoop.line, snoop.sent, snoop.answered, first.msg, snoop.lr_hold});
   if (snoop.line != first.line) Fail(who + ": snoop was for " + LineName(snoop.line));
 
   Line&          line  = LineAt(snoop.line);
@@ -472,7 +476,9 @@ void Home::HandleSnoopAnswer(unsigned hart, const HomeRspo& first, const LineDat
   if (!snoop.stray && !inv) {
     // The recorded owner must hand over its data. Clean poisoned data stands
     // for a bad copy in the block, so memory keeps its own.
-    if (first.msg != kSnoopData) {
+    if (first.msg == kSnoopAck && (config_.lost_lines >> hart & 1)) {
+      DropLostOwner(snoop.line, line, who);
+    } else if (first.msg != kSnoopData) {
       Fail(who + ": owner did not answer " + SnpName(snoop.msg) + " with data");
     } else {
       if (!first.dirty && !first.poison && data != line.data)
@@ -560,7 +566,10 @@ void Home::StartGet(uint64_t address, Line& line, const Get& get) {
   txn.hart   = hart;
   txn.mshr   = get.txn;
 
-  if (line.owner == static_cast<int>(hart)) Fail(who + ": requester already owns the line");
+  if (line.owner == static_cast<int>(hart)) {
+    if (config_.lost_lines >> hart & 1) DropLostOwner(address, line, who);
+    else Fail(who + ": requester already owns the line");
+  }
 
   switch (get.msg) {
     case kGetS:
@@ -599,11 +608,13 @@ void Home::FinishSnoops(uint64_t address, Line& line) {
   switch (txn.recall) {
     case RecallKind::InvSharers: line.sharers = 0; break;
     case RecallKind::FwdGetS:
+      if (line.owner < 0) break;
       CloseEpoch(line, line.owner);
       line.sharers = 1u << line.owner;
       line.owner   = -1;
       break;
     case RecallKind::FwdGetM:
+      if (line.owner < 0) break;
       CloseEpoch(line, line.owner);
       line.owner = -1;
       break;
@@ -740,6 +751,19 @@ void Home::CloseEpoch(Line& line, unsigned hart) {
   epoch.hart = hart;
   std::copy(line.data.begin(), line.data.end(), epoch.data.begin());
   line.epochs.push_back(epoch);
+}
+
+// A block that lost a way to an uncorrectable tag still stands as the owner
+// of its line. Memory then holds the data, because only a clean line may be
+// lost without the test allowing for it.
+void Home::DropLostOwner(uint64_t address, Line& line, const std::string& who) {
+  if (line.owner < 0) return;
+  if (trace_)
+    std::printf("%llu home %s: owner gave up %s\n", static_cast<unsigned long long>(cycle_),
+                who.c_str(), LineName(address).c_str());
+  CloseEpoch(line, static_cast<unsigned>(line.owner));
+  line.owner = -1;
+  lost_lines_++;
 }
 
 // ----------------------------------------------------------------------------

@@ -32,6 +32,9 @@ struct HomeConfig {
   unsigned putack_delay_max = 0;
   double   recall_rate      = 0.0;
   double   stray_rate       = 0.0;
+  // Harts whose blocks may lose clean lines to uncorrectable tag errors, so
+  // that a Get or a SnoopAck from the recorded owner is legal for them
+  uint32_t lost_lines       = 0;
 };
 
 // Longest hold-off of a snoop by an LR reservation, from its arrival
@@ -80,6 +83,18 @@ struct DataAnswer {
   std::array<uint8_t, 64> data{};
 };
 
+// A snoop from its arrival to the first beat of its answer, with the
+// longest hold-off by an LR reservation (0 when none held it)
+struct SnoopRecord {
+  unsigned hart     = 0;
+  uint8_t  msg      = 0;
+  uint64_t line     = 0;
+  uint64_t arrived  = 0;
+  uint64_t answered = 0;
+  uint8_t  answer   = 0;
+  unsigned lr_hold  = 0;
+};
+
 // A request of a block, with the cycle its transaction closed (0 while open)
 struct RequestRecord {
   uint64_t cycle  = 0;
@@ -122,6 +137,9 @@ class Home {
   void AllowPoison(uint64_t line) { poison_allowed_.insert(line); }
   const std::vector<DataAnswer>& DataAnswers() const { return data_answers_; }
   const std::vector<RequestRecord>& Requests() const { return requests_; }
+  const std::vector<SnoopRecord>& SnoopRecords() const { return snoop_records_; }
+  // Lines given up by their recorded owner with SnoopAck or a fresh Get
+  uint64_t LostLines() const { return lost_lines_; }
 
   bool Idle() const;
   void SetTrace(bool trace) { trace_ = trace; }
@@ -184,6 +202,8 @@ class Home {
     bool     late      = false;
     bool     issued    = false;
     bool     lr_held   = false;
+    unsigned lr_hold   = 0;
+    uint64_t answered  = 0;
   };
 
   struct Message {
@@ -252,6 +272,7 @@ class Home {
   void SendResponse(unsigned hart, uint8_t msg, uint8_t txn, uint8_t grant, uint64_t line,
                     const LineData* data, unsigned delay_min, unsigned delay_max);
   void CloseEpoch(Line& line, unsigned hart);
+  void DropLostOwner(uint64_t address, Line& line, const std::string& who);
   void CloseRequest(unsigned hart, uint64_t line, uint8_t txn, bool put);
   bool Owes(unsigned hart, uint64_t address) const;
   bool GrantSent(unsigned hart, uint64_t address) const;
@@ -279,6 +300,8 @@ class Home {
   std::set<uint64_t>        poison_allowed_;
   std::vector<DataAnswer>   data_answers_;
   std::vector<RequestRecord> requests_;
+  std::vector<SnoopRecord>  snoop_records_;
+  uint64_t                  lost_lines_ = 0;
 };
 
 }  // namespace lgh

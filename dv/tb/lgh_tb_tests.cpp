@@ -723,6 +723,158 @@ bool TestAtomics(TestRun* run) {
   return Finish(run, &harness, &report, harness.Run());
 }
 
+// ----------------------------------------------------------------------------
+// Snoop hold-off at its limits
+// ----------------------------------------------------------------------------
+
+// The first snoop of hart 0 to a line that arrived at or after a cycle, or
+// nullptr with a failure
+const SnoopRecord* SnoopAfter(Harness& harness, Report* report, uint64_t line, uint64_t after) {
+  const SnoopRecord* found = nullptr;
+  for (const auto& record : harness.HomeNode().SnoopRecords())
+    if (record.hart == 0 && record.line == line && record.arrived >= after &&
+        (!found || record.arrived < found->arrived))
+      found = &record;
+  if (!found) {
+    report->Fail(harness.Cycle(), "no answered snoop of " + Hex(line << 6) + " after cycle " +
+                                      std::to_string(after));
+    return nullptr;
+  }
+  std::printf("  snoop %s answered %llu cycles after it arrived, held %u cycles by the "
+              "reservation\n",
+              Hex(line << 6).c_str(),
+              static_cast<unsigned long long>(found->answered - found->arrived), found->lr_hold);
+  if (found->answered - found->arrived > kSnoopBound)
+    report->Fail(harness.Cycle(), "snoop answered " +
+                                      std::to_string(found->answered - found->arrived) +
+                                      " cycles after it arrived, bound " +
+                                      std::to_string(kSnoopBound));
+  return found;
+}
+
+// An SC that commits long after a snoop reached its reserved line. The
+// reservation holds the snoop for at most 32 cycles, and the SC fails.
+bool TestLrHoldLimit(TestRun* run) {
+  Report     report;
+  TestConfig config = BaseConfig(run, 1);
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 8);
+  const uint64_t va   = kData + 0x80 + 8 * random.Range(0, 7);
+  const uint64_t line = va >> 6;
+  Home&          home = harness.HomeNode();
+  Core&          core = harness.CoreOf(0);
+
+  constexpr size_t kLrPhase = 1;
+  ProgOp sc       = AtomicOp(Kind::Sc, va, 8, random.Next());
+  sc.commit_delay = 300;
+  core.SetProgram({MakePhase(Bare(), {LoadOp(va, 8), FenceOp()}, harness.Tables()),
+                   MakePhase(Bare(), {AtomicOp(Kind::Lr, va, 8, 0), sc, LoadOp(va, 8), FenceOp()},
+                             harness.Tables())});
+
+  // Recall the line a few cycles after the LR has completed
+  uint64_t lr_done = 0, snooped = 0;
+  const uint64_t delay = random.Range(0, 6);
+  harness.SetCycleHook([&](uint64_t cycle) {
+    if (snooped || core.PhaseIndex() != kLrPhase) return;
+    if (!lr_done) {
+      const auto cycles = core.CommitCycles();
+      if (cycles.count({kLrPhase, 0})) lr_done = cycle;
+      return;
+    }
+    if (cycle < lr_done + delay) return;
+    const RecallKind kind = home.LineOwned(line) ? RecallKind::FwdGetM : RecallKind::InvSharers;
+    if (home.Recall(line, kind, cycle)) snooped = cycle;
+  });
+  bool ok = harness.Run();
+
+  if (!snooped) {
+    report.Fail(harness.Cycle(), "the reserved line was never snooped");
+    return Finish(run, &harness, &report, false);
+  }
+  const SnoopRecord* snoop = SnoopAfter(harness, &report, line, snooped);
+  const auto         sc_at = core.CommitCycles().find({kLrPhase, 1});
+  bool               failed_sc = false;
+  for (const auto& op : core.Committed())
+    if (op.kind == OpKind::Sc) failed_sc = !op.sc_success;
+  if (snoop) {
+    run->measures.push_back("lr_hold_limit " + std::to_string(snoop->lr_hold));
+    run->measures.push_back("lr_hold_snoop_latency " +
+                            std::to_string(snoop->answered - snoop->arrived));
+    if (snoop->lr_hold == 0)
+      report.Fail(harness.Cycle(), "the reservation never held the snoop");
+    if (snoop->lr_hold > kLrHoldBound)
+      report.Fail(harness.Cycle(), "reservation held the snoop " + std::to_string(snoop->lr_hold) +
+                                       " cycles, bound " + std::to_string(kLrHoldBound));
+    if (sc_at == core.CommitCycles().end() || sc_at->second <= snoop->arrived + kLrHoldBound)
+      report.Fail(harness.Cycle(), "the SC completed within the hold limit, so the limit was "
+                                   "not reached");
+  }
+  if (!failed_sc) report.Fail(harness.Cycle(), "the SC after the held snoop succeeded");
+  return Finish(run, &harness, &report, ok);
+}
+
+// An AMO on a line in S sends an Upgrade, and an Inv of the line reaches the
+// block before the home serves it, so the Upgrade is answered with data. The
+// InvAck must come within the snoop bound and the AMO must return the
+// reference value.
+bool TestAmoUpgradeInv(TestRun* run) {
+  Report     report;
+  TestConfig config       = BaseConfig(run, 1);
+  config.home.latency_min = 12;
+  config.home.latency_max = 20;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 8);
+  const unsigned size = random.Chance(0.5) ? 8 : 4;
+  const uint64_t va   = kData + 0xc0 + size * random.Range(0, 64 / size - 1);
+  const uint64_t line = va >> 6;
+  const uint8_t  amo  = static_cast<uint8_t>(random.Range(0, 8));
+  Home&          home = harness.HomeNode();
+  Core&          core = harness.CoreOf(0);
+
+  // The owner is downgraded to S before the AMO
+  bool  shared    = false;
+  Phase downgrade = MakePhase(Bare(), {Settle(4)}, harness.Tables());
+  downgrade.before = [&]() { shared = home.Recall(line, RecallKind::FwdGetS, harness.Cycle()); };
+  core.SetProgram({MakePhase(Bare(), {LoadOp(va, size), FenceOp()}, harness.Tables()),
+                   downgrade,
+                   MakePhase(Bare(),
+                             {AtomicOp(Kind::Amo, va, size, RandomValue(&random), amo),
+                              LoadOp(va, size, true), FenceOp()},
+                             harness.Tables())});
+
+  // Inv as soon as the Upgrade reaches the home
+  uint64_t invalidated = 0;
+  size_t   upgrade     = ~size_t(0);
+  harness.SetCycleHook([&](uint64_t cycle) {
+    if (invalidated) return;
+    const auto& requests = home.Requests();
+    for (size_t i = 0; i < requests.size(); i++)
+      if (requests[i].line == line && requests[i].msg == kUpgrade) upgrade = i;
+    if (upgrade == ~size_t(0) || requests[upgrade].closed) return;
+    if (home.Recall(line, RecallKind::InvSharers, cycle)) invalidated = cycle;
+  });
+  bool ok = harness.Run();
+
+  if (!shared) report.Fail(harness.Cycle(), "the home refused the downgrade to S");
+  if (upgrade == ~size_t(0)) {
+    report.Fail(harness.Cycle(), "the AMO on the S line sent no Upgrade");
+  } else if (!invalidated) {
+    report.Fail(harness.Cycle(), "no Inv was sent while the Upgrade was open");
+  } else {
+    const SnoopRecord* snoop = SnoopAfter(harness, &report, line, invalidated);
+    if (snoop && snoop->answer != kInvAck)
+      report.Fail(harness.Cycle(), "Inv during the Upgrade not answered with InvAck");
+    if (snoop) run->measures.push_back("amo_upgrade_inv_latency " +
+                                       std::to_string(snoop->answered - snoop->arrived));
+  }
+  bool performed = false;
+  for (const auto& op : core.Committed()) performed |= op.kind == OpKind::Amo;
+  if (!performed) report.Fail(harness.Cycle(), "the AMO never completed");
+  return Finish(run, &harness, &report, ok);
+}
+
 bool TestMisaligned(TestRun* run) {
   Report      report;
   TestConfig  config = BaseConfig(run, 1);
@@ -755,6 +907,9 @@ bool TestMisaligned(TestRun* run) {
 // Measurements
 // ----------------------------------------------------------------------------
 
+// Issue to result of a split load whose halves both hit
+constexpr unsigned kSplitLoadCycles = 9;
+
 bool TestLoadToUse(TestRun* run) {
   Report     report;
   TestConfig config           = BaseConfig(run, 1);
@@ -786,9 +941,19 @@ bool TestLoadToUse(TestRun* run) {
     forwarded.push_back(FenceOp());
   }
   forwarded.push_back(FenceOp());
-  harness.CoreOf(0).SetProgram({MakePhase(Bare(), warm, harness.Tables()),
-                                MakePhase(Bare(), hits, harness.Tables()),
-                                MakePhase(Bare(), forwarded, harness.Tables())});
+  // Loads split across the two warm lines
+  std::vector<ProgOp> split;
+  for (unsigned i = 0; i < 8; i++) {
+    ProgOp load      = LoadOp(kData + 63 - random.Range(0, 6), 8);
+    load.issue_delay = 1;
+    split.push_back(load);
+    split.push_back(FenceOp());
+  }
+  std::vector<Phase> phases = {MakePhase(Bare(), warm, harness.Tables()),
+                               MakePhase(Bare(), hits, harness.Tables()),
+                               MakePhase(Bare(), forwarded, harness.Tables())};
+  if (kMisalignSplit) phases.push_back(MakePhase(Bare(), split, harness.Tables()));
+  harness.CoreOf(0).SetProgram(phases);
   bool ok = harness.Run();
 
   std::map<size_t, unsigned> best;
@@ -807,6 +972,14 @@ bool TestLoadToUse(TestRun* run) {
   if (hit > 4) report.Fail(harness.Cycle(), "hit load-to-use is " + std::to_string(hit) + " cycles, target 4");
   if (forward > 4)
     report.Fail(harness.Cycle(), "forwarded load-to-use is " + std::to_string(forward) + " cycles, target 4");
+  if (kMisalignSplit) {
+    const unsigned split_hit = best.count(3) ? best[3] : 0;
+    run->measures.push_back("load_to_use_split " + std::to_string(split_hit));
+    if (split_hit == 0) report.Fail(harness.Cycle(), "no split-load sample");
+    if (split_hit > kSplitLoadCycles)
+      report.Fail(harness.Cycle(), "split load-to-use is " + std::to_string(split_hit) +
+                                       " cycles, target " + std::to_string(kSplitLoadCycles));
+  }
   return Finish(run, &harness, &report, ok);
 }
 
@@ -947,6 +1120,8 @@ const std::vector<TestEntry>& Tests() {
         {"registers", TestRegisters},
         {"ecc_correct", TestEcc},
         {"atomics", TestAtomics},
+        {"lr_hold_limit", TestLrHoldLimit},
+        {"amo_upgrade_inv", TestAmoUpgradeInv},
         {"misaligned", TestMisaligned},
         {"measure_load_to_use", TestLoadToUse},
         {"measure_throughput", TestThroughput},

@@ -28,12 +28,13 @@ constexpr uint8_t kRegEccUcount = 0x30;
 constexpr uint8_t kRegEccInfo   = 0x38;
 constexpr uint8_t kRegEccFlip   = 0x40;
 
-constexpr uint64_t kInfoMask    = 0xff03;  // array and syndrome, not the way
-constexpr unsigned kTagBits     = 44;
-constexpr uint64_t kStatusFixed = 0x1;
-constexpr uint64_t kStatusUnfix = 0x2;
-constexpr uint64_t kStatusTag   = 0x4;
+constexpr uint64_t kInfoMask     = 0xff03;  // array and syndrome, not the way
+constexpr unsigned kTagBits      = 44;
+constexpr uint64_t kStatusFixed  = 0x1;
+constexpr uint64_t kStatusUnfix  = 0x2;
+constexpr uint64_t kStatusTag    = 0x4;
 constexpr uint64_t kStatusPoison = 0x8;
+constexpr unsigned kIrqDelay     = 16;  // cycles from a lost line to the interrupt
 
 enum Array : uint64_t { kArrayData = 0, kArrayTagUpdate = 1, kArrayTagLoad0 = 2, kArrayTagLoad1 = 3 };
 
@@ -559,6 +560,170 @@ bool TestRandomInjections(TestRun* run) {
   return Finish(run, &harness, &report, ok);
 }
 
+// ----------------------------------------------------------------------------
+// Ways lost to uncorrectable tags
+// ----------------------------------------------------------------------------
+
+// Arms one uncorrectable tag error, two flips among the 44 tag bits and the
+// 7 check bits
+void ArmDoubleTag(Harness* harness, Random* random, uint64_t array) {
+  const unsigned first  = static_cast<unsigned>(random->Range(0, kTagBits + 6));
+  unsigned       second = static_cast<unsigned>(random->Range(0, kTagBits + 5));
+  if (second >= first) second++;
+  uint64_t flips = 0, checks = 0;
+  for (unsigned position : {first, second}) {
+    if (position < kTagBits) flips |= 1ull << position;
+    else checks |= 1ull << (position - kTagBits);
+  }
+  harness->QueueRegister(Write(kRegEccFlip, flips));
+  harness->QueueRegister(Arm(array, checks));
+}
+
+// Two check bits of the update pipe's tag copy flip on the install of one
+// line. A snoop to another line of the set then finds the tag, and the scrub
+// drops the way, which squashes the executed load of the lost line. Its
+// replay fetches the line again from a home that still records it as held.
+bool TestTagLost(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config      = BaseConfig(run, 1);
+  config.home.lost_lines = 1;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t lost     = kData + 0x300 + 8 * random.Range(0, 7);
+  const uint64_t neighbor = (lost & ~63ull) + kSetStride * random.Range(1, 6);
+  const uint64_t older    = kData + 0x580;
+  const unsigned low      = static_cast<unsigned>(random.Range(0, 5));
+  const uint64_t checks   = 1ull << low | 1ull << random.Range(low + 1, 6);
+  FillLines(&harness, &random, neighbor & ~63ull, 1);
+  Home& home = harness.HomeNode();
+  Core& core = harness.CoreOf(0);
+
+  // The older load stays uncommitted, so the lost line's load is not exempt
+  constexpr size_t kSquashPhase = 4;
+  ProgOp held       = LoadOp(older, 8);
+  held.commit_delay = 300;
+  uint64_t ucount = 0, snooped = 0;
+  bool     irq    = false;
+  core.SetProgram(
+      {Registers(&harness, {Write(kRegControl, QuietControl())}),
+       MakePhase(Bare(), {LoadOp(older, 8), LoadOp(neighbor, 8), FenceOp()}, harness.Tables()),
+       After(&harness, {Write(kRegEccFlip, 0), Arm(kArrayTagUpdate, checks)},
+             {LoadOp(lost, 8), FenceOp()}),
+       Registers(&harness, {Read(kRegEccInject, 0, 1), Read(kRegEccStatus, 0)}),
+       MakePhase(Bare(), {held, LoadOp(lost, 8), LoadOp(lost ^ 8, 8), FenceOp()}, harness.Tables()),
+       Registers(&harness,
+                 {Read(kRegEccStatus, kStatusUnfix | kStatusTag, 0xf),
+                  Read(kRegEccAddr, lost & ~63ull),
+                  Read(kRegEccInfo, Info(kArrayTagUpdate, checks & 0x3f), kInfoMask),
+                  Capture(kRegEccUcount, &ucount)},
+                 [&]() { irq = harness.Irq(0); }),
+       MakePhase(Bare(), {LoadOp(lost, 8), LoadOp(neighbor, 8), FenceOp()}, harness.Tables())});
+
+  // Snoop the neighbor once the lost line's load has its value
+  harness.SetCycleHook([&](uint64_t cycle) {
+    if (snooped || core.PhaseIndex() != kSquashPhase) return;
+    const auto timing = core.LoadTimings().find({kSquashPhase, 1});
+    if (timing == core.LoadTimings().end() || timing->second.result == 0) return;
+    const RecallKind kind = home.LineOwned(neighbor >> 6) ? RecallKind::FwdGetS
+                                                          : RecallKind::InvSharers;
+    if (!home.Recall(neighbor >> 6, kind, cycle)) return;
+    snooped = cycle;
+    core.LineLost(lost >> 6, cycle);
+  });
+  bool ok = harness.Run();
+
+  const auto& squashes = core.SquashCycles();
+  const auto  named    = squashes.find({kSquashPhase, 1});
+  if (!snooped) report.Fail(harness.Cycle(), "the neighbor line was never snooped");
+  else if (named == squashes.end())
+    report.Fail(harness.Cycle(), "the load of the lost line " + Hex(lost) + " was never squashed");
+  else
+    std::printf("  squash %llu cycles after the snoop of %s was sent\n",
+                static_cast<unsigned long long>(named->second - snooped),
+                Hex(neighbor & ~63ull).c_str());
+  if (squashes.count({kSquashPhase, 0}))
+    report.Fail(harness.Cycle(), "squash named the load of " + Hex(older) + ", outside the set");
+  if (ucount == 0) report.Fail(harness.Cycle(), "ECC_UCOUNT did not count the lost way");
+  if (!irq) report.Fail(harness.Cycle(), "error interrupt low after the lost way");
+  const unsigned gets = CountRequests(harness, 0, lost >> 6, kGetS);
+  if (gets < 2)
+    report.Fail(harness.Cycle(), "the lost line " + Hex(lost & ~63ull) + " was fetched " +
+                                     std::to_string(gets) + " times, expected again after the loss");
+  return Finish(run, &harness, &report, ok);
+}
+
+// Uncorrectable tag errors under multi-hart TSO traffic on one set. Hart 0
+// takes the injections and only loads, so every way it loses holds a clean
+// line and no store is lost.
+bool TestTagLostTso(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  constexpr unsigned kHarts = 4;
+  Report     report;
+  TestConfig config       = BaseConfig(run, kHarts);
+  config.single_reference = false;
+  config.tso_check        = true;
+  config.home             = RecallingHome();
+  config.home.lost_lines  = 1;
+  config.core.flush_rate  = 0.01;
+  config.max_cycles       = 400000;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  Footprint  footprint = SameSetFootprint(&random, 10);
+  harness.HomeNode().AddRecallLines(footprint.lines);
+
+  std::map<uint64_t, uint64_t> counters, unused;
+  std::vector<ProgOp>          loads;
+  for (const auto& op : TsoOps(&random, static_cast<unsigned>(1200 * run->scale), footprint,
+                               &unused, false))
+    if (op.kind == Kind::Load || op.kind == Kind::Fence) loads.push_back(op);
+
+  uint64_t ucount = 0, status = 0, injections = 0, first_lost = 0;
+  bool     stopped = false;
+  harness.CoreOf(0).SetProgram(
+      {Registers(&harness, {Write(kRegControl, QuietControl())}),
+       MakePhase(Bare(), loads, harness.Tables()),
+       Registers(&harness, {Write(kRegEccInject, 0), Capture(kRegEccUcount, &ucount),
+                            Capture(kRegEccStatus, &status)},
+                 [&]() { stopped = true; })});
+  for (unsigned hart = 1; hart < kHarts; hart++)
+    harness.CoreOf(hart).SetProgram(
+        {MakePhase(Bare(), TsoOps(&random, static_cast<unsigned>(700 * run->scale), footprint,
+                                  &counters, true),
+                   harness.Tables())});
+
+  // Most injections go to the update pipe's copy, the only one whose loss
+  // drops a way. The load pipes' copies are rewritten by the scrub.
+  harness.SetCycleHook([&](uint64_t cycle) {
+    for (unsigned hart = 1; hart < kHarts; hart++)
+      if (harness.Irq(hart)) report.Fail(cycle, "error interrupt of hart " + std::to_string(hart));
+
+    // A line given up must be reported soon after, and the status is never cleared
+    if (!first_lost && harness.HomeNode().LostLines()) first_lost = cycle;
+    if (first_lost && cycle == first_lost + kIrqDelay && !harness.Irq(0))
+      report.Fail(cycle, "error interrupt low " + std::to_string(kIrqDelay) +
+                             " cycles after hart 0 gave up a line it owned");
+    if (stopped || cycle % 151 != 0) return;
+    const uint64_t array = random.Chance(0.75) ? kArrayTagUpdate : random.Range(2, 3);
+    ArmDoubleTag(&harness, &random, array);
+    injections++;
+  });
+  bool ok = harness.Run();
+
+  Home& home = harness.HomeNode();
+  std::printf("  %llu injections armed, %llu uncorrectable errors, %llu lines given up by "
+              "their owner\n",
+              static_cast<unsigned long long>(injections), static_cast<unsigned long long>(ucount),
+              static_cast<unsigned long long>(home.LostLines()));
+  if (ucount == 0) report.Fail(harness.Cycle(), "no injected tag error was ever found");
+  if ((ucount || first_lost) && !(status & kStatusUnfix))
+    report.Fail(harness.Cycle(), "ECC_STATUS " + Hex(status) + " without the uncorrectable bit");
+  run->measures.push_back("ecc_tag_uncorrectable " + std::to_string(ucount));
+  run->measures.push_back("snoop_latency_max_tag_lost " + std::to_string(home.MaxSnoopLatency()));
+  return Finish(run, &harness, &report, ok);
+}
+
 const TestTable kTable({
     {"ecc_single_data", TestSingleData},
     {"ecc_double_clean", TestDoubleClean},
@@ -568,6 +733,8 @@ const TestTable kTable({
     {"ecc_poison_fill", TestPoisonFill},
     {"ecc_irq", TestIrq},
     {"ecc_random_tso", TestRandomInjections},
+    {"ecc_tag_lost", TestTagLost},
+    {"ecc_tag_tso", TestTagLostTso},
 });
 
 }  // namespace
