@@ -135,9 +135,9 @@ reservation hold and the snoop issue to U0 inside each block. A snoop may be
 held by an LR reservation only in cycles 1 to 32 after its arrival (section
 6.6 of the specification). The assertion ``a_lr_hold_from_arrival`` checks the
 same bound on every snoop-buffer entry, and ``a_hold_starts_clear`` checks
-that a hold never starts on a line with a waiting snoop. ``lr_hold_limit``
-keeps the SC back for about 300 cycles, so the reservation is the only thing
-that can end the hold.
+that a hold never starts on a line with a waiting snoop. In ``lr_hold_limit``
+the SC commits about 300 cycles after its dispatch, and the hold can then end
+only at the reservation's own limit.
 
 4. Cover Points
 ===============
@@ -262,7 +262,7 @@ and build the number of runs that passed, failed and did not run, with the
 failing seeds. It is not part of ``make test``. The sweep runs copies of the
 two testbench binaries, so a rebuild during a sweep does not change the
 revision under test. A run whose log is newer than the copy is not repeated,
-so an interrupted sweep can be resumed, and ``make regress-summary`` prints
+which lets an interrupted sweep resume, and ``make regress-summary`` prints
 the counts so far. The variables are listed below.
 
 ==================  ==========================================  ==============
