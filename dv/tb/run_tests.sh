@@ -109,6 +109,10 @@ sweep() {
   local logs=$1 list=$2 build=$3 first=$4 count=$5
   shift 5
   local status=0 name seed log code passed failed known missing seeds
+  if [ "$count" -lt 1 ] || [ "$#" -eq 0 ]; then
+    echo "FAIL $build: the sweep has no seeds or no tests"
+    return 1
+  fi
   for name in "$@"; do
     passed=0 failed=0 known=0 missing=0 seeds=""
     for ((seed = first; seed < first + count; seed++)); do
@@ -134,6 +138,7 @@ sweep() {
     done
     printf 'REGRESS %-8s %-16s %4d passed %4d failed %4d not run' \
       "$build" "$name" "$passed" "$failed" "$missing"
+    [ "$known" -gt 0 ] && printf ', %d known' "$known"
     [ -n "$seeds" ] && printf ', failing seeds%s' "$seeds"
     printf '\n'
     [ "$missing" -eq 0 ] || status=1
