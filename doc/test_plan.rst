@@ -195,6 +195,10 @@ ECC                          A way lost to an uncorrectable tag in the update
                              lost line must be named on the squash port, and
                              its replay fetches the line again
                              (``ecc_tag_lost``)
+ECC                          A way lost in the set of an LR reservation. The
+                             SC must fail, while the same LR and SC pair
+                             without the loss must succeed
+                             (``ecc_tag_lost_lr``)
 ECC                          Random uncorrectable tag injections on the hart
                              that only loads, under four-hart TSO traffic with
                              atomics on one set (``ecc_tag_tso``)

@@ -654,6 +654,73 @@ bool TestTagLost(TestRun* run) {
   return Finish(run, &harness, &report, ok);
 }
 
+// A way lost in the set of a reserved line clears the reservation, so an SC
+// that would have succeeded fails. The first LR and SC pair, with the same
+// timing and no loss, shows that the SC can succeed.
+bool TestTagLostLr(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config      = BaseConfig(run, 1);
+  config.home.lost_lines = 1;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t reserved = kData + 0x1c0 + 8 * random.Range(0, 7);
+  const uint64_t lost     = (reserved & ~63ull) + kSetStride;
+  const uint64_t neighbor = (reserved & ~63ull) + 2 * kSetStride;
+  const unsigned low      = static_cast<unsigned>(random.Range(0, 5));
+  const uint64_t checks   = 1ull << low | 1ull << random.Range(low + 1, 6);
+  FillLines(&harness, &random, lost & ~63ull, 1);
+  FillLines(&harness, &random, neighbor & ~63ull, 1);
+  Home& home = harness.HomeNode();
+  Core& core = harness.CoreOf(0);
+
+  constexpr size_t kLossPhase = 5;
+  auto pair = [&]() {
+    ProgOp sc       = AtomicOp(Kind::Sc, reserved, 8, random.Next());
+    sc.commit_delay = 300;
+    return MakePhase(Bare(), {AtomicOp(Kind::Lr, reserved, 8, 0), sc, LoadOp(reserved, 8), FenceOp()},
+                     harness.Tables());
+  };
+  core.SetProgram(
+      {Registers(&harness, {Write(kRegControl, QuietControl())}),
+       MakePhase(Bare(), {LoadOp(neighbor, 8), LoadOp(reserved, 8), FenceOp()}, harness.Tables()),
+       pair(),
+       After(&harness, {Write(kRegEccFlip, 0), Arm(kArrayTagUpdate, checks)},
+             {LoadOp(lost, 8), FenceOp()}),
+       Registers(&harness, {Read(kRegEccInject, 0, 1), Read(kRegEccStatus, 0)}),
+       pair(),
+       Registers(&harness, {Read(kRegEccStatus, kStatusUnfix | kStatusTag, 0xf)})});
+
+  // Snoop the neighbor once the second LR has completed
+  uint64_t snooped = 0;
+  harness.SetCycleHook([&](uint64_t cycle) {
+    if (snooped || core.PhaseIndex() != kLossPhase) return;
+    if (!core.CommitCycles().count({kLossPhase, 0})) return;
+    const RecallKind kind = home.LineOwned(neighbor >> 6) ? RecallKind::FwdGetS
+                                                          : RecallKind::InvSharers;
+    if (home.Recall(neighbor >> 6, kind, cycle)) snooped = cycle;
+  });
+  bool ok = harness.Run();
+
+  std::vector<bool> results;
+  for (const auto& op : core.Committed())
+    if (op.kind == OpKind::Sc) results.push_back(op.sc_success);
+  if (!snooped) report.Fail(harness.Cycle(), "the neighbor line was never snooped");
+  if (results.size() != 2) {
+    report.Fail(harness.Cycle(), std::to_string(results.size()) + " SCs completed, expected 2");
+  } else {
+    if (!results[0]) report.Fail(harness.Cycle(), "the SC without a lost way failed");
+    if (results[1]) report.Fail(harness.Cycle(), "the SC after a way of its set was lost succeeded");
+  }
+  const auto cycles  = core.CommitCycles();
+  const auto sc_done = cycles.find({kLossPhase, 1});
+  for (const auto& record : home.SnoopRecords())
+    if (record.line == reserved >> 6 && sc_done != cycles.end() && record.arrived < sc_done->second)
+      report.Fail(harness.Cycle(), "the reserved line itself was snooped before the SC");
+  return Finish(run, &harness, &report, ok);
+}
+
 // Uncorrectable tag errors under multi-hart TSO traffic on one set. Hart 0
 // takes the injections and only loads, so every way it loses holds a clean
 // line and no store is lost.
@@ -734,6 +801,7 @@ const TestTable kTable({
     {"ecc_irq", TestIrq},
     {"ecc_random_tso", TestRandomInjections},
     {"ecc_tag_lost", TestTagLost},
+    {"ecc_tag_lost_lr", TestTagLostLr},
     {"ecc_tag_tso", TestTagLostTso},
 });
 
