@@ -150,29 +150,36 @@ sweep() {
 # Commands
 # ----------------------------------------------------------------------------
 
-case ${1:-} in
-  run)
-    [ "$#" -eq 5 ] || [ "$#" -eq 6 ] || usage
-    run_one "$2" "$3" "$4" "$5" "${6:-top}"
-    ;;
-  sweep)
-    [ "$#" -ge 7 ] || usage
-    shift
-    sweep "$@"
-    ;;
-  summary)
-    [ "$#" -ge 5 ] || usage
-    summary "$2" "$3" "$4" "$5" "${6:-}"
-    ;;
-  *)
-    # Every listed test of one build, spread over the cores
-    [ "$#" -eq 5 ] || usage
-    list=$2 build=$3
-    export BINARY=$1 MODE=$4 PLUSARGS=$5
-    export -f run_one
-    list_jobs "$list" "$build" "$MODE" |
-      awk '{ print $1 "-" $2, $3 }' |
-      xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$BINARY" "$0" "$1" "$PLUSARGS" "$MODE"'
-    summary "$(dirname "$BINARY")/logs-$MODE" "$list" "$build" "$MODE"
-    ;;
-esac
+# Bash reads a script while it runs it. The commands run from main, and the
+# line that calls it also exits, so that an edit of this file during a long
+# sweep cannot change the jobs still running.
+main() {
+  case ${1:-} in
+    run)
+      [ "$#" -eq 5 ] || [ "$#" -eq 6 ] || usage
+      run_one "$2" "$3" "$4" "$5" "${6:-top}"
+      ;;
+    sweep)
+      [ "$#" -ge 7 ] || usage
+      shift
+      sweep "$@"
+      ;;
+    summary)
+      [ "$#" -ge 5 ] || usage
+      summary "$2" "$3" "$4" "$5" "${6:-}"
+      ;;
+    *)
+      # Every listed test of one build, spread over the cores
+      [ "$#" -eq 5 ] || usage
+      list=$2 build=$3
+      export BINARY=$1 MODE=$4 PLUSARGS=$5
+      export -f run_one
+      list_jobs "$list" "$build" "$MODE" |
+        awk '{ print $1 "-" $2, $3 }' |
+        xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$BINARY" "$0" "$1" "$PLUSARGS" "$MODE"'
+      summary "$(dirname "$BINARY")/logs-$MODE" "$list" "$build" "$MODE"
+      ;;
+  esac
+}
+
+main "$@"; exit
