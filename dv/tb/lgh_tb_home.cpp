@@ -571,6 +571,10 @@ void Home::StartGet(uint64_t address, Line& line, const Get& get) {
     else Fail(who + ": requester already owns the line");
   }
 
+  // A Get from a recorded sharer that may have lost its copy is served as if
+  // it held nothing, so that a lone requester is granted E
+  if (sharer && get.msg != kUpgrade && (config_.lost_lines >> hart & 1)) line.sharers &= ~bit;
+
   switch (get.msg) {
     case kGetS:
       // A sharer whose stale PutE or PutM was discarded asks again
