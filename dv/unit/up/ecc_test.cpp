@@ -84,6 +84,32 @@ uint32_t Syndrome(uint64_t data, uint32_t check, int data_w) {
 }
 
 // ----------------------------------------------------------------------------
+// Reference tree pseudo-LRU, one bit a node and node 0 at the root
+// ----------------------------------------------------------------------------
+
+class PlruTree {
+ public:
+  // A set bit sends the victim search to the upper half of the node
+  void Touch(int way) {
+    int node = 0;
+    for (int level = 2; level >= 0; level--) {
+      const int upper = (way >> level) & 1;
+      bits_[node] = !upper;
+      node = 2 * node + 1 + upper;
+    }
+  }
+
+  int Victim() const {
+    int node = 0;
+    while (node < kWays - 1) node = 2 * node + 1 + (bits_[node] ? 1 : 0);
+    return node - (kWays - 1);
+  }
+
+ private:
+  std::array<bool, kWays - 1> bits_{};
+};
+
+// ----------------------------------------------------------------------------
 // Harness
 // ----------------------------------------------------------------------------
 
@@ -150,6 +176,7 @@ class Bench {
         {"lost_inv", &Bench::LostInv},
         {"lost_fwdgetm", &Bench::LostFwdGetM},
         {"lost_drain_install", &Bench::LostDrainInstall},
+        {"victim_order", &Bench::VictimOrder},
     };
     for (const Case& test : cases) {
       const int before = errors_;
@@ -785,6 +812,91 @@ class Bench {
     Read read = Load(line, word);
     Check(read.hit && read.matches == 1, "one valid way holds the line");
     Check(read.state == kStateM && read.word == store[word], "load reads its own store");
+  }
+
+  // --------------------------------------------------------------------------
+  // Victim order
+  // --------------------------------------------------------------------------
+
+  // Atomic add of a doubleword, giving the old value or -1 on a fault
+  int64_t AtomicAdd(uint64_t address, uint64_t addend, uint64_t* old_value) {
+    dut_.sq_valid_i = 1;
+    dut_.sq_op_i = 2;
+    dut_.sq_amo_i = 1;
+    dut_.sq_size_i = 3;
+    dut_.sq_pa_i = address;
+    dut_.sq_data_i = addend;
+    dut_.sq_pos_i = 1;
+    WaitFor([this] { return dut_.sq_ready_o; }, "atomic accepted");
+    dut_.sq_valid_i = 0;
+    for (int cycle = 0; cycle < kWaitLimit; cycle++) {
+      dut_.eval();
+      if (dut_.sq_done_valid_o) {
+        const bool fault = dut_.sq_done_exc_o;
+        *old_value = dut_.sq_done_data_o;
+        Tick();
+        Idle(4);
+        return fault ? -1 : 0;
+      }
+      Tick();
+    }
+    Check(false, "timeout on atomic done");
+    return -1;
+  }
+
+  // Fills, a drain hit and an atomic hit touch their ways, and every later
+  // install must evict the way the reference tree names
+  void VictimOrder() {
+    const int set = 27;
+    PlruTree tree;
+    std::array<uint64_t, kWays> held{};
+    std::array<bool, kWays> used{};
+
+    // Fill every way
+    for (int fill = 0; fill < kWays; fill++) {
+      const uint64_t line = LineOf(0x310000 + fill, set);
+      seen_ = Seen{};
+      Install(line, kStateM, MakeLine(0x40 + fill));
+      Check(!seen_.evict, "fill into a free way evicts nothing");
+      const int way = WayOf(line);
+      Check(!used[way], "fill takes a free way");
+      used[way] = true;
+      held[way] = line;
+      tree.Touch(way);
+    }
+    const int first = WayOf(LineOf(0x310000, set));
+
+    // Drain hit on the first way
+    Line store{};
+    store[4] = 0x00000000c0ffee00ull;
+    seen_ = Seen{};
+    Drain(held[first], 0xffull << (4 * 8), store);
+    Check(seen_.done && !seen_.fail, "drain hits the first way");
+    tree.Touch(first);
+
+    // Atomic hit on the sixth fill
+    const uint64_t amo_line = LineOf(0x310005, set);
+    const int amo_way = WayOf(amo_line);
+    uint64_t old_value = 0;
+    Check(AtomicAdd((amo_line << 6) | 8, 7, &old_value) == 0, "atomic performed");
+    Check(old_value == MakeLine(0x45)[1], "atomic old value");
+    Check(Load(amo_line, 1).word == MakeLine(0x45)[1] + 7, "atomic result stored");
+    tree.Touch(amo_way);
+
+    // Installs in the full set
+    for (int fill = 0; fill < kWays; fill++) {
+      const uint64_t line = LineOf(0x320000 + fill, set);
+      const int victim = tree.Victim();
+      seen_ = Seen{};
+      Install(line, kStateE, MakeLine(0x50 + fill));
+      Check(seen_.evict && seen_.evict_line == held[victim],
+            "install " + std::to_string(fill) + " evicts the line of way " + std::to_string(victim));
+      Check(Load(held[victim], 0).hit == false, "victim line gone");
+      Check(WayOf(line) == victim, "install " + std::to_string(fill) + " placed in way " +
+                                       std::to_string(victim));
+      held[victim] = line;
+      tree.Touch(victim);
+    }
   }
 
   Vlgh_up_tb dut_;
