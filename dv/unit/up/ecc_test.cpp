@@ -818,8 +818,8 @@ class Bench {
   // Victim order
   // --------------------------------------------------------------------------
 
-  // Atomic add of a doubleword, giving the old value or -1 on a fault
-  int64_t AtomicAdd(uint64_t address, uint64_t addend, uint64_t* old_value) {
+  // Atomic add of a doubleword, true when it is performed without a fault
+  bool AtomicAdd(uint64_t address, uint64_t addend, uint64_t* old_value) {
     dut_.sq_valid_i = 1;
     dut_.sq_op_i = 2;
     dut_.sq_amo_i = 1;
@@ -836,12 +836,12 @@ class Bench {
         *old_value = dut_.sq_done_data_o;
         Tick();
         Idle(4);
-        return fault ? -1 : 0;
+        return !fault;
       }
       Tick();
     }
     Check(false, "timeout on atomic done");
-    return -1;
+    return false;
   }
 
   // Fills, a drain hit and an atomic hit touch their ways, and every later
@@ -878,7 +878,7 @@ class Bench {
     const uint64_t amo_line = LineOf(0x310005, set);
     const int amo_way = WayOf(amo_line);
     uint64_t old_value = 0;
-    Check(AtomicAdd((amo_line << 6) | 8, 7, &old_value) == 0, "atomic performed");
+    Check(AtomicAdd((amo_line << 6) | 8, 7, &old_value), "atomic performed");
     Check(old_value == MakeLine(0x45)[1], "atomic old value");
     Check(Load(amo_line, 1).word == MakeLine(0x45)[1] + 7, "atomic result stored");
     tree.Touch(amo_way);
