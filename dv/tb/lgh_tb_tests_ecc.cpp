@@ -675,28 +675,38 @@ bool TestTagLostLr(TestRun* run) {
   Home& home = harness.HomeNode();
   Core& core = harness.CoreOf(0);
 
-  constexpr size_t kLossPhase = 5;
-  auto pair = [&]() {
+  // Every update-pipe operation on the set finds a lost way, the LR's own
+  // included, so the line that takes the injection is installed only after
+  // the second LR has opened its reservation
+  constexpr size_t kLossPhase = 4;
+  auto pair = [&](bool lose) {
     ProgOp sc       = AtomicOp(Kind::Sc, reserved, 8, random.Next());
     sc.commit_delay = 300;
-    return MakePhase(Bare(), {AtomicOp(Kind::Lr, reserved, 8, 0), sc, LoadOp(reserved, 8), FenceOp()},
-                     harness.Tables());
+    std::vector<ProgOp> ops = {AtomicOp(Kind::Lr, reserved, 8, 0)};
+    if (lose) {
+      ProgOp install      = LoadOp(lost, 8);
+      install.issue_delay = 100;
+      ops.push_back(install);
+    }
+    ops.insert(ops.end(), {sc, LoadOp(reserved, 8), FenceOp()});
+    return MakePhase(Bare(), ops, harness.Tables());
   };
   core.SetProgram(
       {Registers(&harness, {Write(kRegControl, QuietControl())}),
        MakePhase(Bare(), {LoadOp(neighbor, 8), LoadOp(reserved, 8), FenceOp()}, harness.Tables()),
-       pair(),
-       After(&harness, {Write(kRegEccFlip, 0), Arm(kArrayTagUpdate, checks)},
-             {LoadOp(lost, 8), FenceOp()}),
-       Registers(&harness, {Read(kRegEccInject, 0, 1), Read(kRegEccStatus, 0)}),
-       pair(),
-       Registers(&harness, {Read(kRegEccStatus, kStatusUnfix | kStatusTag, 0xf)})});
+       pair(false),
+       Registers(&harness, {Write(kRegEccFlip, 0), Arm(kArrayTagUpdate, checks)}),
+       pair(true),
+       Registers(&harness, {Read(kRegEccInject, 0, 1),
+                            Read(kRegEccStatus, kStatusUnfix | kStatusTag, 0xf)})});
 
-  // Snoop the neighbor once the second LR has completed
+  // Snoop the neighbor once the second LR has completed and the line with the
+  // injected tag is installed
   uint64_t snooped = 0;
   harness.SetCycleHook([&](uint64_t cycle) {
     if (snooped || core.PhaseIndex() != kLossPhase) return;
-    if (!core.CommitCycles().count({kLossPhase, 0})) return;
+    if (!core.CommitCycles().count({kLossPhase, 0}) || !core.CommitCycles().count({kLossPhase, 1}))
+      return;
     const RecallKind kind = home.LineOwned(neighbor >> 6) ? RecallKind::FwdGetS
                                                           : RecallKind::InvSharers;
     if (home.Recall(neighbor >> 6, kind, cycle)) snooped = cycle;
@@ -714,7 +724,7 @@ bool TestTagLostLr(TestRun* run) {
     if (results[1]) report.Fail(harness.Cycle(), "the SC after a way of its set was lost succeeded");
   }
   const auto cycles  = core.CommitCycles();
-  const auto sc_done = cycles.find({kLossPhase, 1});
+  const auto sc_done = cycles.find({kLossPhase, 2});
   for (const auto& record : home.SnoopRecords())
     if (record.line == reserved >> 6 && sc_done != cycles.end() && record.arrived < sc_done->second)
       report.Fail(harness.Cycle(), "the reserved line itself was snooped before the SC");

@@ -218,6 +218,7 @@ void LossLogged(Harness* harness, Tally* tally, const LostLine& lost, std::vecto
 bool TestLostInv(TestRun* run, bool scrub) {
   Report     report;
   TestConfig config       = BaseConfig(run, 2);
+  config.home.lost_lines  = 1;
   config.single_reference = false;
   config.tso_check        = true;
   Harness    harness(config, run->context, &report);
@@ -294,6 +295,7 @@ bool TestLostInv(TestRun* run, bool scrub) {
 bool TestLostStore(TestRun* run, bool scrub) {
   Report     report;
   TestConfig config       = BaseConfig(run, 2);
+  config.home.lost_lines  = 1;
   config.single_reference = false;
   config.tso_check        = true;
   Harness    harness(config, run->context, &report);
@@ -348,6 +350,7 @@ bool TestLostStore(TestRun* run, bool scrub) {
 bool TestLostSetSquash(TestRun* run, bool scrub) {
   Report     report;
   TestConfig config       = BaseConfig(run, 2);
+  config.home.lost_lines  = 1;
   config.single_reference = false;
   config.tso_check        = true;
   Harness    harness(config, run->context, &report);
@@ -411,6 +414,7 @@ bool TestLostSetSquash(TestRun* run, bool scrub) {
 bool TestLostFwdGetM(TestRun* run) {
   Report     report;
   TestConfig config       = BaseConfig(run, 1);
+  config.home.lost_lines  = 1;
   config.single_reference = false;
   Harness    harness(config, run->context, &report);
   if (!EccBuilt()) {
