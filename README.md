@@ -42,12 +42,15 @@ verified with a C++ Verilator testbench.
   for at most 32 cycles from the snoop's arrival.
 - Options, all built in the default build and removed by parameter:
   - SECDED ECC on every data word and all three tag copies, with a tag
-    compare that tolerates one flipped bit, scrubbing, poison and error
-    injection (`ECC_EN`).
+    compare that tolerates one flipped bit, scrubbing, poison, error
+    injection, and a way lost to an uncorrectable tag invalidated and
+    broadcast by its set (`ECC_EN`).
   - Hardware misaligned loads and stores, free within an 8-byte word and
     split into two halves across words, lines and pages (`MISALIGN_EN`).
   - Store-set memory-dependence predictor with a 1,024-entry SSIT in RAM
-    macros and a 64-entry LFST (`STORE_SET_EN`).
+    macros and a 64-entry LFST, which holds loads and the stores of a set
+    behind the set's older store until its address is known
+    (`STORE_SET_EN`).
   - 16-stream stride prefetcher issuing non-binding GetS and GetM
     (`PREFETCH_EN`).
 
@@ -70,15 +73,18 @@ make -j N --output-sync=target lint test elab formal mutants
 | `lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default and minimal builds |
 | `test` | Reference-model self-test, the unit tests (`unit-dtlb`, `unit-up`, `unit-sq`, `unit-lq`, `unit-coh`, `unit-ssp`, `unit-prefetch`) and the top-level tests (`test-top`) on both builds, every test a make job of its own |
 | `elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `formal` | SymbiYosys proofs of store-buffer order and the coherence credit counters |
+| `formal` | SymbiYosys proofs of store-buffer order, the coherence credit counters, the MSHR file, the load queue's squash marks and the update pipe's set interlock and snoop wait |
 | `mutants` | The enabled rows of the mutant table `dv/mutants/mutants.tsv` |
+| `regress` | Every random top-level test on both builds over 200 seeds, one make job per run (outside CI) |
+| `coverage` | Line, branch and cover-point coverage of the top-level and unit tests on both builds (outside CI) |
+| `gate`, `gate-reset` | Top-level tests with unit netlists inside the RTL top, and the reset check of the netlist from X in Icarus (outside CI) |
 | `model` | The Murphi models, checked with rumur (outside CI) |
-| `synth` | Synthesis and timing of the whole block, each unit mapped on its own, or of one unit (`DESIGN=<unit>`), outside CI |
-| `pnr` | Layout of one unit through the stock OpenROAD flow, outside CI |
+| `synth` | Synthesis of the whole block, each unit mapped on its own, or of one unit (`DESIGN=<unit>`), then timing before and after buffering (outside CI) |
+| `pnr` | Layout of one unit through the stock OpenROAD flow (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices, eqy, rumur, g++, ccache and OpenROAD-flow-scripts with the ASAP7
-platform. `.ci/run` installs ccache from Debian.
+Yices and Bitwuzla, eqy, Icarus Verilog, rumur, g++, ccache and
+OpenROAD-flow-scripts with the ASAP7 platform. `.ci/run` installs ccache from Debian.
 
 ## Results
 
