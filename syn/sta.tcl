@@ -1,6 +1,6 @@
 # ----------------------------------------------------------------------------
 # sta.tcl
-# Timing of the synthesized netlist at WC and BC
+# Timing of the synthesized netlist before and after buffering
 # ----------------------------------------------------------------------------
 
 set design  $::env(SYN_DESIGN)
@@ -8,10 +8,15 @@ set netlist $::env(SYN_NETLIST)
 set sdc     $::env(SYN_SDC)
 set report  $::env(SYN_REPORT)
 set detail  $::env(SYN_DETAIL)
+set fanout  $::env(SYN_MAX_FANOUT)
 
 # ----------------------------------------------------------------------------
 # Libraries and netlist
 # ----------------------------------------------------------------------------
+
+foreach lef $::env(SYN_LEFS) {
+  read_lef $lef
+}
 
 define_corners WC BC
 foreach lib $::env(WC_LIB_FILES) {
@@ -25,117 +30,161 @@ read_verilog $netlist
 link_design $design
 read_sdc $sdc
 
-# The reset net is still unbuffered before placement, so recovery and removal
-# checks are left off and only data pins are timed here.
-set sta_recovery_removal_checks_enabled 0
+# Every check of the SDC is timed, reset recovery and removal included.
+set sta_recovery_removal_checks_enabled 1
 
 # ----------------------------------------------------------------------------
-# Size
+# Measurement
 # ----------------------------------------------------------------------------
 
-# A hierarchical netlist also lists its unit instances, whose library cell
-# reads as NULL, and they are skipped.
-set cell_count  0
-set macro_count 0
-set area        0.0
-foreach cell [get_cells -hierarchical *] {
-  set lib_cell [get_property $cell liberty_cell]
-  if {$lib_cell eq {} || $lib_cell eq "NULL"} {
-    continue
-  }
-  set area [expr {$area + [get_property $lib_cell area]}]
-  if {[string match fake* [get_name $lib_cell]]} {
-    incr macro_count
-  } else {
-    incr cell_count
-  }
-}
-
-# ----------------------------------------------------------------------------
-# Slack
-# ----------------------------------------------------------------------------
-
-# Path objects are freed by the next path search, so each search is turned
-# into plain values at once.
-set setup_rows {}
-foreach path [find_timing_paths -path_delay max -corner WC \
-                -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
-  lappend setup_rows [list [get_property $path slack] \
-                        [get_full_name [get_property $path startpoint]] \
-                        [get_full_name [get_property $path endpoint]]]
-}
-
-set internal_slack {}
-foreach path [find_timing_paths -path_delay max -corner WC \
-                -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-                -group_path_count 1 -endpoint_path_count 1] {
-  set internal_slack [get_property $path slack]
-}
-
-# Worst setup slack through each port bus, which is the budget a unit run
-# leaves to its neighbor beyond the port delay. The slack of every port bit is
-# read from the timing graph, and the worst bits are confirmed by a path search
-# from or to that bit alone, because an unused bit shows a slack with no path.
-set port_rows {}
-foreach direction {input output} {
-  set buses [dict create]
-  foreach port [get_ports *] {
-    if {[get_property $port direction] eq $direction && [get_full_name $port] ne "clk_i"} {
-      dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] \
-        [list [get_property $port slack_max] $port]
-    }
-  }
-  set option [expr {$direction eq "input" ? "-from" : "-to"}]
-  foreach bus [lsort [dict keys $buses]] {
-    set tries 0
-    foreach bit [lsort -real -index 0 [dict get $buses $bus]] {
-      lassign $bit slack port
-      if {[incr tries] > 8} {
-        break
-      }
-      set paths [find_timing_paths -path_delay max -corner WC $option $port \
-                   -group_path_count 1 -endpoint_path_count 1]
-      if {[llength $paths] > 0} {
-        lappend port_rows [list $direction $bus [get_property [lindex $paths 0] slack]]
-        break
-      }
-    }
-  }
-}
-
-# Worst setup path per unit, taken from the worst endpoints and named by
-# the instance that holds the endpoint. Ports are listed as the top level.
+# Instances are flattened at link, so every name holds its unit path.
 proc unit_of {pin_name} {
-  set parts [split $pin_name /]
+  set parts [split [string map {\\ {}} $pin_name] /]
   if {[llength $parts] < 3} {
     return "(top)"
   }
   return [lindex $parts 0]
 }
 
-set unit_rows [dict create]
-foreach path [find_timing_paths -path_delay max -corner WC \
-                -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack] {
-  set endpoint [get_full_name [get_property $path endpoint]]
-  set unit [unit_of $endpoint]
-  if {![dict exists $unit_rows $unit]} {
-    dict set unit_rows $unit [list [get_property $path slack] \
-                                [get_full_name [get_property $path startpoint]] $endpoint]
+proc worst_of {paths} {
+  if {[llength $paths] == 0} {
+    return {}
   }
+  return [get_property [lindex $paths 0] slack]
 }
 
-set hold_slack {}
-foreach path [find_timing_paths -path_delay min -corner BC \
-                -group_path_count 1 -endpoint_path_count 1] {
-  set hold_slack [get_property $path slack]
+proc cell_figures {} {
+  set cell_count  0
+  set macro_count 0
+  set area        0.0
+  foreach cell [get_cells *] {
+    set lib_cell [get_property $cell liberty_cell]
+    if {$lib_cell eq {} || $lib_cell eq "NULL"} {
+      continue
+    }
+    set area [expr {$area + [get_property $lib_cell area]}]
+    if {[string match fake* [get_name $lib_cell]]} {
+      incr macro_count
+    } else {
+      incr cell_count
+    }
+  }
+  return [dict create cells $cell_count macros $macro_count area $area]
+}
+
+# Path objects are freed by the next path search, so each search is turned
+# into plain values at once.
+proc slack_figures {} {
+  set figures [dict create]
+
+  set setup_rows {}
+  foreach path [find_timing_paths -path_delay max -corner WC \
+                  -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
+    lappend setup_rows [list [get_property $path slack] \
+                          [get_full_name [get_property $path startpoint]] \
+                          [get_full_name [get_property $path endpoint]]]
+  }
+  dict set figures setup_rows $setup_rows
+  dict set figures setup [lindex $setup_rows 0 0]
+
+  set clock_pins [all_registers -clock_pins]
+  set data_pins   [all_registers -data_pins]
+  if {[llength $clock_pins] == 0 || [llength $data_pins] == 0} {
+    dict set figures internal {}
+  } else {
+    dict set figures internal [worst_of [find_timing_paths -path_delay max -corner WC \
+      -from $clock_pins -to $data_pins -group_path_count 1 -endpoint_path_count 1]]
+  }
+  dict set figures hold [worst_of [find_timing_paths -path_delay min -corner BC \
+    -group_path_count 1 -endpoint_path_count 1]]
+
+  set reset_pins [all_registers -async_pins]
+  if {[llength $reset_pins] == 0} {
+    dict set figures recovery {}
+    dict set figures removal {}
+  } else {
+    dict set figures recovery [worst_of [find_timing_paths -path_delay max -corner WC \
+      -to $reset_pins -group_path_count 1 -endpoint_path_count 1]]
+    dict set figures removal [worst_of [find_timing_paths -path_delay min -corner BC \
+      -to $reset_pins -group_path_count 1 -endpoint_path_count 1]]
+  }
+
+  # Worst setup path per unit, named by the instance that holds the endpoint
+  set unit_rows [dict create]
+  foreach path [find_timing_paths -path_delay max -corner WC \
+                  -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack] {
+    set endpoint [get_full_name [get_property $path endpoint]]
+    set unit [unit_of $endpoint]
+    if {![dict exists $unit_rows $unit]} {
+      dict set unit_rows $unit [list [get_property $path slack] \
+                                  [get_full_name [get_property $path startpoint]] $endpoint]
+    }
+  }
+  dict set figures unit_rows $unit_rows
+
+  # Worst setup slack through each port bus, which is the budget a unit run
+  # leaves to its neighbor beyond the port delay. The slack of every port bit
+  # is read from the timing graph, and the worst bits are confirmed by a path
+  # search from or to that bit alone, because an unused bit shows a slack
+  # with no path.
+  set port_rows [dict create]
+  foreach direction {input output} {
+    set buses [dict create]
+    foreach port [get_ports *] {
+      if {[get_property $port direction] eq $direction && [get_full_name $port] ne "clk_i"} {
+        dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] \
+          [list [get_property $port slack_max] $port]
+      }
+    }
+    set option [expr {$direction eq "input" ? "-from" : "-to"}]
+    foreach bus [lsort [dict keys $buses]] {
+      set tries 0
+      foreach bit [lsort -real -index 0 [dict get $buses $bus]] {
+        lassign $bit slack port
+        if {[incr tries] > 8} {
+          break
+        }
+        set paths [find_timing_paths -path_delay max -corner WC $option $port \
+                     -group_path_count 1 -endpoint_path_count 1]
+        if {[llength $paths] > 0} {
+          dict set port_rows "$direction $bus" [get_property [lindex $paths 0] slack]
+          break
+        }
+      }
+    }
+  }
+  dict set figures port_rows $port_rows
+
+  return $figures
 }
 
 proc slack_text {slack} {
   if {$slack eq {}} {
-    return "no constrained path"
+    return "no path"
   }
   return [format "%.1f ps" $slack]
 }
+
+# ----------------------------------------------------------------------------
+# Synthesis netlist
+# ----------------------------------------------------------------------------
+
+set synth_cells [cell_figures]
+set synth_slack [slack_figures]
+
+# ----------------------------------------------------------------------------
+# Buffering
+# ----------------------------------------------------------------------------
+
+# The buffering is the first repair step that the flow runs after placement,
+# here without wires: fanout, slew and capacitance of every net, clock nets
+# excepted, are repaired by buffering and sizing.
+set_dont_use $::env(DONT_USE_CELLS)
+set_max_fanout $fanout [current_design]
+repair_design -pre_placement
+
+set buffer_cells [cell_figures]
+set buffer_slack [slack_figures]
 
 # ----------------------------------------------------------------------------
 # Report
@@ -144,44 +193,68 @@ proc slack_text {slack} {
 set out [open $report w]
 puts $out "Synthesis timing of $design"
 puts $out ""
-puts $out "The design is timed at the WC and BC corners with ideal clocks and no"
-puts $out "wire load, after synthesis and before placement. Reset recovery and"
-puts $out "removal are not checked until the reset net is buffered."
+puts $out "The netlist is timed at the WC and BC corners with ideal clocks and no"
+puts $out "wire load, with every check of the SDC, reset recovery and removal"
+puts $out "included. It is timed as synthesis wrote it, and again after"
+puts $out "repair_design -pre_placement has buffered and sized it for a fanout of"
+puts $out "at most $fanout and the slew and capacitance limits of the library."
 puts $out ""
-puts $out [format "%-26s %s" "Standard cells" $cell_count]
-puts $out [format "%-26s %s" "Macros" $macro_count]
-puts $out [format "%-26s %.1f um2" "Area" $area]
-if {[llength [all_clocks]] == 0} {
-  puts $out [format "%-26s %s" "Clock period" "no clock"]
-} else {
-  puts $out [format "%-26s %s" "Clock period" [format "%.0f ps" [get_property [get_clocks clk] period]]]
+puts $out [format "%-28s %18s  %18s" "" "Synthesis" "Buffered"]
+foreach {name key} {"Standard cells" cells "Macros" macros} {
+  puts $out [format "%-28s %18d  %18d" $name [dict get $synth_cells $key] [dict get $buffer_cells $key]]
 }
-puts $out [format "%-26s %s" "Worst setup slack (WC)" [slack_text [lindex $setup_rows 0 0]]]
-puts $out [format "%-26s %s" "Flop to flop setup (WC)" [slack_text $internal_slack]]
-puts $out [format "%-26s %s" "Worst hold slack (BC)"  [slack_text $hold_slack]]
+puts $out [format "%-28s %18s  %18s" "Area" \
+             [format "%.1f um2" [dict get $synth_cells area]] \
+             [format "%.1f um2" [dict get $buffer_cells area]]]
+if {[llength [all_clocks]] == 0} {
+  puts $out [format "%-28s %18s" "Clock period" "no clock"]
+} else {
+  puts $out [format "%-28s %18s" "Clock period" [format "%.0f ps" [get_property [get_clocks clk] period]]]
+}
+foreach {name key} {"Worst setup slack (WC)" setup
+                    "Flop to flop setup (WC)" internal
+                    "Worst hold slack (BC)" hold
+                    "Worst recovery slack (WC)" recovery
+                    "Worst removal slack (BC)" removal} {
+  puts $out [format "%-28s %18s  %18s" $name \
+               [slack_text [dict get $synth_slack $key]] \
+               [slack_text [dict get $buffer_slack $key]]]
+}
 puts $out ""
-puts $out "Ten worst setup paths (WC), one per endpoint"
+puts $out "Ten worst setup paths after buffering (WC), one per endpoint"
 puts $out ""
 puts $out [format "%10s  %-60s  %s" "Slack (ps)" "Startpoint" "Endpoint"]
-foreach row $setup_rows {
+foreach row [dict get $buffer_slack setup_rows] {
   lassign $row slack startpoint endpoint
   puts $out [format "%10.1f  %-60s  %s" $slack $startpoint $endpoint]
 }
 puts $out ""
-puts $out "Worst setup path per unit (WC), by the unit of the endpoint"
+puts $out "Worst setup slack per unit (WC), by the unit of the endpoint"
 puts $out ""
-puts $out [format "%10s  %-26s  %-60s  %s" "Slack (ps)" "Unit" "Startpoint" "Endpoint"]
-foreach unit [lsort [dict keys $unit_rows]] {
-  lassign [dict get $unit_rows $unit] slack startpoint endpoint
-  puts $out [format "%10.1f  %-26s  %-60s  %s" $slack $unit $startpoint $endpoint]
+puts $out [format "%-26s  %10s  %10s  %-60s  %s" "Unit" "Synthesis" "Buffered" "Startpoint" "Endpoint"]
+set synth_units  [dict get $synth_slack unit_rows]
+set buffer_units [dict get $buffer_slack unit_rows]
+foreach unit [lsort [dict keys $buffer_units]] {
+  lassign [dict get $buffer_units $unit] slack startpoint endpoint
+  set before "-"
+  if {[dict exists $synth_units $unit]} {
+    set before [format "%.1f" [lindex [dict get $synth_units $unit] 0]]
+  }
+  puts $out [format "%-26s  %10s  %10.1f  %-60s  %s" $unit $before $slack $startpoint $endpoint]
 }
 puts $out ""
-puts $out "Worst setup slack through each port bus (WC)"
+puts $out "Worst setup slack through each port bus (WC), in ps"
 puts $out ""
-puts $out [format "%10s  %-9s  %s" "Slack (ps)" "Direction" "Port"]
-foreach row $port_rows {
-  lassign $row direction bus slack
-  puts $out [format "%10.1f  %-9s  %s" $slack $direction $bus]
+puts $out [format "%-9s  %-40s  %10s  %10s" "Direction" "Port" "Synthesis" "Buffered"]
+set synth_ports  [dict get $synth_slack port_rows]
+set buffer_ports [dict get $buffer_slack port_rows]
+foreach key [lsort [dict keys $buffer_ports]] {
+  lassign $key direction bus
+  set before "-"
+  if {[dict exists $synth_ports $key]} {
+    set before [format "%.1f" [dict get $synth_ports $key]]
+  }
+  puts $out [format "%-9s  %-40s  %10s  %10.1f" $direction $bus $before [dict get $buffer_ports $key]]
 }
 close $out
 
@@ -191,8 +264,10 @@ close $out
 
 report_checks -path_delay max -corner WC -fields {fanout cap slew} \
   -digits 1 > $detail
-report_checks -path_delay max -corner WC -fields {fanout cap slew} \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  -digits 1 >> $detail
+if {[llength [all_registers -clock_pins]] > 0} {
+  report_checks -path_delay max -corner WC -fields {fanout cap slew} \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -digits 1 >> $detail
+}
 report_checks -path_delay min -corner BC -fields {fanout cap slew} \
   -digits 1 >> $detail

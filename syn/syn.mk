@@ -8,9 +8,14 @@ SYN_BUILD    := $(abspath $(or $(BUILD),build)/syn)
 SYN_CONFIG   := $(abspath syn/config.mk)
 SYN_RESULTS  := $(SYN_BUILD)/results/asap7/$(DESIGN)/base
 SYN_REPORTS  := $(SYN_BUILD)/reports/asap7/$(DESIGN)/base
+SYN_CORES    ?= 2
 SYN_FLOW     := $(MAKE) -C $(FLOW_HOME) --no-print-directory \
                 DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD) \
-                DESIGN=$(DESIGN) NUM_CORES=2
+                DESIGN=$(DESIGN) NUM_CORES=$(SYN_CORES)
+
+# The unplaced netlist lacks the wire load that placement adds, so nets of more
+# than 16 loads are split before timing.
+SYN_MAX_FANOUT := 16
 syn_flow_var  = $$($(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p')
 
 .PHONY: synth pnr syn-setup
@@ -42,9 +47,13 @@ synth: syn-setup
 	SYN_SDC=$(abspath syn/constraints.sdc) \
 	SYN_REPORT=$(SYN_BUILD)/$(DESIGN)_synth.rpt \
 	SYN_DETAIL=$(SYN_BUILD)/$(DESIGN)_synth_paths.rpt \
+	SYN_MAX_FANOUT=$(SYN_MAX_FANOUT) \
+	SYN_LEFS="$(call syn_flow_var,TECH_LEF) $(call syn_flow_var,SC_LEF) $(call syn_flow_var,ADDITIONAL_LEFS)" \
+	DONT_USE_CELLS="$(call syn_flow_var,DONT_USE_CELLS)" \
 	WC_LIB_FILES="$(call syn_flow_var,WC_LIB_FILES)" \
 	BC_LIB_FILES="$(call syn_flow_var,BC_LIB_FILES)" \
-	  sta -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/$(DESIGN)_sta.log 2>&1 || \
+	  openroad -no_init -no_splash -threads $(SYN_CORES) -exit syn/sta.tcl \
+	  > $(SYN_BUILD)/$(DESIGN)_sta.log 2>&1 || \
 	  { tail -n 20 $(SYN_BUILD)/$(DESIGN)_sta.log; exit 1; }
 	@cat $(SYN_BUILD)/$(DESIGN)_synth.rpt
 
