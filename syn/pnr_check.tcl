@@ -27,11 +27,38 @@ define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
 
 # ----------------------------------------------------------------------------
+# Size
+# ----------------------------------------------------------------------------
+
+# Fill and tap cells are left out of the cell count, and fill cells also out
+# of the utilization.
+set block       [ord::get_db_block]
+set dbu         [$block getDbUnitsPerMicron]
+set cell_count  0
+set macro_count 0
+set used_area   0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type   [$master getType]
+  if {$type eq "CORE_SPACER"} {
+    continue
+  }
+  set used_area [expr {$used_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    incr macro_count
+  } elseif {$type ne "CORE_WELLTAP"} {
+    incr cell_count
+  }
+}
+set core      [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+
+# ----------------------------------------------------------------------------
 # Unrouted nets
 # ----------------------------------------------------------------------------
 
 set unrouted {}
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] ne "SIGNAL"} {
     continue
   }
@@ -73,7 +100,11 @@ set failures 0
 set out [open $report w]
 puts $out "Layout checks of $design"
 puts $out ""
-puts $out [format "%-26s %s" "Instances" [llength [[ord::get_db_block] getInsts]]]
+puts $out [format "%-26s %s" "Instances" [llength [$block getInsts]]]
+puts $out [format "%-26s %s" "Standard cells" $cell_count]
+puts $out [format "%-26s %s" "Macros" $macro_count]
+puts $out [format "%-26s %.1f um2" "Core area" $core_area]
+puts $out [format "%-26s %.1f %%" "Utilization" [expr {100.0 * $used_area / $core_area}]]
 puts $out [format "%-26s %s" "Unrouted nets" [llength $unrouted]]
 puts $out [format "%-26s %s" "Router DRC violations" $drc_count]
 if {[llength $unrouted] > 0 || $drc_count > 0} {
