@@ -73,12 +73,15 @@ proc cell_figures {} {
 }
 
 # Path objects are freed by the next path search, so each search is turned
-# into plain values at once.
+# into plain values at once. Register paths and the reset checks are searched
+# in their own path groups, because a search over every group can return the
+# asynchronous group alone.
 proc slack_figures {} {
+  set clock [get_name [lindex [all_clocks] 0]]
   set figures [dict create]
 
   set setup_rows {}
-  foreach path [find_timing_paths -path_delay max -corner WC \
+  foreach path [find_timing_paths -path_delay max -corner WC -path_group $clock \
                   -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
     lappend setup_rows [list [get_property $path slack] \
                           [get_full_name [get_property $path startpoint]] \
@@ -88,7 +91,7 @@ proc slack_figures {} {
   dict set figures setup [lindex $setup_rows 0 0]
 
   set clock_pins [all_registers -clock_pins]
-  set data_pins   [all_registers -data_pins]
+  set data_pins  [all_registers -data_pins]
   if {[llength $clock_pins] == 0 || [llength $data_pins] == 0} {
     dict set figures internal {}
   } else {
@@ -96,22 +99,21 @@ proc slack_figures {} {
       -from $clock_pins -to $data_pins -group_path_count 1 -endpoint_path_count 1]]
   }
   dict set figures hold [worst_of [find_timing_paths -path_delay min -corner BC \
-    -group_path_count 1 -endpoint_path_count 1]]
+    -path_group $clock -group_path_count 1 -endpoint_path_count 1]]
 
-  set reset_pins [all_registers -async_pins]
-  if {[llength $reset_pins] == 0} {
+  if {[llength [all_registers -async_pins]] == 0} {
     dict set figures recovery {}
     dict set figures removal {}
   } else {
     dict set figures recovery [worst_of [find_timing_paths -path_delay max -corner WC \
-      -to $reset_pins -group_path_count 1 -endpoint_path_count 1]]
+      -path_group asynchronous -group_path_count 1 -endpoint_path_count 1]]
     dict set figures removal [worst_of [find_timing_paths -path_delay min -corner BC \
-      -to $reset_pins -group_path_count 1 -endpoint_path_count 1]]
+      -path_group asynchronous -group_path_count 1 -endpoint_path_count 1]]
   }
 
   # Worst setup path per unit, named by the instance that holds the endpoint
   set unit_rows [dict create]
-  foreach path [find_timing_paths -path_delay max -corner WC \
+  foreach path [find_timing_paths -path_delay max -corner WC -path_group $clock \
                   -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack] {
     set endpoint [get_full_name [get_property $path endpoint]]
     set unit [unit_of $endpoint]
@@ -124,22 +126,30 @@ proc slack_figures {} {
 
   # Worst setup slack through each port bus, which is the budget a unit run
   # leaves to its neighbor beyond the port delay. The slack of every port bit
-  # is read from the timing graph, and the worst bits are confirmed by a path
-  # search from or to that bit alone, because an unused bit shows a slack
-  # with no path.
+  # is read from the timing graph. A negative bus is confirmed by a path
+  # search from or to its worst bits one at a time, because some bits show a
+  # graph slack that no path has. Each such search retimes the whole design,
+  # so positive buses keep the graph figure.
   set port_rows [dict create]
   foreach direction {input output} {
     set buses [dict create]
     foreach port [get_ports *] {
       if {[get_property $port direction] eq $direction && [get_full_name $port] ne "clk_i"} {
-        dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] \
-          [list [get_property $port slack_max] $port]
+        set slack [get_property $port slack_max]
+        if {$slack < 1e20} {
+          dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] [list $slack $port]
+        }
       }
     }
     set option [expr {$direction eq "input" ? "-from" : "-to"}]
     foreach bus [lsort [dict keys $buses]] {
+      set bits [lsort -real -index 0 [dict get $buses $bus]]
+      if {[lindex $bits 0 0] >= 0} {
+        dict set port_rows "$direction $bus" [lindex $bits 0 0]
+        continue
+      }
       set tries 0
-      foreach bit [lsort -real -index 0 [dict get $buses $bus]] {
+      foreach bit $bits {
         lassign $bit slack port
         if {[incr tries] > 8} {
           break
