@@ -87,7 +87,7 @@ proc slack_figures {} {
                           [get_full_name [get_property $path startpoint]] \
                           [get_full_name [get_property $path endpoint]]]
   }
-  dict set figures setup_rows $setup_rows
+  dict set figures setup_rows [lrange $setup_rows 0 9]
   dict set figures setup [lindex $setup_rows 0 0]
 
   set clock_pins [all_registers -clock_pins]
