@@ -18,6 +18,14 @@ SYN_FLOW     := $(MAKE) -C $(FLOW_HOME) --no-print-directory \
 SYN_MAX_FANOUT := 16
 syn_flow_var  = $$($(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p')
 
+# The platform bars every cell below x1 drive to ease routing, and the hold
+# buffers HB1xp67 to HB4xp67 with them. Layout lifts the bar for those four
+# alone. A flop fed from an input port with little logic needs more hold delay
+# behind the clock tree than BUFx2 cells give within the repair budget.
+SYN_LAYOUT_DONT_USE := *x1p*_ASAP7* A*xp*_ASAP7* F*xp*_ASAP7* HA*xp*_ASAP7* \
+                       I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* \
+                       X*xp*_ASAP7* SDF* ICG*
+
 .PHONY: synth pnr syn-setup
 
 # ----------------------------------------------------------------------------
@@ -62,7 +70,8 @@ synth: syn-setup
 # ----------------------------------------------------------------------------
 
 pnr: syn-setup
-	$(SYN_FLOW) route
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) DONT_USE_CELLS="$(SYN_LAYOUT_DONT_USE)" route
 	SYN_DESIGN=$(DESIGN) \
 	SYN_ODB=$(SYN_RESULTS)/5_route.odb \
 	SYN_SDC=$(SYN_RESULTS)/5_route.sdc \
