@@ -16,6 +16,7 @@ SYN_FLOW     := $(MAKE) -C $(FLOW_HOME) --no-print-directory \
 # The unplaced netlist lacks the wire load that placement adds, so nets of more
 # than 16 loads are split before timing.
 SYN_MAX_FANOUT := 16
+
 syn_flow_var  = $$($(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p')
 
 # The platform bars every cell below x1 drive to ease routing, and the hold
