@@ -53,12 +53,17 @@ unit-dtlb      Lookups on three ports, walker responses of every size, page and
                same cycle
 unit-up        Snoops of every kind, installs with and without victims, drains
                with fail, cancel and rewind, head installs, Upgrades, writeback
-               hits, LR hold expiry, SC success and failure, the collide flag
+               hits, LR hold expiry, SC success and failure, the collide flag.
+               Directed ECC cases, among them ways lost to an uncorrectable
+               update-pipe tag under an Inv, a FwdGetM and a drain with its
+               install (lost_inv, lost_fwdgetm, lost_drain_install), and the
+               victim order against a reference tree pseudo-LRU (victim_order)
 unit-sq        Forwarding from one and two stores, data and address in any
                order, PA synonyms, every replay cause, hand-off order, FENCE,
                AMO, SFENCE.VMA, walker park and replay, flushes, a full queue
 unit-lq        Dispatch, commit, flush at the tail of a full queue, every wake
-               cause, replay pick, squash marks and the oldest-load exemption,
+               cause, replay pick, squash marks (also by a lost set) and the
+               oldest-load exemption,
                commit winning over squash, SB merge, drain, rewind and install,
                bursts of 2 to 8 stores to one line that must leave as one drain
 unit-coh       Random traffic, slow credit return, slow PutAck with dirty
@@ -66,7 +71,9 @@ unit-coh       Random traffic, slow credit return, slow PutAck with dirty
                grant, Get after its own Put, Inv during SM_A, requests for a
                victim in flight, the evictable-way refusal, CompAck credit
                starvation, reset in mid-traffic. The snoop wait is checked for
-               every buffered snoop to the atomics line, held or not.
+               every buffered snoop to the atomics line, held or not. An
+               Upgrade answered with data after its shared way is lost
+               (upgrade_tag_lost).
                Prefetch and probe requests with the demand reserve, one Get
                credit and held lines.
 unit-ssp       Lookups of four slots a cycle, training, LFST clears by address,
@@ -123,6 +130,24 @@ measure_load_to_use     Load-to-use on a hit and with SQ forwarding, and in
                         the default build of a split load whose halves both
                         hit (at most 9 cycles)
 measure_throughput      Sustained loads per cycle
+lost_tag_inv            A way whose update-pipe tag is uncorrectable, with
+                        scrubs off, meets an Inv while its hart loads a flag
+                        and then the data (L2). No flag=1 with data=0, and the
+                        later load misses and returns the new value
+lost_tag_store          The same way after a drain and the install of its
+                        GetM (L3). The hart reads its own store
+lost_tag_set            Loads of another line of the lost way's set behind a
+                        held FENCE are squashed (L1)
+lost_tag_fwdgetm        A dirty line with such a tag meets FwdGetM. SnoopAck
+                        is answered, the loss is logged and the data is lost
+lost_tag_*_scrub        The same three cases with scrubs on
+ecc_tag_lost,           A load executed on a lost line is named on the squash
+ecc_tag_lost_lr         port before it commits, and an LR reservation in the
+                        set of a way lost after the LR makes its SC fail
+ecc_tag_tso             Random uncorrectable tag injections on one hart under
+                        four-hart TSO traffic on one set
+cover_sc_younger_load   Store, FENCE, LR, SC held at commit and a load of one
+                        line. Every operation must complete (L6)
 ======================  =======================================================
 
 Every top-level run also checks that every snoop is answered within 48

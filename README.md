@@ -90,27 +90,93 @@ OpenROAD-flow-scripts with the ASAP7 platform. `.ci/run` installs ccache from De
 
 Measured results are listed below with the make target that measured them.
 Top-level figures are from the default build unless the row says otherwise.
+This is release 1.0 of the block. Every target of the requirements is listed,
+and the misses are repeated in the known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding, on both builds | `make test-top` (measure_load_to_use) |
+| Split load hitting in both lines | 9 cycles (specification section 13.6) | 9 cycles | `make test-top` (measure_load_to_use) |
 | Sustained loads per cycle | 1.6 | 1.80 (1.78 in the minimal build) | `make test-top` (measure_throughput) |
-| Snoop arrival to first answer beat | 48 cycles at most | 37 cycles worst in the top-level tests (25 in the default build), 39 in the unit LR-hold test | `make test-top`, `make unit-coh` |
-| LR hold-off of a snoop from its arrival | 32 cycles at most | 30 cycles worst in the top-level tests, 29 in unit-coh | `make test-top`, `make unit-coh` |
-| Top-level tests | all pass | 61 of 61 on each build, none marked as a known failure | `make test-top` |
-| Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with the predictor on, 32 with it off | `make test-top` (ssp_loop) |
+| Snoop arrival to first answer beat | 48 cycles at most | 39 cycles worst in the top-level tests on each build (lr_hold_limit), 40 in the seed sweep | `make test-top`, `make regress` |
+| LR hold-off of a snoop from its arrival | 32 cycles at most | 32 cycles in lr_hold_limit, where the hold ends at the limit and the SC fails, on both builds | `make test-top` (lr_hold_limit) |
+| Inv during an AMO's Upgrade from S | answered within 48 cycles | 7 cycles | `make test-top` (amo_upgrade_inv) |
+| Top-level tests | all pass | 78 of 78 in the default build, 71 of 71 in the minimal build, none marked as a known failure | `make test-top` |
+| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | No failure. SEEDS_FINAL | `make regress` |
+| Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,820 cycles off, 390 and 7,718 on | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 238 cycles mean, 259 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
-| Mutants | every enabled row killed, at most two waived | 42 rows: 40 killed, 1 proved equivalent, 1 waived | `make mutants` |
-| Protocol models | under 5 minutes each | message model 152 s, pipeline model 293 s, no error found (on the protocol before the options) | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block before placement, each unit mapped on its own: worst setup -2,584 ps, worst hold +18.5 ps, 957,591 cells, 101 macros, 142,556 um2 | `make synth` |
-| Clean CI run | 10 minutes | 570 s on eight cores, from an empty HOME | `make -j 8 --output-sync=target lint test elab formal mutants` (`.ci/run`) |
+| Line and branch coverage | 90% lines and 90% branches on each build | 99.0% lines and 98.8% branches in the default build, 98.5% and 98.0% in the minimal build, with no exclusion, measured on the RTL of this release (c75a893) | `make coverage` |
+| Cover points of the test plan | every point hit | 27 of 27 on each build, c_hold_expires, c_wb_data_split_by_snoop and c_takeover included | `make coverage` |
+| Formal proofs | every proof passes | 6 of 6: store-buffer order, snoop and response credits, MSHR file, LQ squash marks, update-pipe interlock and snoop wait, all by k-induction | `make formal` |
+| Mutants | every enabled row killed, at most two waived | 55 rows: 52 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Protocol models | under 5 minutes each | message model 703,244 states, 106 s of processor time, lost-way run 52,330 states, 6 s, pipeline model 493,721 states, 207 s, no error found. On a machine at a load average of 30 to 40 the pipeline model took 720 s of wall time | `make model` |
+| Clock | 425 MHz at the ASAP7 slow corner | CLOCK_FINAL | `make synth` |
+| Hold | no negative hold slack at the fast corner | HOLD_FINAL | `make synth` |
+| Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass with the lgh_update_pipe and lgh_mshr netlists in the RTL top. The whole netlist and the LQ and SQ netlists exceed the memory of the machine under Verilator | `make gate` |
+| Reset from X | every control output known after reset | Every unit instance of the block netlist passes in Icarus, 37,550 of 37,891 reset flops. The coherence controller, which synthesis flattened into the top, passes in its own netlist | `make gate-reset` |
+| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the three units laid out (`lgh_agu`, `lgh_store_pipe`, `lgh_amo`). Two more did not finish routing, and eight units are too large to route on these machines | `make pnr DESIGN=<unit>` |
+| Clean CI run | 30 minutes on two cores | Missed. 41.5 minutes of wall time pinned to two cores (75 minutes of processor time), from an empty HOME and an empty compiler cache, on the revision of this release (c75a893) | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
-The whole block is past the 40,000 cells that route whole, so layout runs unit
-by unit from the same configuration and SDC in `syn/`. `make pnr
-DESIGN=lgh_store_pipe` routed an earlier revision of that unit with no DRC
-violation and positive setup and hold slack at both corners. The current
-revision has not been laid out.
+### Synthesis by unit
+
+Each unit was synthesized alone with `make synth DESIGN=<unit>`, with every
+port at the budget of `syn/constraints.sdc` (706 ps outside the block). The
+timing after buffering is that of the netlist after `repair_design` for a
+fanout of 16 and the library's slew and capacitance limits, with ideal clocks,
+no wire delay and no path excluded. Slacks are in ps and areas in um2. Units
+whose RTL changed in this release were synthesized again on the revision
+named in the last column.
+
+The units are listed in the following table.
+
+| Unit | Cells | Cells buffered | Macros | Area buffered | Setup (WC) | Setup buffered (WC) | Hold buffered (BC) | Revision |
+|---|---|---|---|---|---|---|---|---|
+| `lgh_agu` | 1,831 | 1,862 | 0 | 185.3 | +191.8 | +65.2 | +34.8 | 443a906 |
+| `lgh_dtlb` | 60,460 | 71,186 | 0 | 9,323.8 | +10.8 | -45.7 | +18.5 | 443a906 |
+| `lgh_dtlb_walk` | 8,426 | 9,378 | 0 | 1,112.4 | +165.2 | +46.4 | +23.6 | 443a906 |
+| `lgh_load_pipe` | 22,368 | 23,852 | 0 | 3,173.0 | +186.0 | +173.2 | +18.5 | 443a906 |
+| `lgh_store_pipe` | 6,349 | 6,925 | 0 | 829.7 | +520.2 | +518.3 | +20.3 | 8d13c2d |
+| `lgh_lq` | 197,086 | 224,430 | 0 | 28,314.5 | +193.2 | +161.2 | +18.5 | 8d13c2d |
+| `lgh_sq` | 176,418 | 195,014 | 0 | 24,847.3 | +106.6 | -73.0 | +18.5 | 8d13c2d |
+| `lgh_sb` | 107,993 | 125,959 | 0 | 15,646.6 | +386.7 | +405.5 | +33.3 | 443a906 |
+| `lgh_ssp` | 48,811 | 55,718 | 8 | 8,452.0 | +138.4 | +232.5 | +21.4 | 8d13c2d |
+| `lgh_dcache` | 58,274 | 70,746 | 93 | 29,165.1 | +593.9 | +555.2 | 0.0 | 8d13c2d |
+| `lgh_update_pipe` | 75,595 | 80,649 | 0 | 10,141.6 | +197.2 | +182.4 | +18.5 | 8d13c2d |
+| `lgh_mshr` | 122,493 | 138,532 | 0 | 16,590.6 | +284.5 | +235.7 | +29.8 | 8d13c2d |
+| `lgh_coh` | 53,982 | 58,894 | 0 | 7,765.9 | +415.8 | +360.0 | +18.5 | 443a906 |
+| `lgh_amo` | 2,164 | 2,322 | 0 | 293.0 | +610.7 | +594.4 | +20.0 | 443a906 |
+| `lgh_prefetch` | 21,668 | 24,410 | 0 | 3,133.2 | +691.4 | +751.0 | +18.5 | 443a906 |
+| `lgh_regs` | 4,658 | 4,953 | 0 | 622.0 | +919.6 | +919.6 | +18.5 | 443a906 |
+
+Every unit but `lgh_sq` and `lgh_dtlb` meets the clock alone after
+buffering. Before this release `lgh_update_pipe` missed by 534 ps, with its
+tag compare and victim choice feeding the data-read way, and `lgh_dcache` by
+1,749 ps, with one write register driving every macro pin.
+
+### Layout by unit
+
+The whole block is far past the 40,000 cells that route on one of these
+machines, so layout runs unit by unit with `make pnr DESIGN=<unit>` from the
+configuration and SDC in `syn/`. The figures are read from the routed design
+by `syn/pnr_check.tcl`.
+
+The units laid out are listed in the following table.
+
+| Unit | Cells | Macros | Core area (um2) | Utilization | Setup WC | Hold BC | DRC after routing | Revision |
+|---|---|---|---|---|---|---|---|---|
+| `lgh_agu` | 2,050 | 0 | 468.9 | 44.8% | +123.3 ps | +30.0 ps | 0 | 443a906 |
+| `lgh_store_pipe` | 6,984 | 0 | 1,999.1 | 44.0% | +592.0 ps | +22.6 ps | 0 | 443a906 |
+| `lgh_amo` | 3,336 | 0 | 691.6 | 52.9% | +566.1 ps | +26.1 ps | 0 | 0549891 |
+
+The layouts of `lgh_load_pipe` and `lgh_prefetch` did not finish routing in
+the time available. The load pipe first stopped in clock-tree synthesis,
+where hold repair reached its buffer limit: its flops take data straight
+from input ports 50 ps after the ideal edge, and the platform bars every hold
+buffer. Layout now allows the four hold-buffer cells, and the second attempt
+closed hold at +0.016 ps before routing. `lgh_dtlb_walk`, `lgh_ssp` and
+`lgh_regs` would fit a route but were not run. The other units are too large
+to route here and are listed in the known issues.
 
 ## Known issues
 
@@ -118,19 +184,20 @@ Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Whole-block timing before placement misses 425 MHz by 2,584 ps | The worst paths start at the update pipe's U4 write register and fan out without buffers into the check-bit encoders and write ports of the arrays (-2,584 ps), the load pipes' same-row checks (-2,241 ps) and the injection register (-2,192 ps). Each unit is mapped and buffered on its own, so nets between units wait for placement. The predictor (-434 ps, sweep into the SSIT read forwarding), the LQ (-361 ps), the update pipe's scrub queue (-301 ps) and the MSHR file (-98 ps) also fail. The block before the options measured -710 ps. Buffering these nets or registering the check bits in U4 has not been tried |
-| `lgh_update_pipe` with ECC misses 425 MHz alone by 690 ps | Timed alone with its ports at their budgets, before the synthesis fixes were merged. The path runs from the tag RAM through the tag decode and one-bit distance compare in U1, the victim choice and the way select, to the data-read way. A second attempt (a victim choice without the tag decoder, a shallower compare) reached -685 ps and was not kept. Storing the check bits of barred lines in the MSHR, or moving the data read to U2, is not yet tried (`make synth DESIGN=lgh_update_pipe`) |
-| A way lost to an uncorrectable tag error is not broadcast | Loads that executed on that line are not squashed by rule 1 |
-| The testbench home does not follow the section 10.7 obligation for a line lost to an uncorrectable tag error | No top-level test injects an uncorrectable tag error. The unit test `unit-up` covers it (tag_double_lost) |
-| The trained-loop figure of the store-set predictor holds for one loop iteration in flight | A load waits only for the youngest older store of its set, so with several iterations in flight and store addresses issued out of order up to 5 squashes were seen in 32 iterations |
-| A store-set lookup of an SSIT row that is being written may find no set | The RAM gives no read-during-write data, so only the written entry is forwarded and the other entries of the row read as empty for that lookup |
-| Write-stream prefetches rarely help store bursts | Probes and the SB head's own request claim those lines first |
-| The split-load latency of 9 cycles is derived from the pipeline | No test measures it |
-| No evictable way in a set | The update pipe then evicts the pseudo-LRU way and an assertion fires, instead of dropping and reissuing the install. The MSHR file's evictable-way refusal prevents the case |
+| Whole-block timing misses 425 MHz | KNOWN_CLOCK |
+| `lgh_sq` misses 425 MHz alone by 73 ps after buffering | The path runs from the head index to the store-buffer hand-off port. It meets the clock before buffering (+106.6 ps), and buffering its high-fanout nets costs 180 ps. Not yet restructured (`make synth DESIGN=lgh_sq`) |
+| `lgh_dtlb` misses 425 MHz alone by 46 ps after buffering | It meets the clock before buffering (+10.8 ps). The CAM compare of 48 entries and the PPN select were not restructured (`make synth DESIGN=lgh_dtlb`) |
+| Most units are too large to lay out here | `lgh_lq`, `lgh_sq`, `lgh_mshr`, `lgh_sb`, `lgh_update_pipe`, `lgh_dtlb`, `lgh_dcache` and `lgh_coh` have 59,000 to 224,000 cells after buffering, past the roughly 50,000 cells that route on one of these machines. They need a larger machine, or their large arrays laid out as separate blocks |
+| Seed sweep short of 200 seeds | SWEEP_KNOWN |
+| A clean CI run takes 41.5 minutes on two cores | The target is 30 minutes. Two full Verilator builds of the top, the mutant copies that rebuild the top-level model, and the six proofs take about 75 minutes of processor time from an empty compiler cache |
+| Netlist runs cover two units | The whole-block netlist and the `lgh_lq` and `lgh_sq` netlists need more memory under Verilator than these machines have, and Icarus ran out of memory on the whole block, so the reset check runs unit by unit |
+| The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
 | Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
-| The protocol models do not include the options | Prefetches and ownership probes send ordinary non-binding Gets, scrubs send ordinary Puts, and poison adds no state, so the models were not run again |
-| Coverage not in CI and not measured on this revision | One run took about 40 minutes on the revision before the options. The cover points c_hold_expires, c_wb_data_split_by_snoop and c_takeover were not hit by the top-level tests then |
-| Formal proofs cover the store buffer and the coherence credits only | The MSHR file, the load queue and the update pipe have no proof yet |
-| No top-level test holds a snoop for the whole 32-cycle LR limit | The worst hold-off seen is 30 cycles (`tso_atomics`, minimal build). `unit-coh` checks the bound on every held snoop |
-| Layout of this revision not run | `make pnr` was last run on an earlier store pipe |
-| CI time on a two-core machine not measured | A clean run of `.ci/run` from an empty HOME took 570 s of wall time on eight cores |
+| An injection register write in the cycle that an armed injection is decided can be lost | The arrays decide an injection one cycle before the array write, and the clear of the armed flag in the next cycle also removes an arming written in the deciding cycle. The following write is then not injected (review finding L8) |
+| A load that finds an uncorrectable word in a line whose Upgrade is outstanding asks for a scrub about every ten cycles until the install | Each scrub leaves the line to the install and logs the error again, so ECC_UCOUNT counts one error many times. Progress holds because installs rank above scrubs (review finding L9) |
+| A store-set lookup of an SSIT row that is being written may find no set | The RAM gives no read-during-write data, so only the written entry is forwarded and the other entries of the row read as empty for that lookup |
+| The trained-loop figure holds once the predictor is trained | If the first group of iterations in flight runs before any training, up to 4 squashes were seen in that group (specification section 14.6) |
+| Write-stream prefetches rarely help store bursts | Probes and the SB head's own request claim those lines first |
+| No evictable way in a set | The update pipe then evicts the pseudo-LRU way and an assertion fires, instead of dropping and reissuing the install. The MSHR file's evictable-way refusal prevents the case |
+| The full flag of the MSHR file's load response is not read | The load pipe parks every refusal alike, so the flag is dead in the block. Mutant m055 on it is waived for that reason |
+| The update pipe reads every way of the banks it claims | Taking the way out of the U1 read closed the update pipe's timing, and an update-pipe read now reads up to 64 data macros instead of 8 |
