@@ -111,10 +111,10 @@ and the misses are repeated in the known issues.
 | Formal proofs | every proof passes | 6 of 6: store-buffer order, snoop and response credits, MSHR file, LQ squash marks, update-pipe interlock and snoop wait, all by k-induction | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 55 rows: 52 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Protocol models | under 5 minutes each | message model 703,244 states, 106 s of processor time, lost-way run 52,330 states, 6 s, pipeline model 493,721 states, 207 s, no error found. On a machine at a load average of 30 to 40 the pipeline model took 720 s of wall time | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | CLOCK_FINAL | `make synth` |
-| Hold | no negative hold slack at the fast corner | HOLD_FINAL | `make synth` |
-| Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass with the lgh_update_pipe and lgh_mshr netlists in the RTL top. The whole netlist and the LQ and SQ netlists exceed the memory of the machine under Verilator | `make gate` |
-| Reset from X | every control output known after reset | Every unit instance of the block netlist passes in Icarus, 37,550 of 37,891 reset flops. The coherence controller, which synthesis flattened into the top, passes in its own netlist | `make gate-reset` |
+| Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block on the RTL of 06afbbf, each unit mapped on its own: worst setup -525.6 ps as synthesized and -615.7 ps after buffering (987,641 and 1,115,271 cells, 101 macros). Before this release: -2,583.7 ps as synthesized and -521.4 ps after buffering. Every unit but two meets the clock alone (below) | `make synth` |
+| Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block, ideal clocks | `make synth` |
+| Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass with the lgh_update_pipe and lgh_mshr netlists in the RTL top, on the RTL before the timing changes of this release. The whole netlist and the LQ and SQ netlists exceed the memory of the machine under Verilator | `make gate` |
+| Reset from X | every control output known after reset | Every unit instance of the block netlist of 09f5b60 passes in Icarus, 37,550 of 37,891 reset flops. The coherence controller, which synthesis flattened into the top, passes in its own netlist. Not run again on the netlist of this release | `make gate-reset` |
 | Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the three units laid out (`lgh_agu`, `lgh_store_pipe`, `lgh_amo`). Two more did not finish routing, and eight units are too large to route on these machines | `make pnr DESIGN=<unit>` |
 | Clean CI run | 30 minutes on two cores | Missed. 41.5 minutes of wall time pinned to two cores (75 minutes of processor time), from an empty HOME and an empty compiler cache, on the revision of this release (c75a893) | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
@@ -184,7 +184,7 @@ Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Whole-block timing misses 425 MHz | KNOWN_CLOCK |
+| Whole-block timing misses 425 MHz by 616 ps after buffering | The worst paths now cross units in one cycle. The worst starts at the update pipe's registered U2 way, runs through the data-array way select and the data check of a scrub, whose drop of a clean line names its victim to the writeback buffer in U2, and on through the MSHR file's allocation and load pipe 1 into the LQ's replay entries (-615.7 ps). The same U2 result reaches the MSHR file (-285.9 ps), the ECC counters (-408.0 ps) and the prefetcher (-106.7 ps). The predictor's training from the flush port (-132.0 ps) and the SQ's head index into its dispatch ready (-177.6 ps) also fail. The fanout paths of the array writes (-2,584 ps before) and the update pipe's U1 read way are closed. Naming the scrub's victim one cycle later, or registering the U2 results that other units take, was not tried. Timed before placement with ideal clocks and no wire delay, so placement will add to these paths (`make synth`) |
 | `lgh_sq` misses 425 MHz alone by 73 ps after buffering | The path runs from the head index to the store-buffer hand-off port. It meets the clock before buffering (+106.6 ps), and buffering its high-fanout nets costs 180 ps. Not yet restructured (`make synth DESIGN=lgh_sq`) |
 | `lgh_dtlb` misses 425 MHz alone by 46 ps after buffering | It meets the clock before buffering (+10.8 ps). The CAM compare of 48 entries and the PPN select were not restructured (`make synth DESIGN=lgh_dtlb`) |
 | Most units are too large to lay out here | `lgh_lq`, `lgh_sq`, `lgh_mshr`, `lgh_sb`, `lgh_update_pipe`, `lgh_dtlb`, `lgh_dcache` and `lgh_coh` have 59,000 to 224,000 cells after buffering, past the roughly 50,000 cells that route on one of these machines. They need a larger machine, or their large arrays laid out as separate blocks |
