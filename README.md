@@ -190,7 +190,7 @@ Every failing test, missed target and open weakness is listed below.
 | Most units are too large to lay out here | `lgh_lq`, `lgh_sq`, `lgh_mshr`, `lgh_sb`, `lgh_update_pipe`, `lgh_dtlb`, `lgh_dcache` and `lgh_coh` have 59,000 to 224,000 cells after buffering, past the roughly 50,000 cells that route on one of these machines. They need a larger machine, or their large arrays laid out as separate blocks |
 | Seed sweep short of 200 seeds | SWEEP_KNOWN |
 | A clean CI run takes 41.5 minutes on two cores | The target is 30 minutes. Two full Verilator builds of the top, the mutant copies that rebuild the top-level model, and the six proofs take about 75 minutes of processor time from an empty compiler cache |
-| Netlist runs cover two units | The whole-block netlist and the `lgh_lq` and `lgh_sq` netlists need more memory under Verilator than these machines have, and Icarus ran out of memory on the whole block, so the reset check runs unit by unit |
+| Netlist runs cover two units, on netlists of earlier revisions | The whole-block netlist and the `lgh_lq` and `lgh_sq` netlists need more memory under Verilator than these machines have, and Icarus ran out of memory on the whole block, so the reset check runs unit by unit. Neither check was run again on the netlists of this release |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
 | Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
 | An injection register write in the cycle that an armed injection is decided can be lost | The arrays decide an injection one cycle before the array write, and the clear of the armed flag in the next cycle also removes an arming written in the deciding cycle. The following write is then not injected (review finding L8) |
