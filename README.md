@@ -98,11 +98,11 @@ and the misses are repeated in the known issues.
 | L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding, on both builds | `make test-top` (measure_load_to_use) |
 | Split load hitting in both lines | 9 cycles (specification section 13.6) | 9 cycles | `make test-top` (measure_load_to_use) |
 | Sustained loads per cycle | 1.6 | 1.80 (1.78 in the minimal build) | `make test-top` (measure_throughput) |
-| Snoop arrival to first answer beat | 48 cycles at most | 39 cycles worst in the top-level tests on each build (lr_hold_limit), 40 in the seed sweep | `make test-top`, `make regress` |
+| Snoop arrival to first answer beat | 48 cycles at most | 39 cycles worst in the top-level tests on each build (lr_hold_limit), 40 in the seed sweep on each build | `make test-top`, `make regress` |
 | LR hold-off of a snoop from its arrival | 32 cycles at most | 32 cycles in lr_hold_limit, where the hold ends at the limit and the SC fails, on both builds | `make test-top` (lr_hold_limit) |
 | Inv during an AMO's Upgrade from S | answered within 48 cycles | 7 cycles | `make test-top` (amo_upgrade_inv) |
 | Top-level tests | all pass | 78 of 78 in the default build, 71 of 71 in the minimal build, none marked as a known failure | `make test-top` |
-| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | No failure. SEEDS_FINAL | `make regress` |
+| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | No failure in 1,138 runs on the RTL of this release (c75a893): seeds 1 to 65 of every test in the default build and 1 to 60 in the minimal build. An earlier sweep of the RTL before this release's changes passed seeds 1 to 60 on both builds | `make regress` |
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,820 cycles off, 390 and 7,718 on | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 238 cycles mean, 259 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
@@ -188,7 +188,7 @@ Every failing test, missed target and open weakness is listed below.
 | `lgh_sq` misses 425 MHz alone by 73 ps after buffering | The path runs from the head index to the store-buffer hand-off port. It meets the clock before buffering (+106.6 ps), and buffering its high-fanout nets costs 180 ps. Not yet restructured (`make synth DESIGN=lgh_sq`) |
 | `lgh_dtlb` misses 425 MHz alone by 46 ps after buffering | It meets the clock before buffering (+10.8 ps). The CAM compare of 48 entries and the PPN select were not restructured (`make synth DESIGN=lgh_dtlb`) |
 | Most units are too large to lay out here | `lgh_lq`, `lgh_sq`, `lgh_mshr`, `lgh_sb`, `lgh_update_pipe`, `lgh_dtlb`, `lgh_dcache` and `lgh_coh` have 59,000 to 224,000 cells after buffering, past the roughly 50,000 cells that route on one of these machines. They need a larger machine, or their large arrays laid out as separate blocks |
-| Seed sweep short of 200 seeds | SWEEP_KNOWN |
+| Seed sweep short of 200 seeds | The sweep of this release ran 60 to 66 seeds of each random test and build in the time available, all passing (`make regress`, which resumes where it stopped) |
 | A clean CI run takes 41.5 minutes on two cores | The target is 30 minutes. Two full Verilator builds of the top, the mutant copies that rebuild the top-level model, and the six proofs take about 75 minutes of processor time from an empty compiler cache |
 | Netlist runs cover two units, on netlists of earlier revisions | The whole-block netlist and the `lgh_lq` and `lgh_sq` netlists need more memory under Verilator than these machines have, and Icarus ran out of memory on the whole block, so the reset check runs unit by unit. Neither check was run again on the netlists of this release |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
