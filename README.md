@@ -186,7 +186,7 @@ Every failing test, missed target and open weakness is listed below.
 |---|---|
 | Whole-block timing misses 425 MHz by 616 ps after buffering | The worst paths now cross units in one cycle. The worst starts at the update pipe's registered U2 way, runs through the data-array way select and the data check of a scrub, whose drop of a clean line names its victim to the writeback buffer in U2, and on through the MSHR file's allocation and load pipe 1 into the LQ's replay entries (-615.7 ps). The same U2 result reaches the MSHR file (-285.9 ps), the ECC counters (-408.0 ps) and the prefetcher (-106.7 ps). The predictor's training from the flush port (-132.0 ps) and the SQ's head index into its dispatch ready (-177.6 ps) also fail. The fanout paths of the array writes (-2,584 ps before) and the update pipe's U1 read way are closed. Naming the scrub's victim one cycle later, or registering the U2 results that other units take, was not tried. Timed before placement with ideal clocks and no wire delay, so placement will add to these paths (`make synth`) |
 | `lgh_sq` misses 425 MHz alone by 73 ps after buffering | The path runs from the head index to the store-buffer hand-off port. It meets the clock before buffering (+106.6 ps), and buffering its high-fanout nets costs 180 ps. Not yet restructured (`make synth DESIGN=lgh_sq`) |
-| `lgh_dtlb` misses 425 MHz alone by 46 ps after buffering | It meets the clock before buffering (+10.8 ps). The CAM compare of 48 entries and the PPN select were not restructured (`make synth DESIGN=lgh_dtlb`) |
+| `lgh_dtlb` misses 425 MHz alone by 46 ps after buffering | It meets the clock before buffering (+10.8 ps) and loses it when its high-fanout nets are buffered. Not restructured in this release (`make synth DESIGN=lgh_dtlb`) |
 | Most units are too large to lay out here | `lgh_lq`, `lgh_sq`, `lgh_mshr`, `lgh_sb`, `lgh_update_pipe`, `lgh_dtlb`, `lgh_dcache` and `lgh_coh` have 59,000 to 224,000 cells after buffering, past the roughly 50,000 cells that route on one of these machines. They need a larger machine, or their large arrays laid out as separate blocks |
 | Seed sweep short of 200 seeds | The sweep of this release ran 60 to 66 seeds of each random test and build in the time available, all passing (`make regress`, which resumes where it stopped) |
 | A clean CI run takes 41.5 minutes on two cores | The target is 30 minutes. Two full Verilator builds of the top, the mutant copies that rebuild the top-level model, and the six proofs take about 75 minutes of processor time from an empty compiler cache |
