@@ -205,6 +205,15 @@ begin
   undefine home[l].memory;
 end;
 
+-- Get, Upgrade or non-binding request of a line
+procedure send_get(h : Hart; l : Line; m : MshrState; k : ReqKind);
+begin
+  assert request[h][l].kind = REQ_NONE "two requests for one line";
+  cache[h].get_credits := cache[h].get_credits - 1;
+  cache[h].line[l].mshr := m;
+  request[h][l].kind := k;
+end;
+
 -- Line goes to the writeback buffer with its Put
 procedure send_put(h : Hart; l : Line);
 begin
@@ -359,10 +368,7 @@ ruleset h : Hart; l : Line do
     & mshrs_used(h) < MSHR_COUNT & cache[h].get_credits > 0
   ==>
   begin
-    assert request[h][l].kind = REQ_NONE "two requests for one line";
-    cache[h].get_credits := cache[h].get_credits - 1;
-    cache[h].line[l].mshr := IS_D;
-    request[h][l].kind := GETS;
+    send_get(h, l, IS_D, GETS);
   end;
 
   rule "GetM"
@@ -370,10 +376,7 @@ ruleset h : Hart; l : Line do
     & mshrs_used(h) < MSHR_COUNT & cache[h].get_credits > 0
   ==>
   begin
-    assert request[h][l].kind = REQ_NONE "two requests for one line";
-    cache[h].get_credits := cache[h].get_credits - 1;
-    cache[h].line[l].mshr := IM_D;
-    request[h][l].kind := GETM;
+    send_get(h, l, IM_D, GETM);
   end;
 
   rule "Upgrade"
@@ -381,10 +384,7 @@ ruleset h : Hart; l : Line do
     & mshrs_used(h) < MSHR_COUNT & cache[h].get_credits > 0 & may_bar(h)
   ==>
   begin
-    assert request[h][l].kind = REQ_NONE "two requests for one line";
-    cache[h].get_credits := cache[h].get_credits - 1;
-    cache[h].line[l].mshr := SM_A;
-    request[h][l].kind := UPGRADE;
+    send_get(h, l, SM_A, UPGRADE);
   end;
 
   rule "evict"
@@ -402,10 +402,7 @@ ruleset h : Hart; l : Line do
     & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
   ==>
   begin
-    assert request[h][l].kind = REQ_NONE "two requests for one line";
-    cache[h].get_credits := cache[h].get_credits - 1;
-    cache[h].line[l].mshr := IS_D;
-    request[h][l].kind := GETS;
+    send_get(h, l, IS_D, GETS);
   end;
 
   rule "probe GetM"
@@ -413,10 +410,7 @@ ruleset h : Hart; l : Line do
     & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
   ==>
   begin
-    assert request[h][l].kind = REQ_NONE "two requests for one line";
-    cache[h].get_credits := cache[h].get_credits - 1;
-    cache[h].line[l].mshr := IM_D;
-    request[h][l].kind := GETM;
+    send_get(h, l, IM_D, GETM);
   end;
 
   rule "probe Upgrade"
@@ -424,10 +418,7 @@ ruleset h : Hart; l : Line do
     & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0 & may_bar(h)
   ==>
   begin
-    assert request[h][l].kind = REQ_NONE "two requests for one line";
-    cache[h].get_credits := cache[h].get_credits - 1;
-    cache[h].line[l].mshr := SM_A;
-    request[h][l].kind := UPGRADE;
+    send_get(h, l, SM_A, UPGRADE);
   end;
 
   -- A scrub that drops a clean line with an uncorrectable word sends the
