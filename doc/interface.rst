@@ -64,9 +64,11 @@ Name                Dir  Type   Meaning
 ==================  ===  =====  ===============================================
 clk_i               in   1      Clock
 rst_ni              in   1      Asynchronous reset, active low
-core_lsu_ctx_i      in   ctx_t  Effective privilege of data accesses (U, S or
-                                M), SUM, MXR, satp mode (``sv48`` set for Sv48,
-                                clear for bare) and ASID
+core_lsu_ctx_i      in   ctx_t  Memory model (``rvwmo`` set for RVWMO, clear
+                                for TSO, section 16), effective privilege of
+                                data accesses (U, S or M), SUM, MXR, satp mode
+                                (``sv48`` set for Sv48, clear for bare) and
+                                ASID
 ==================  ===  =====  ===============================================
 
 The core changes ``core_lsu_ctx_i`` only in a cycle in which the block holds no
@@ -81,9 +83,10 @@ The dispatch ports are listed below.
 Name                   Dir  Type                Meaning
 =====================  ===  ==================  ===============================
 core_lsu_disp_valid_i  in   4 x 1               Slot valid
-core_lsu_disp_i        in   4 x disp_t          Operation, AMO opcode, SFENCE
-                                                flags, ROB ID, instruction
-                                                address bits
+core_lsu_disp_i        in   4 x disp_t          Operation, AMO opcode, FENCE
+                                                sets and mode, aq and rl,
+                                                SFENCE flags, ROB ID,
+                                                instruction address bits
 lsu_core_disp_ready_o  out  1                   At least four LQ and four SQ
                                                 entries are free
 lsu_core_disp_lq_o     out  4 x lq_pos_t        *comb*; LQ position of a load
@@ -347,7 +350,8 @@ and writes it in one operation. LR acquires its line in M, returns its value
 and opens a reservation. SC succeeds when the reservation is still valid, and
 a successful SC is performed as a store. Any SC clears the reservation. The
 AMO opcodes are those of the RV A extension, on 32 and 64 bits. The aq and rl
-bits have no further effect under TSO.
+bits have no further effect in TSO mode. Section 16 gives the effect of the
+FENCE sets and of aq in RVWMO mode.
 
 4. Translation
 ==============
@@ -377,6 +381,7 @@ same cycle, is not installed, and its waiters translate again.
 
 The memory order is the order in which loads read their value and stores are
 performed. The rules below make it TSO. They are cited as rule 1 to rule 8.
+In RVWMO mode section 16.3 replaces rules 1 and 2.
 
 1. A load that has executed but has not committed is squashed when its line
    is invalidated (Inv, FwdGetM, a recall by the home) or evicted. An Inv or
@@ -664,7 +669,8 @@ Offset  Name          Access  Contents
 ======  ============  ======  =================================================
 0x00    FEATURE       RO      Bits 3:0 built options (bit 0 store-set
                               predictor, bit 1 prefetcher, bit 2 ECC, bit 3
-                              misaligned split); bits 63:32 ``0x4c474831``
+                              misaligned split); bit 4 RVWMO mode, set in
+                              every build; bits 63:32 ``0x4c474831``
 0x08    CONTROL       RW      Bit 0 prefetcher enable, bit 1 predictor enable,
                               bit 2 scrub enable, bit 3 error interrupt enable
 0x10    ECC_STATUS    RW1C    Bit 0 corrected error, bit 1 uncorrectable
@@ -689,9 +695,12 @@ Offset  Name          Access  Contents
 0x70    PF_DROPPED    RW1C    Prefetch requests dropped, bits 31:0
 0x78    PF_USEFUL     RW1C    Prefetched lines later hit by a demand access,
                               bits 31:0
+0x80    MODEL         RO      Bit 0 memory model of the context, 1 for
+                              RVWMO, as ``core_lsu_ctx_i.rvwmo`` was in the
+                              previous cycle
 ======  ============  ======  =================================================
 
-A FEATURE bit is set only for an option that is both selected by its build
+A FEATURE bit of bits 3:0 is set only for an option that is both selected by its build
 parameter and built. A CONTROL bit of an option that is not built reads 0 and
 ignores writes, and the other CONTROL bits reset to 1. The registers of an
 option that is not built (ECC_STATUS to ECC_FLIP for ECC, SSP_INTERVAL to
@@ -1583,3 +1592,148 @@ Another hart takes the line (FwdGetM, Inv)   The SB entry's drain fails when
 after a probe's install                      it reaches the head, and the head
                                              asks for ownership again
 ===========================================  ==================================
+
+16. RVWMO Mode
+==============
+
+Each hart runs either under TSO or under RVWMO, as ``core_lsu_ctx_i.rvwmo``
+selects (set for RVWMO). The mode changes a single rule: in RVWMO mode a load
+that has read a line keeps its value past an invalidation or eviction of that
+line wherever RVWMO allows it, instead of being squashed by rule 1. Stores
+still leave the store buffer in program order, forwarding is the same, and
+FENCE, AMO, LR and SC still perform at commit after every older store has been
+performed. These are stronger than RVWMO requires and therefore allowed. The
+mode is present in every build.
+
+16.1 Mode changes
+-----------------
+
+The mode is part of the translation context, so the core changes it only in a
+cycle in which the block holds no uncommitted memory operation and no
+operation is being dispatched (section 2.1). The core presents TSO after
+reset. Every operation dispatched after a change runs under the new mode. A
+change at any other time is a protocol error of the core, and the block's
+checkers flag it.
+
+16.2 Load states
+----------------
+
+Two facts of every load in the LQ decide the rule. A load is armed while
+rule 1 watches it. It becomes armed when it reads the cache (its writeback
+with a value) or, for a load merged on an MSHR, when the install is performed
+(rule 3). Each half of a split load is armed on its own. A load that gives up
+its installed line (rule 3) is no longer armed.
+
+A load has its value once it has returned its result with every byte in hand,
+both halves for a split load, and can no longer replay. A load that has
+returned a fault also counts as having its value, because it never reads
+memory. Having a value is lost only by a squash or a flush. A load whose
+physical address is known is one whose translation has been written back to
+the LQ, for both halves of a split load.
+
+16.3 Squash rule
+----------------
+
+In TSO mode rules 1 and 2 of section 5 apply as they are. In RVWMO mode rule 1
+is replaced by the rule below, and rule 2 becomes a special case of it.
+
+An armed, uncommitted load with a half on a line that is invalidated or
+evicted (the cases of rule 1) is squashed only when, in the cycle of the
+invalidation, at least one of the following operations is older than it:
+
+1. A load without its value whose physical address is not known or has a half
+   on the invalidated line. An older load without its value to another known
+   line does not count.
+2. A FENCE whose successor set contains r, or a FENCE.TSO (``fm`` 1000), that
+   has not completed. FENCE.TSO is treated as FENCE rw,rw.
+3. An AMO, LR or SC with ``aq`` set that has not completed.
+
+Otherwise the load keeps its value, because it can take its place in the
+global memory order at any point between its read and the invalidation, after
+every operation that must precede it. A way lost to an uncorrectable tag error
+(section 10.7) names a set, and the rule then reads "in the named set" in
+place of "on the invalidated line" for both the armed load and the older load
+in case 1.
+
+The state of the older operations may be sampled in the cycle before the
+invalidation. Every condition above can only go from true to false while the
+operations stay in the queues, so an older sample can only add squashes. A
+load that meets the invalidation while it is still in a load pipe, between
+its cache read and its writeback to the LQ (``inv_hit``), is decided by rules 1
+and 2 as in TSO mode. A squash in RVWMO mode therefore always names a load
+that TSO mode would also have squashed.
+
+Address and data dependencies need no check, because a dependent operation
+cannot issue before its source has its value. A load that forwarded past a
+store whose address was unknown is still caught by rule 5. Rules 3 to 8 are
+unchanged. The squash request, its timing and rule 4 (a commit in the cycle of
+the squash wins, and a snoop answer leaves only after the decision for its
+line) are as in TSO mode.
+
+16.4 Dispatch fields
+--------------------
+
+Dispatch carries the fields of the instruction that RVWMO mode reads, in
+``disp_t`` as listed below. Each is ignored for the operations it does not
+name, and in TSO mode.
+
+===============  ==================  ==========================================
+Field            Operations          Meaning
+===============  ==================  ==========================================
+``fence.fm``     FENCE               Fence mode; 1000 is FENCE.TSO
+``fence.pred``   FENCE               Predecessor set (i, o, r, w)
+``fence.succ``   FENCE               Successor set (i, o, r, w)
+``aq``           AMO, LR, SC         Acquire
+``rl``           AMO, LR, SC         Release
+===============  ==================  ==========================================
+
+Only ``fence.succ.r``, ``fence.fm`` and ``aq`` change the block's behavior.
+The other fields are accepted for the core's convenience. A FENCE always
+completes after every older store has been performed (rule 7), which covers
+every predecessor set, and an AMO, LR or SC always performs after every older
+load has committed and every older store has been performed, which covers
+``rl``. The i and o bits have no further effect, because the block
+accesses main memory only.
+
+16.5 Memory model
+-----------------
+
+A hart in RVWMO mode shows only executions that the RVWMO memory model of the
+RISC-V unprivileged specification allows for its operations, and a hart in
+TSO mode only those that TSO allows. In a system of harts in both modes, the
+union of every hart's preserved program order (RVWMO rules for a hart in
+RVWMO mode, TSO rules for a hart in TSO mode), reads-from, coherence order and
+from-reads is acyclic, and every location is read in coherence order.
+
+The relaxation is visible in message passing. When one hart writes x and then
+y, and a hart in RVWMO mode loads y and then x, the load of x can return the
+old value while the load of y returns the new one, provided that the load of
+x read its line before the load of y had its value. A FENCE r,r between the
+two loads (with the writer's stores ordered by its store buffer, or by FENCE
+w,w under RVWMO) forbids that outcome, and so does an acquire load (LR.aq or
+AMO.aq) in place of the load of y.
+
+16.6 Requests that meet
+-----------------------
+
+The outcomes where RVWMO mode meets other events are given below.
+
+==========================================  ==================================
+Case                                        Outcome
+==========================================  ==================================
+Invalidation of a kept load's line and a    The commit applies, as for rule 4
+commit of that load in the same cycle
+Second invalidation of a kept load's line   Decided again by section 16.3
+Invalidation of an armed load's line and    The load is squashed, because the
+an older load to that line that has not     older load can still read the new
+returned its value                          value
+Invalidation and an older load that gave    The older load is without its
+up its installed line (rule 3)              value, and the younger loads of
+                                            the line are squashed
+Invalidation of the second line of a split  Younger armed loads of that line
+load between its two passes                 are squashed, because the split
+                                            load is without its value
+Store address overlapping a younger kept    Squash by rule 5, as in TSO mode
+load
+Mode change with operations in flight       Not allowed (section 16.1)
+==========================================  ==================================

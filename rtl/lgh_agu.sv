@@ -82,7 +82,7 @@ module lgh_agu
   // SUM, MXR and the ASID belong to the DTLB
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ctx_i.sum ^ ctx_i.mxr ^ (^ctx_i.asid);
+  assign unused_inputs = ctx_i.rvwmo ^ ctx_i.sum ^ ctx_i.mxr ^ (^ctx_i.asid);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------

@@ -21,6 +21,8 @@ package lgh_pkg;
   localparam int unsigned IMM_W        = 12;
   localparam int unsigned ROB_ID_W     = 8;
   localparam int unsigned DISP_PC_W    = 16;
+  localparam int unsigned FENCE_FM_W   = 4;
+  localparam logic [FENCE_FM_W-1:0] FENCE_FM_TSO = 4'b1000;
 
   localparam int unsigned LINE_BYTES   = 64;
   localparam int unsigned LINE_OFF_W   = 6;
@@ -251,10 +253,27 @@ package lgh_pkg;
   // Core side
   // --------------------------------------------------------------------------
 
+  // FENCE predecessor and successor sets, in instruction bit order
   typedef struct packed {
-    mem_op_e op;
-    amo_op_e amo;
-    logic    sfence_va;
+    logic i;
+    logic o;
+    logic r;
+    logic w;
+  } fence_set_t;
+
+  typedef struct packed {
+    logic [FENCE_FM_W-1:0] fm;
+    fence_set_t            pred;
+    fence_set_t            succ;
+  } fence_t;
+
+  typedef struct packed {
+    fence_t   fence;
+    logic     aq;
+    logic     rl;
+    mem_op_e  op;
+    amo_op_e  amo;
+    logic     sfence_va;
     logic     sfence_asid;
     rob_id_t  rob_id;
     disp_pc_t pc;
@@ -324,6 +343,7 @@ package lgh_pkg;
   } squash_t;
 
   typedef struct packed {
+    logic  rvwmo;
     priv_e priv;
     logic  sum;
     logic  mxr;
@@ -390,6 +410,7 @@ package lgh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_PF_ISSUED    = 8'h68;
   localparam logic [REG_ADDR_W-1:0] REG_PF_DROPPED   = 8'h70;
   localparam logic [REG_ADDR_W-1:0] REG_PF_USEFUL    = 8'h78;
+  localparam logic [REG_ADDR_W-1:0] REG_MODEL        = 8'h80;
 
   localparam logic [31:0] FEATURE_ID = 32'h4c47_4831;
 
@@ -1179,6 +1200,18 @@ package lgh_pkg;
 
   function automatic logic sq_older(sq_pos_t a, sq_pos_t b);
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
+  endfunction
+
+  // SQ operation that younger loads may not pass in RVWMO mode while it is
+  // incomplete: a FENCE whose successor set holds reads (FENCE.TSO counts as
+  // FENCE rw,rw), or an AMO, LR or SC with aq
+  function automatic logic orders_reads(mem_op_e op, logic succ_r, logic [FENCE_FM_W-1:0] fm,
+                                         logic aq);
+    case (op)
+      MOP_FENCE:               return succ_r | (fm == FENCE_FM_TSO);
+      MOP_AMO, MOP_LR, MOP_SC: return aq;
+      default:                 return 1'b0;
+    endcase
   endfunction
 
   function automatic byte_mask_t size_mask(size_e size, logic [WORD_OFF_W-1:0] offset);

@@ -197,7 +197,16 @@ struct Exc {
   uint64_t tval  = 0;
 };
 
+// FENCE sets hold the bits i, o, r, w from bit 3 down to bit 0
+enum FenceBit : uint8_t { kFenceW = 1 << 0, kFenceR = 1 << 1, kFenceO = 1 << 2, kFenceI = 1 << 3 };
+constexpr uint8_t kFenceFmTso = 0x8;
+
 struct DispSlot {
+  uint8_t fence_fm    = 0;
+  uint8_t fence_pred  = 0;
+  uint8_t fence_succ  = 0;
+  bool    aq          = false;
+  bool    rl          = false;
   uint8_t op          = 0;
   uint8_t amo         = 0;
   bool    sfence_va   = false;
@@ -253,6 +262,7 @@ struct Squash {
 };
 
 struct Ctx {
+  bool     rvwmo = false;
   uint8_t  priv = kPrivM;
   bool     sum  = false;
   bool     mxr  = false;
@@ -324,7 +334,7 @@ struct HomeRspo {
 
 constexpr unsigned kPosW      = 7;
 constexpr unsigned kExcW      = 1 + 4 + 64;
-constexpr unsigned kDispW     = 3 + 4 + 1 + 1 + 8 + 16;
+constexpr unsigned kDispW     = 4 + 4 + 4 + 1 + 1 + 3 + 4 + 1 + 1 + 8 + 16;
 constexpr unsigned kLdIssueW  = kPosW + 64 + 12 + 2 + 1;
 constexpr unsigned kStIssueW  = kPosW + 64 + 12 + 2;
 constexpr unsigned kStDataW   = kPosW + 64;
@@ -334,7 +344,7 @@ constexpr unsigned kLdResultW = 8 + kPosW + 64 + kExcW;
 constexpr unsigned kStDoneW   = 8 + kPosW + kExcW;
 constexpr unsigned kOrdDoneW  = 8 + kPosW + 64 + kExcW + 1;
 constexpr unsigned kSquashW   = 8 + kPosW;
-constexpr unsigned kCtxW      = 2 + 1 + 1 + 1 + 16;
+constexpr unsigned kCtxW      = 1 + 2 + 1 + 1 + 1 + 16;
 constexpr unsigned kPtwReqW   = 3 + 36 + 16;
 constexpr unsigned kPtwRspW   = 3 + 2 + 2 + 44 + 7;
 constexpr unsigned kRegReqW   = 1 + 8 + 64;
@@ -366,6 +376,11 @@ inline Pos TakePos(Unpacker* unpacker) { return Pos::FromRaw(unpacker->Take(kPos
 
 inline void Pack(Bits* bits, unsigned index, const DispSlot& slot) {
   Packer packer(bits, (index + 1) * kDispW);
+  packer.Put(4, slot.fence_fm);
+  packer.Put(4, slot.fence_pred);
+  packer.Put(4, slot.fence_succ);
+  packer.Put(1, slot.aq);
+  packer.Put(1, slot.rl);
   packer.Put(3, slot.op);
   packer.Put(4, slot.amo);
   packer.Put(1, slot.sfence_va);
@@ -411,6 +426,7 @@ inline void Pack(Bits* bits, const Pos& lq, const Pos& sq) {
 
 inline void Pack(Bits* bits, const Ctx& ctx) {
   Packer packer(bits, kCtxW);
+  packer.Put(1, ctx.rvwmo);
   packer.Put(2, ctx.priv);
   packer.Put(1, ctx.sum);
   packer.Put(1, ctx.mxr);

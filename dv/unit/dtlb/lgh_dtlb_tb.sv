@@ -88,6 +88,7 @@ module lgh_dtlb_tb
   tlb_result_t   [     2:0] result;
 
   assign ctx = '{
+          rvwmo: 1'b0,
           priv: priv_e'(ctx_priv_i),
           sum: ctx_sum_i,
           mxr: ctx_mxr_i,

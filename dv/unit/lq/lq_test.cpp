@@ -40,7 +40,7 @@ constexpr int kWbW        = 1 + kPosW + 2 + 4 + 6 + 64 + 2 + 1 + 1 + 56 + kXlatW
                             1 + 64;
 constexpr int kReplayW    = 1 + kPosW + kPosW + 64 + 2 + 1 + kXlatW + 1 + 4 + 1 + 64;
 constexpr int kInfoW      = 8 + kPosW;
-constexpr int kDispW      = 3 + 4 + 1 + 1 + 8 + 16;
+constexpr int kDispW      = 4 + 4 + 4 + 1 + 1 + 3 + 4 + 1 + 1 + 8 + 16;
 constexpr int kViolW      = 1 + kPosW + kPosW + 53 + 8 + 53 + 8;
 constexpr int kAddrW      = 1 + kPosW + 64 + 56 + 2 + 8 + 69 + 1 + 1 + 3 + 1 + 1 + 1 + 53 + 8;
 constexpr int kStdW       = kPosW + 64;
@@ -507,6 +507,7 @@ void Bench::Step() {
     for (int slot = 0; slot < kSlots; slot++) {
       valid |= disp_valid[slot] << slot;
       Packer packer(&disp, (slot + 1) * kDispW);
+      packer.Put(14, 0);
       packer.Put(3, disp_op[slot]);
       packer.Put(4, 0);
       packer.Put(1, 0);
