@@ -28,6 +28,17 @@ struct MemoryOp {
   bool     sc_success  = false;
   uint64_t sequence    = 0;      // ROB order, strictly increasing on a hart
   uint64_t second_address = 0;   // physical second half of a split access, 0 for the next word
+
+  // FENCE sets (a plain FENCE is rw,rw) and FENCE.TSO
+  bool pred_read  = true;
+  bool pred_write = true;
+  bool succ_read  = true;
+  bool succ_write = true;
+  bool fence_tso  = false;
+
+  // aq and rl of an AMO, LR or SC
+  bool acquire = false;
+  bool release = false;
 };
 
 // A split load or store is checked as two accesses in program order, the
@@ -40,6 +51,7 @@ using CoherenceOrder = std::map<uint64_t, std::vector<uint64_t>>;
 struct Execution {
   std::vector<std::vector<MemoryOp>> harts;  // committed operations in program order
   CoherenceOrder                     coherence;
+  std::vector<bool>                  rvwmo;      // per hart, RVWMO mode; absent means TSO
 };
 
 struct EventRef {

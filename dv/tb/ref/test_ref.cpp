@@ -96,7 +96,7 @@ MemoryOp Sc(uint64_t address, uint64_t value, bool success) {
 Execution MakeExecution(std::vector<std::vector<MemoryOp>> harts, CoherenceOrder coherence) {
   for (auto& ops : harts)
     for (size_t index = 0; index < ops.size(); index++) ops[index].sequence = 10 * index + 3;
-  return {std::move(harts), std::move(coherence)};
+  return {std::move(harts), std::move(coherence), {}};
 }
 
 // ----------------------------------------------------------------------------
