@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // lgh_litmus.h
-// Litmus tests and their TSO-allowed outcomes
+// Litmus tests and their TSO and RVWMO outcomes
 // ----------------------------------------------------------------------------
 
 #pragma once
@@ -40,7 +40,9 @@ struct LitmusTest {
   std::vector<std::vector<Instr>> harts;         // Instr.address is a location index
   Condition                       condition;     // the outcome of interest
   Expectation                     classic;       // its textbook TSO verdict
-  bool                            must_observe;  // random runs must hit the condition
+  bool                            must_observe;  // random runs must hit the condition (TSO mode)
+  Expectation                     rvwmo;         // its textbook verdict with every hart in RVWMO mode
+  std::vector<Outcome>            rvwmo_only;    // whole outcomes RVWMO adds to those of TSO mode
 };
 
 const std::vector<LitmusTest>& LitmusTests();
@@ -57,6 +59,10 @@ const std::set<Outcome>& AllowedOutcomes(const LitmusTest& test);
 
 // With compare_memory false, only the registers of the observation count
 bool TsoAllows(const LitmusTest& test, const Outcome& observed, bool compare_memory = true);
+
+// Every hart in RVWMO mode: the TSO outcomes plus the test's rvwmo_only table
+const std::set<Outcome>& RvwmoAllowedOutcomes(const LitmusTest& test);
+bool RvwmoAllows(const LitmusTest& test, const Outcome& observed, bool compare_memory = true);
 
 std::string ToString(const LitmusTest& test);
 std::string ToString(const LitmusTest& test, const Condition& condition);

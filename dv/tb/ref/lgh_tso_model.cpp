@@ -39,6 +39,20 @@ const char* AmoName(AmoOp op) {
 // Instructions
 // ----------------------------------------------------------------------------
 
+std::string FenceName(bool fence_tso, bool pred_read, bool pred_write, bool succ_read,
+                      bool succ_write) {
+  if (fence_tso) return "fence.tso";
+  if (pred_read && pred_write && succ_read && succ_write) return "fence";
+  auto set = [](bool read, bool write) {
+    return std::string(read ? "r" : "") + (write ? "w" : "") + (read || write ? "" : "0");
+  };
+  return "fence " + set(pred_read, pred_write) + "," + set(succ_read, succ_write);
+}
+
+std::string OrderingSuffix(bool acquire, bool release) {
+  return std::string(acquire ? (release ? ".aqrl" : ".aq") : (release ? ".rl" : ""));
+}
+
 Instr MakeLoad(uint64_t address, int dest, unsigned size, bool sign_extend) {
   Instr instr;
   instr.kind        = OpKind::Load;
@@ -59,6 +73,27 @@ Instr MakeStore(uint64_t address, uint64_t value, unsigned size) {
 }
 
 Instr MakeFence() { return Instr{}; }
+
+Instr MakeFence(bool pred_read, bool pred_write, bool succ_read, bool succ_write) {
+  Instr instr;
+  instr.pred_read  = pred_read;
+  instr.pred_write = pred_write;
+  instr.succ_read  = succ_read;
+  instr.succ_write = succ_write;
+  return instr;
+}
+
+Instr MakeFenceTso() {
+  Instr instr;
+  instr.fence_tso = true;
+  return instr;
+}
+
+Instr WithOrdering(Instr instr, bool acquire, bool release) {
+  instr.acquire = acquire;
+  instr.release = release;
+  return instr;
+}
 
 Instr MakeAmo(AmoOp op, uint64_t address, uint64_t operand, int dest, unsigned size) {
   Instr instr;
@@ -98,6 +133,7 @@ std::string ToString(const Instr& instr) {
   std::ostringstream text;
   const std::string reg = instr.dest >= 0 ? "r" + std::to_string(instr.dest) : "-";
   text << std::hex;
+  const std::string ordering = OrderingSuffix(instr.acquire, instr.release);
   switch (instr.kind) {
     case OpKind::Load:
       text << "ld" << instr.size << " " << reg << " <- [0x" << instr.address << "]";
@@ -106,18 +142,19 @@ std::string ToString(const Instr& instr) {
       text << "st" << instr.size << " [0x" << instr.address << "] <- 0x" << instr.value;
       break;
     case OpKind::Fence:
-      text << "fence";
+      text << FenceName(instr.fence_tso, instr.pred_read, instr.pred_write, instr.succ_read,
+                        instr.succ_write);
       break;
     case OpKind::Amo:
-      text << "amo" << AmoName(instr.amo) << instr.size << " " << reg << " <- [0x"
+      text << "amo" << AmoName(instr.amo) << instr.size << ordering << " " << reg << " <- [0x"
            << instr.address << "], 0x" << instr.value;
       break;
     case OpKind::Lr:
-      text << "lr" << instr.size << " " << reg << " <- [0x" << instr.address << "]";
+      text << "lr" << instr.size << ordering << " " << reg << " <- [0x" << instr.address << "]";
       break;
     case OpKind::Sc:
-      text << "sc" << instr.size << " " << reg << ", [0x" << instr.address << "] <- 0x"
-           << instr.value;
+      text << "sc" << instr.size << ordering << " " << reg << ", [0x" << instr.address
+           << "] <- 0x" << instr.value;
       break;
   }
   return text.str();

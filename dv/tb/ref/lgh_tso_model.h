@@ -33,17 +33,35 @@ struct Instr {
   int      dest        = -1;     // register written, or -1
   bool     sign_extend = false;  // plain loads only
   uint64_t second_address = 0;   // second half of a split access, 0 for the next word
+
+  // FENCE sets and FENCE.TSO, aq and rl, as in MemoryOp. The TSO model
+  // ignores them, because TSO mode treats every FENCE as rw,rw.
+  bool pred_read  = true;
+  bool pred_write = true;
+  bool succ_read  = true;
+  bool succ_write = true;
+  bool fence_tso  = false;
+  bool acquire    = false;
+  bool release    = false;
 };
 
 Instr MakeLoad(uint64_t address, int dest, unsigned size = 8, bool sign_extend = false);
 Instr MakeStore(uint64_t address, uint64_t value, unsigned size = 8);
 Instr MakeFence();
+Instr MakeFence(bool pred_read, bool pred_write, bool succ_read, bool succ_write);
+Instr MakeFenceTso();
+Instr WithOrdering(Instr instr, bool acquire, bool release);  // aq and rl
 Instr MakeAmo(AmoOp op, uint64_t address, uint64_t operand, int dest, unsigned size = 8);
 Instr MakeLr(uint64_t address, int dest, unsigned size = 8);
 Instr MakeSc(uint64_t address, uint64_t value, int dest, unsigned size = 8);
 
 bool IsAtomic(OpKind kind);
 std::string ToString(const Instr& instr);
+
+// Mnemonic parts: "fence", "fence.tso" or "fence r,rw", and "", ".aq", ".rl" or ".aqrl"
+std::string FenceName(bool fence_tso, bool pred_read, bool pred_write, bool succ_read,
+                      bool succ_write);
+std::string OrderingSuffix(bool acquire, bool release);
 
 // ----------------------------------------------------------------------------
 // Split accesses
