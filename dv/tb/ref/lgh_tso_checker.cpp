@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // lgh_tso_checker.cpp
-// Axiomatic TSO checker for recorded executions
+// Axiomatic TSO and RVWMO checker for recorded executions
 // ----------------------------------------------------------------------------
 
 #include "lgh_tso_checker.h"
@@ -17,6 +17,9 @@ namespace {
 
 constexpr int kInitial = -1;
 
+// Label of the edges that link the extra nodes of the FENCE and annotation chains
+constexpr const char* kChain = "";
+
 uint64_t SizeMask(unsigned size) { return size == 8 ? ~0ull : (1ull << (8 * size)) - 1; }
 
 bool Reads(const MemoryOp& op) {
@@ -29,6 +32,19 @@ bool Writes(const MemoryOp& op) {
 }
 
 bool HasLocation(const MemoryOp& op) { return Reads(op) || Writes(op); }
+
+// RVWMO annotations. A failed SC is no memory operation, so it has none.
+bool Acquires(const MemoryOp& op) {
+  if (!op.acquire) return false;
+  return op.kind == OpKind::Amo || op.kind == OpKind::Lr ||
+         (op.kind == OpKind::Sc && op.sc_success && op.release);
+}
+
+bool Releases(const MemoryOp& op) {
+  if (!op.release) return false;
+  return op.kind == OpKind::Amo || (op.kind == OpKind::Sc && op.sc_success) ||
+         (op.kind == OpKind::Lr && op.acquire);
+}
 
 // ----------------------------------------------------------------------------
 // Event graph
@@ -154,7 +170,8 @@ Cycle ShortCycle(const Graph& graph, const std::vector<int>& component) {
   return best;
 }
 
-std::string Describe(const Event& event) {
+// Annotate adds the FENCE sets and aq and rl, which only RVWMO harts use
+std::string Describe(const Event& event, bool annotate = false) {
   const MemoryOp&    op = *event.op;
   std::ostringstream text;
   text << "H" << event.hart << "#" << event.index << " ";
@@ -166,6 +183,10 @@ std::string Describe(const Event& event) {
     case OpKind::Lr:    text << "lr"; break;
     case OpKind::Sc:    text << (op.sc_success ? "sc" : "sc.fail"); break;
   }
+  if (annotate && op.kind == OpKind::Fence)
+    text << FenceName(op.fence_tso, op.pred_read, op.pred_write, op.succ_read, op.succ_write)
+                .substr(5);
+  if (annotate && IsAtomic(op.kind)) text << OrderingSuffix(op.acquire, op.release);
   text << std::hex;
   if (HasLocation(op)) text << " [0x" << op.address << "]";
   if (Reads(op)) text << " read 0x" << (op.read_value & SizeMask(op.size));
@@ -186,7 +207,14 @@ class Checker {
     if (!Flatten() || !BuildCoherence() || !BuildReadsFrom()) return result_;
     if (FindCycle(UniprocGraph(), Verdict::Uniproc, "uniprocessor")) return result_;
     if (!CheckReservations()) return result_;
-    FindCycle(GlobalGraph(), Verdict::Tso, "TSO");
+
+    bool any_rvwmo = false;
+    for (unsigned hart = 0; hart < execution_.harts.size(); hart++)
+      any_rvwmo |= InRvwmoMode(execution_, hart);
+    if (any_rvwmo)
+      FindCycle(GlobalGraph(), Verdict::Rvwmo, "RVWMO");
+    else
+      FindCycle(GlobalGraph(), Verdict::Tso, "TSO");
     return result_;
   }
 
@@ -345,39 +373,193 @@ class Checker {
     return graph;
   }
 
-  // Preserved program order needs at most two edges per event: to the next
-  // store or ordering operation, and, unless the event is a plain store, to
-  // the next load or ordering operation.
   Graph GlobalGraph() const {
     Graph graph(events_.size());
-    int   hart_end = static_cast<int>(events_.size());
-    int   next_store = -1, next_load = -1;
-    for (int id = hart_end - 1; id >= 0; id--) {
-      if (id + 1 == hart_end || events_[id + 1].hart != events_[id].hart) {
-        next_store = -1;
-        next_load  = -1;
-      }
-
-      const OpKind kind = events_[id].op->kind;
-      if (next_store >= 0) graph[id].push_back({next_store, "ppo"});
-      if (next_load >= 0 && kind != OpKind::Store) graph[id].push_back({next_load, "ppo"});
-      if (kind != OpKind::Load) next_store = id;
-      if (kind != OpKind::Store) next_load = id;
+    int   end = static_cast<int>(events_.size());
+    while (end > 0) {
+      int begin = end - 1;
+      while (begin > 0 && events_[begin - 1].hart == events_[end - 1].hart) begin--;
+      if (InRvwmoMode(execution_, events_[begin].hart))
+        AddRvwmoOrder(&graph, begin, end);
+      else
+        AddTsoOrder(&graph, begin, end);
+      end = begin;
     }
     AddCommunication(&graph, true);
     return graph;
+  }
+
+  // Preserved program order of a TSO hart needs at most two edges per event:
+  // to the next store or ordering operation, and, unless the event is a plain
+  // store, to the next load or ordering operation.
+  void AddTsoOrder(Graph* graph, int begin, int end) const {
+    int next_store = -1, next_load = -1;
+    for (int id = end - 1; id >= begin; id--) {
+      const OpKind kind = events_[id].op->kind;
+      if (next_store >= 0) (*graph)[id].push_back({next_store, "ppo"});
+      if (next_load >= 0 && kind != OpKind::Store) (*graph)[id].push_back({next_load, "ppo"});
+      if (kind != OpKind::Load) next_store = id;
+      if (kind != OpKind::Store) next_load = id;
+    }
+  }
+
+  // Preserved program order of an RVWMO hart, rules 1 to 8. Each rule is
+  // cut to a few edges per event by transitive reduction, because random runs
+  // hold thousands of events per hart:
+  //   1. every access goes to the next write of its location only
+  //   2, 3. a load comes from the previous access of its location and from
+  //      its own hart's AMO or SC that it reads
+  //   4 to 6. every access joins a "before" chain of extra nodes for its
+  //      type (read or write), which a FENCE or release drains, and hangs off
+  //      an "after" chain, which a FENCE or acquire feeds, so a FENCE costs
+  //      at most four edges and an access two
+  //   7, 8. an RCsc access goes to the next one, an LR to its paired SC
+  void AddRvwmoOrder(Graph* graph, int begin, int end) const {
+    enum { kRead, kWrite };
+    std::array<int, 2>                   before{-1, -1}, after{-1, -1};
+    std::map<uint64_t, std::vector<int>> since_write;  // last write of the location and later reads
+    std::map<uint64_t, int>              previous;
+    int                                  last_rcsc = -1, last_reserve = -1;
+
+    auto edge = [graph](int from, int to, const char* relation) {
+      (*graph)[from].push_back({to, relation});
+    };
+    auto node = [graph] {
+      graph->emplace_back();
+      return static_cast<int>(graph->size()) - 1;
+    };
+
+    // A drained link is closed, so that later accesses never reach the sink
+    auto drain = [&](int type, int sink, const char* relation) {
+      if (before[type] < 0) return;
+      const int link = node();
+      edge(before[type], sink, relation);
+      edge(before[type], link, kChain);
+      before[type] = link;
+    };
+    auto feed = [&](int type, int source, const char* relation) {
+      const int link = node();
+      if (after[type] >= 0) edge(after[type], link, kChain);
+      edge(source, link, relation);
+      after[type] = link;
+    };
+
+    for (int id = begin; id < end; id++) {
+      const MemoryOp& op = *events_[id].op;
+
+      // Rule 4. FENCE.TSO orders loads before every access and stores before
+      // stores, so its store part needs a node of its own.
+      if (op.kind == OpKind::Fence) {
+        if (op.fence_tso) {
+          const int stores = node();
+          drain(kRead, id, "ppo-fence");
+          drain(kWrite, stores, "ppo-fence");
+          feed(kRead, id, "ppo-fence");
+          feed(kWrite, id, "ppo-fence");
+          feed(kWrite, stores, "ppo-fence");
+          continue;
+        }
+        if (op.pred_read) drain(kRead, id, "ppo-fence");
+        if (op.pred_write) drain(kWrite, id, "ppo-fence");
+        if (op.succ_read) feed(kRead, id, "ppo-fence");
+        if (op.succ_write) feed(kWrite, id, "ppo-fence");
+        continue;
+      }
+
+      // A failed SC is no memory operation, but it ends the LR's pairing
+      if (op.kind == OpKind::Sc && !op.sc_success) last_reserve = -1;
+      if (!HasLocation(op)) continue;
+
+      const bool reads  = Reads(op);
+      const bool writes = Writes(op);
+
+      // Rules 4 to 6
+      if (reads && after[kRead] >= 0) edge(after[kRead], id, kChain);
+      if (writes && after[kWrite] >= 0) edge(after[kWrite], id, kChain);
+      if (Releases(op)) {
+        drain(kRead, id, "ppo-rl");
+        drain(kWrite, id, "ppo-rl");
+      }
+      for (int type : {kRead, kWrite}) {
+        if (!(type == kRead ? reads : writes)) continue;
+        if (before[type] < 0) before[type] = node();
+        edge(id, before[type], kChain);
+      }
+      if (Acquires(op)) {
+        feed(kRead, id, "ppo-acq");
+        feed(kWrite, id, "ppo-acq");
+      }
+
+      // Rule 1
+      auto& pending = since_write[op.address];
+      if (writes) {
+        for (int from : pending) edge(from, id, "ppo-sameaddr");
+        pending.clear();
+      }
+      pending.push_back(id);
+
+      // Rules 2 and 3
+      const Event& event = events_[id];
+      if (reads && !writes) {
+        const auto prior = previous.find(op.address);
+        if (prior != previous.end()) {
+          const Event& last = events_[prior->second];
+          if (Reads(*last.op) && last.source != event.source)
+            edge(prior->second, id, "ppo-sameaddr");
+        }
+        if (event.source != kInitial && events_[event.source].hart == event.hart &&
+            IsAtomic(events_[event.source].op->kind))
+          edge(event.source, id, "ppo-sameaddr");
+      }
+      previous[op.address] = id;
+
+      // Rules 7 and 8
+      if (Acquires(op) || Releases(op)) {
+        if (last_rcsc >= 0) edge(last_rcsc, id, "ppo-rcsc");
+        last_rcsc = id;
+      }
+      if (op.kind == OpKind::Lr) last_reserve = id;
+      if (op.kind == OpKind::Sc) {
+        if (last_reserve >= 0) edge(last_reserve, id, "ppo-pair");
+        last_reserve = -1;
+      }
+    }
+  }
+
+  // Extra chain nodes leave the reported cycle, and each remaining edge takes
+  // the one relation named on its way
+  void DropChainNodes(Cycle* cycle) const {
+    const int    events = static_cast<int>(events_.size());
+    const size_t count  = cycle->nodes.size();
+    size_t       first  = 0;
+    while (first < count && cycle->nodes[first] >= events) first++;
+    if (first == count) return;
+
+    Cycle kept;
+    for (size_t step = 0; step < count; step++) {
+      const size_t i = (first + step) % count;
+      if (cycle->nodes[i] < events) {
+        kept.nodes.push_back(cycle->nodes[i]);
+        kept.relations.push_back(cycle->relations[i]);
+      } else if (kept.relations.back().empty()) {
+        kept.relations.back() = cycle->relations[i];
+      }
+    }
+    *cycle = kept;
   }
 
   bool FindCycle(const Graph& graph, Verdict verdict, const char* axiom) {
     const auto components = CyclicComponents(graph);
     if (components.empty()) return false;
 
-    const Cycle        cycle = ShortCycle(graph, components.front());
+    Cycle cycle = ShortCycle(graph, components.front());
+    DropChainNodes(&cycle);
     std::ostringstream text;
     text << axiom << " cycle of " << cycle.nodes.size() << " events:";
     for (size_t i = 0; i < cycle.nodes.size(); i++) {
       const Event& event = events_[cycle.nodes[i]];
-      text << "\n    " << Describe(event) << "\n      -" << cycle.relations[i] << "->";
+      text << "\n    " << Describe(event, InRvwmoMode(execution_, event.hart)) << "\n      -"
+           << cycle.relations[i] << "->";
       result_.cycle.push_back({event.hart, event.index});
     }
     text << " (first event)";
@@ -447,11 +629,16 @@ const char* ToString(Verdict verdict) {
     case Verdict::Uniproc:      return "uniprocessor violation";
     case Verdict::Atomicity:    return "atomicity violation";
     case Verdict::Tso:          return "TSO violation";
+    case Verdict::Rvwmo:        return "RVWMO violation";
   }
   return "?";
 }
 
 CheckResult CheckExecution(const Execution& execution) { return Checker(execution).Run(); }
+
+bool InRvwmoMode(const Execution& execution, unsigned hart) {
+  return hart < execution.rvwmo.size() && execution.rvwmo[hart];
+}
 
 // ----------------------------------------------------------------------------
 // Coherence from ownership epochs

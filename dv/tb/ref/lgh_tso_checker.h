@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // lgh_tso_checker.h
-// Axiomatic TSO checker for recorded executions
+// Axiomatic TSO and RVWMO checker for recorded executions
 // ----------------------------------------------------------------------------
 
 #pragma once
@@ -36,7 +36,8 @@ struct MemoryOp {
   bool succ_write = true;
   bool fence_tso  = false;
 
-  // aq and rl of an AMO, LR or SC
+  // aq and rl of an AMO, LR or SC. As RVWMO defines the annotations, LR.rl
+  // without aq and SC.aq without rl carry none.
   bool acquire = false;
   bool release = false;
 };
@@ -59,7 +60,8 @@ struct EventRef {
   size_t   index;
 };
 
-enum class Verdict { Pass, BadInput, UnknownValue, Uniproc, Atomicity, Tso };
+// Rvwmo takes the place of Tso when at least one hart runs in RVWMO mode
+enum class Verdict { Pass, BadInput, UnknownValue, Uniproc, Atomicity, Tso, Rvwmo };
 
 struct CheckResult {
   Verdict                  verdict = Verdict::Pass;
@@ -67,11 +69,16 @@ struct CheckResult {
   std::vector<EventRef>    cycle;      // events on the cycle, in edge order
   std::vector<std::string> relations;  // edge from cycle[i] to cycle[i + 1], wrapping
 
+  // Relations: po-loc, rf, rfe, co, fr, ppo (a TSO hart), and for an RVWMO
+  // hart ppo-sameaddr, ppo-fence, ppo-acq, ppo-rl, ppo-rcsc and ppo-pair
+
   bool ok() const { return verdict == Verdict::Pass; }
 };
 
 const char* ToString(Verdict verdict);
 CheckResult CheckExecution(const Execution& execution);
+
+bool InRvwmoMode(const Execution& execution, unsigned hart);
 
 // ----------------------------------------------------------------------------
 // Coherence order from ownership epochs
