@@ -1,10 +1,11 @@
 // ----------------------------------------------------------------------------
 // test_ref.cpp
-// Self-test of the TSO model, checker and litmus table
+// Self-test of the TSO model, checkers and litmus table
 // ----------------------------------------------------------------------------
 
 #include <algorithm>
 #include <array>
+#include <chrono>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -93,6 +94,27 @@ MemoryOp Sc(uint64_t address, uint64_t value, bool success) {
   return op;
 }
 
+MemoryOp FenceSets(bool pred_read, bool pred_write, bool succ_read, bool succ_write) {
+  MemoryOp op   = Fence();
+  op.pred_read  = pred_read;
+  op.pred_write = pred_write;
+  op.succ_read  = succ_read;
+  op.succ_write = succ_write;
+  return op;
+}
+
+MemoryOp FenceTso() {
+  MemoryOp op  = Fence();
+  op.fence_tso = true;
+  return op;
+}
+
+MemoryOp Ordered(MemoryOp op, bool acquire, bool release) {
+  op.acquire = acquire;
+  op.release = release;
+  return op;
+}
+
 Execution MakeExecution(std::vector<std::vector<MemoryOp>> harts, CoherenceOrder coherence) {
   for (auto& ops : harts)
     for (size_t index = 0; index < ops.size(); index++) ops[index].sequence = 10 * index + 3;
@@ -111,7 +133,7 @@ void TestLitmusVerdicts() {
 
     const bool classic_allowed = test.classic == Expectation::Allowed;
     Expect(hit == classic_allowed, test.name + ": enumerator disagrees with the textbook verdict");
-    std::printf("litmus %-10s %2zu outcomes, condition %s\n", test.name.c_str(), allowed.size(),
+    std::printf("litmus %-16s %2zu outcomes, condition %s\n", test.name.c_str(), allowed.size(),
                 hit ? "allowed" : "forbidden");
 
     // The checker recovers rf from values, so store values must be unique per location
@@ -277,7 +299,7 @@ void ExpectVerdict(const std::string& name, const Execution& execution, Verdict 
   Expect(result.verdict == expected, name + ": verdict '" + ToString(result.verdict) +
                                          "', expected '" + ToString(expected) + "'\n  " +
                                          result.report);
-  if (expected == Verdict::Uniproc || expected == Verdict::Tso)
+  if (expected == Verdict::Uniproc || expected == Verdict::Tso || expected == Verdict::Rvwmo)
     Expect(!result.cycle.empty() && result.cycle.size() == result.relations.size(),
            name + ": no cycle reported");
   if (!result.ok() && result.verdict == expected)
@@ -388,9 +410,11 @@ void TestViolations() {
 
 // A candidate picks an rf source for every read, a co order per location and
 // an SC result. The checker must accept it exactly when the enumerator
-// allows its outcome. Outcomes pin the candidate down here, because every
-// read has a register and no location has more than two writes.
-void TestCandidates() {
+// allows its outcome, or in RVWMO mode when the test's RVWMO table does.
+// Outcomes pin the candidate down here, because every read has a register
+// and no location has more than two writes.
+void TestCandidates(bool rvwmo) {
+  const std::string mode = rvwmo ? " (RVWMO)" : "";
   for (const auto& test : LitmusTests()) {
     const Program program = ToProgram(test, [&test] {
       std::vector<uint64_t> addresses;
@@ -398,7 +422,7 @@ void TestCandidates() {
         addresses.push_back(0x1000 + location * kLineBytes);
       return addresses;
     }());
-    const auto& allowed = AllowedOutcomes(test);
+    const auto& allowed = rvwmo ? RvwmoAllowedOutcomes(test) : AllowedOutcomes(test);
 
     struct Slot {
       unsigned hart;
@@ -493,12 +517,20 @@ void TestCandidates() {
             op.read_value  = read_value.count(key) ? read_value[key] : 0;
             op.write_value = write_value.count(key) ? write_value[key] : 0;
             op.sc_success  = instr.kind == OpKind::Sc && sc_success[key];
+            op.pred_read   = instr.pred_read;
+            op.pred_write  = instr.pred_write;
+            op.succ_read   = instr.succ_read;
+            op.succ_write  = instr.succ_write;
+            op.fence_tso   = instr.fence_tso;
+            op.acquire     = instr.acquire;
+            op.release     = instr.release;
             execution.harts.back().push_back(op);
             if (instr.dest >= 0)
               outcome.registers[hart][instr.dest] =
                   instr.kind == OpKind::Sc ? (op.sc_success ? 0 : 1) : op.read_value;
           }
         }
+        execution.rvwmo.assign(program.harts.size(), rvwmo);
         for (const auto& order : orders) {
           const uint64_t address = program.harts[order[0].hart][order[0].index].address;
           auto&          chain   = execution.coherence[address];
@@ -514,7 +546,7 @@ void TestCandidates() {
         }
         if (result.ok()) accepted.insert(outcome);
         if (result.ok() != (allowed.count(outcome) > 0)) {
-          Expect(false, test.name + ": checker " + (result.ok() ? "accepts" : "rejects") +
+          Expect(false, test.name + mode + ": checker " + (result.ok() ? "accepts" : "rejects") +
                             " candidate with outcome " + ToString(outcome) + "\n  " +
                             result.report);
         }
@@ -546,9 +578,10 @@ void TestCandidates() {
       permute(0);
     }
 
-    Expect(accepted == allowed, test.name + ": accepted candidates miss allowed outcomes");
-    std::printf("candidates %-10s %3d built, %2d without defined values, %zu outcomes accepted\n",
-                test.name.c_str(), candidates, ill_formed, accepted.size());
+    Expect(accepted == allowed, test.name + mode + ": accepted candidates miss allowed outcomes");
+    std::printf("candidates %-16s %-5s %3d built, %2d without defined values, %zu outcomes accepted\n",
+                test.name.c_str(), rvwmo ? "RVWMO" : "TSO", candidates, ill_formed,
+                accepted.size());
   }
 }
 
@@ -587,7 +620,7 @@ void TestRandomExecutions() {
   const Location locations[] = {{0x4000, 8}, {0x4008, 4}, {0x4040, 8}, {0x4050, 2}};
 
   std::mt19937_64 random(0x5eed);
-  int             operations = 0, passed = 0, derived = 0;
+  int             operations = 0, passed = 0, passed_rvwmo = 0, derived = 0;
   for (int run = 0; run < kRuns; run++) {
     const unsigned harts = 2 + random() % 3;
     TsoMemory      memory(harts);
@@ -673,6 +706,27 @@ void TestRandomExecutions() {
     Expect(result.ok(), "random run " + std::to_string(run) + " rejected\n  " + result.report);
     passed += result.ok();
 
+    // Also with harts in RVWMO mode and weaker FENCE sets and annotations
+    std::mt19937_64 weaken(run);
+    Execution       relaxed = recorder.execution;
+    relaxed.rvwmo.clear();
+    for (auto& ops : relaxed.harts) {
+      relaxed.rvwmo.push_back(weaken() % 4 != 0);
+      for (auto& op : ops) {
+        op.pred_read  = weaken() % 2;
+        op.pred_write = weaken() % 2;
+        op.succ_read  = weaken() % 2;
+        op.succ_write = weaken() % 2;
+        op.fence_tso  = weaken() % 4 == 0;
+        op.acquire    = weaken() % 2;
+        op.release    = weaken() % 2;
+      }
+    }
+    const CheckResult weak = CheckExecution(relaxed);
+    Expect(weak.ok(), "random run " + std::to_string(run) + " rejected in RVWMO mode\n  " +
+                          weak.report);
+    passed_rvwmo += weak.ok();
+
     // Epochs must give back the same co
     std::vector<LineHistory> lines;
     for (const auto& [line, history] : recorder.lines) lines.push_back(history);
@@ -686,8 +740,9 @@ void TestRandomExecutions() {
            "random run " + std::to_string(run) + " co from epochs differs " + error);
     derived += ok && coherence == expected;
   }
-  std::printf("random %d runs, %d operations, %d passed the checker, %d co rebuilt from epochs\n",
-              kRuns, operations, passed, derived);
+  std::printf("random %d runs, %d operations, %d passed the checker, %d passed with RVWMO "
+              "harts, %d co rebuilt from epochs\n",
+              kRuns, operations, passed, passed_rvwmo, derived);
 }
 
 // ----------------------------------------------------------------------------
@@ -908,6 +963,428 @@ void TestEpochs() {
   std::printf("epochs by hand, last error: %s\n", error.c_str());
 }
 
+// ----------------------------------------------------------------------------
+// RVWMO litmus table
+// ----------------------------------------------------------------------------
+
+void TestRvwmoLitmus() {
+  // Every load order free and every write order free gives the product of the choices
+  const std::map<std::string, size_t> relaxed_sizes = {
+      {"MP", 4}, {"SB+amos", 4}, {"IRIW", 16}, {"2+2W", 4},
+      {"LB", 4}, {"WRC", 8},     {"S", 4},     {"SB+fence.tsos", 4}};
+
+  for (const auto& test : LitmusTests()) {
+    const auto& allowed = RvwmoAllowedOutcomes(test);
+    bool        hit     = false;
+    for (const auto& outcome : allowed) hit |= test.condition.Matches(outcome);
+    Expect(hit == (test.rvwmo == Expectation::Allowed),
+           test.name + ": RVWMO table disagrees with the textbook RVWMO verdict");
+    Expect(test.classic == Expectation::Forbidden || test.rvwmo == Expectation::Allowed,
+           test.name + ": RVWMO forbids what TSO allows");
+
+    const Outcome shape = EmptyOutcome(test);
+    for (const auto& extra : test.rvwmo_only) {
+      bool same_shape = extra.memory.size() == shape.memory.size() &&
+                        extra.registers.size() == shape.registers.size();
+      for (size_t hart = 0; same_shape && hart < shape.registers.size(); hart++)
+        same_shape = extra.registers[hart].size() == shape.registers[hart].size();
+      Expect(same_shape, test.name + ": RVWMO outcome of the wrong shape " + ToString(extra));
+      Expect(!TsoAllows(test, extra), test.name + ": RVWMO-only outcome that TSO allows " +
+                                          ToString(extra));
+    }
+
+    const auto   relaxed  = relaxed_sizes.find(test.name);
+    const size_t expected = relaxed == relaxed_sizes.end() ? AllowedOutcomes(test).size()
+                                                           : relaxed->second;
+    Expect(allowed.size() == expected, test.name + ": " + std::to_string(allowed.size()) +
+                                           " RVWMO outcomes, expected " +
+                                           std::to_string(expected));
+    std::printf("rvwmo  %-16s %2zu outcomes, condition %s\n", test.name.c_str(), allowed.size(),
+                hit ? "allowed" : "forbidden");
+  }
+
+  const auto& mp      = FindLitmus("MP");
+  Outcome     relaxed = EmptyOutcome(mp);
+  relaxed.registers[1] = {1, 0};
+  relaxed.memory       = {1, 1};
+  Expect(RvwmoAllows(mp, relaxed) && !TsoAllows(mp, relaxed), "MP r0=1 r1=0 only under RVWMO");
+  Expect(RvwmoAllows(mp, relaxed, false), "MP r0=1 r1=0 under RVWMO on registers alone");
+  Expect(!RvwmoAllows(FindLitmus("MP+fences"), relaxed), "MP+fences r0=1 r1=0 rejected");
+  Expect(!RvwmoAllows(FindLitmus("MP+fence+lr.aq"), relaxed), "MP+fence+lr.aq r0=1 r1=0 rejected");
+  relaxed.registers[1] = {1, 7};
+  Expect(!RvwmoAllows(mp, relaxed), "MP with a value no store wrote rejected");
+}
+
+// ----------------------------------------------------------------------------
+// RVWMO executions by hand
+// ----------------------------------------------------------------------------
+
+Execution InModes(Execution execution, std::vector<bool> rvwmo) {
+  execution.rvwmo = std::move(rvwmo);
+  return execution;
+}
+
+void ExpectRelation(const std::string& name, const Execution& execution, const std::string& relation) {
+  const CheckResult result = CheckExecution(execution);
+  const bool found = std::find(result.relations.begin(), result.relations.end(), relation) !=
+                     result.relations.end();
+  Expect(found, name + ": cycle without " + relation + "\n  " + result.report);
+}
+
+void TestRvwmoExecutions() {
+  const std::vector<bool> weak2 = {true, true}, tso2 = {false, false};
+  const std::vector<bool> weak3 = {true, true, true};
+  const CoherenceOrder    xy    = {{kX, {1}}, {kY, {1}}};
+  const MemoryOp          fence_rr = FenceSets(true, false, true, false);
+  const MemoryOp          fence_rw = FenceSets(true, false, false, true);
+  const MemoryOp          fence_wr = FenceSets(false, true, true, false);
+  const MemoryOp          fence_ww = FenceSets(false, true, false, true);
+
+  // MP, every combination of modes
+  const Execution mp = MakeExecution({{St(kX, 1), St(kY, 1)}, {Ld(kY, 1), Ld(kX, 0)}}, xy);
+  ExpectVerdict("MP (1,0) RVWMO", InModes(mp, weak2), Verdict::Pass);
+  ExpectVerdict("MP (1,0) TSO", InModes(mp, tso2), Verdict::Tso);
+  ExpectVerdict("MP (1,0) TSO writer, RVWMO reader", InModes(mp, {false, true}), Verdict::Pass);
+  ExpectVerdict("MP (1,0) RVWMO writer, TSO reader", InModes(mp, {true, false}), Verdict::Pass);
+
+  // MP with FENCE sets
+  const Execution mp_fences = MakeExecution(
+      {{St(kX, 1), fence_ww, St(kY, 1)}, {Ld(kY, 1), fence_rr, Ld(kX, 0)}}, xy);
+  ExpectVerdict("MP+fence w,w+fence r,r", InModes(mp_fences, weak2), Verdict::Rvwmo);
+  ExpectRelation("MP+fence w,w+fence r,r", InModes(mp_fences, weak2), "ppo-fence");
+  ExpectVerdict("MP+fence w,w only",
+                InModes(MakeExecution({{St(kX, 1), fence_ww, St(kY, 1)}, {Ld(kY, 1), Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+fence r,r only",
+                InModes(MakeExecution({{St(kX, 1), St(kY, 1)}, {Ld(kY, 1), fence_rr, Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+fence r,w+fence r,r",
+                InModes(MakeExecution({{St(kX, 1), fence_rw, St(kY, 1)},
+                                       {Ld(kY, 1), fence_rr, Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+fence w,w+fence w,w",
+                InModes(MakeExecution({{St(kX, 1), fence_ww, St(kY, 1)},
+                                       {Ld(kY, 1), fence_ww, Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+fence w,rw+fence rw,r",
+                InModes(MakeExecution({{St(kX, 1), FenceSets(false, true, true, true), St(kY, 1)},
+                                       {Ld(kY, 1), FenceSets(true, true, true, false), Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Rvwmo);
+  ExpectVerdict("MP TSO writer, RVWMO reader with fence r,r",
+                InModes(MakeExecution({{St(kX, 1), St(kY, 1)}, {Ld(kY, 1), fence_rr, Ld(kX, 0)}},
+                                      xy),
+                        {false, true}),
+                Verdict::Rvwmo);
+
+  // MP with an acquire on the reader
+  const std::vector<MemoryOp> writer = {St(kX, 1), fence_ww, St(kY, 1)};
+  ExpectVerdict("MP+fence+lr.aq",
+                InModes(MakeExecution({writer, {Ordered(Lr(kY, 1), true, false), Ld(kX, 0)}}, xy),
+                        weak2),
+                Verdict::Rvwmo);
+  ExpectRelation("MP+fence+lr.aq",
+                 InModes(MakeExecution({writer, {Ordered(Lr(kY, 1), true, false), Ld(kX, 0)}}, xy),
+                         weak2),
+                 "ppo-acq");
+  ExpectVerdict("MP+fence+amo.aq",
+                InModes(MakeExecution({writer, {Ordered(Amo(kY, 1, 2), true, false), Ld(kX, 0)}},
+                                      {{kX, {1}}, {kY, {1, 2}}}),
+                        weak2),
+                Verdict::Rvwmo);
+  ExpectVerdict("MP+fence+lr",
+                InModes(MakeExecution({writer, {Lr(kY, 1), Ld(kX, 0)}}, xy), weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+fence+lr.rl (no annotation)",
+                InModes(MakeExecution({writer, {Ordered(Lr(kY, 1), false, true), Ld(kX, 0)}}, xy),
+                        weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+fence+amo.rl",
+                InModes(MakeExecution({writer, {Ordered(Amo(kY, 1, 2), false, true), Ld(kX, 0)}},
+                                      {{kX, {1}}, {kY, {1, 2}}}),
+                        weak2),
+                Verdict::Pass);
+
+  // Release on the writer, acquire on the reader
+  const std::vector<MemoryOp> acquirer = {Ordered(Lr(kY, 1), true, false), Ld(kX, 0)};
+  ExpectVerdict("MP+amo.rl+lr.aq",
+                InModes(MakeExecution({{St(kX, 1), Ordered(Amo(kY, 0, 1), false, true)}, acquirer},
+                                      xy),
+                        weak2),
+                Verdict::Rvwmo);
+  ExpectRelation("MP+amo.rl+lr.aq",
+                 InModes(MakeExecution({{St(kX, 1), Ordered(Amo(kY, 0, 1), false, true)}, acquirer},
+                                       xy),
+                         weak2),
+                 "ppo-rl");
+  ExpectVerdict("MP+amo+lr.aq",
+                InModes(MakeExecution({{St(kX, 1), Amo(kY, 0, 1)}, acquirer}, xy), weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+sc.rl+lr.aq",
+                InModes(MakeExecution({{St(kX, 1), Lr(kY, 0), Ordered(Sc(kY, 1, true), false, true)},
+                                       acquirer},
+                                      xy),
+                        weak2),
+                Verdict::Rvwmo);
+
+  // CoRR in both modes
+  const Execution corr = MakeExecution({{St(kX, 1)}, {Ld(kX, 1), Ld(kX, 0)}}, {{kX, {1}}});
+  ExpectVerdict("CoRR RVWMO", InModes(corr, weak2), Verdict::Uniproc);
+  ExpectVerdict("CoRR TSO", InModes(corr, tso2), Verdict::Uniproc);
+  ExpectVerdict("CoWR RVWMO",
+                InModes(MakeExecution({{St(kX, 1), Ld(kX, 2)}, {St(kX, 2)}}, {{kX, {2, 1}}}), weak2),
+                Verdict::Uniproc);
+
+  // SB and its fences
+  auto sb = [&xy](const MemoryOp& middle) {
+    return MakeExecution({{St(kX, 1), middle, Ld(kY, 0)}, {St(kY, 1), middle, Ld(kX, 0)}}, xy);
+  };
+  ExpectVerdict("SB RVWMO",
+                InModes(MakeExecution({{St(kX, 1), Ld(kY, 0)}, {St(kY, 1), Ld(kX, 0)}}, xy), weak2),
+                Verdict::Pass);
+  ExpectVerdict("SB+fence w,r", InModes(sb(fence_wr), weak2), Verdict::Rvwmo);
+  ExpectVerdict("SB+fence w,w", InModes(sb(fence_ww), weak2), Verdict::Pass);
+  ExpectVerdict("SB+fence r,r", InModes(sb(fence_rr), weak2), Verdict::Pass);
+  ExpectVerdict("SB+fence.tso RVWMO", InModes(sb(FenceTso()), weak2), Verdict::Pass);
+  ExpectVerdict("SB+fence.tso TSO (every FENCE is rw,rw)", InModes(sb(FenceTso()), tso2),
+                Verdict::Tso);
+  ExpectVerdict("SB+fence w,r on one hart",
+                InModes(MakeExecution({{St(kX, 1), fence_wr, Ld(kY, 0)}, {St(kY, 1), Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Pass);
+  ExpectVerdict("SB+failed sc.aqrl RVWMO",
+                InModes(sb(Ordered(Sc(0x3000, 5, false), true, true)), weak2), Verdict::Pass);
+  ExpectVerdict("SB+failed sc.aqrl TSO",
+                InModes(sb(Ordered(Sc(0x3000, 5, false), true, true)), tso2), Verdict::Tso);
+
+  // RCsc: a release followed by an acquire stays ordered
+  auto sb_atomic = [&xy](bool acquire, bool release) {
+    return MakeExecution({{Ordered(Amo(kX, 0, 1), false, release), Ordered(Lr(kY, 0), acquire, false)},
+                          {Ordered(Amo(kY, 0, 1), false, release), Ordered(Lr(kX, 0), acquire, false)}},
+                         xy);
+  };
+  ExpectVerdict("SB+amo.rl+lr.aq", InModes(sb_atomic(true, true), weak2), Verdict::Rvwmo);
+  ExpectRelation("SB+amo.rl+lr.aq", InModes(sb_atomic(true, true), weak2), "ppo-rcsc");
+  ExpectVerdict("SB+amo.rl+lr", InModes(sb_atomic(false, true), weak2), Verdict::Pass);
+  ExpectVerdict("SB+amo+lr.aq", InModes(sb_atomic(true, false), weak2), Verdict::Pass);
+  ExpectVerdict("SB+amo.aq+ld",
+                InModes(MakeExecution({{Ordered(Amo(kX, 0, 1), true, false), Ld(kY, 0)},
+                                       {Ordered(Amo(kY, 0, 1), true, false), Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Rvwmo);
+
+  // FENCE.TSO orders loads before loads and stores before stores
+  const Execution mp_tso = MakeExecution(
+      {{St(kX, 1), FenceTso(), St(kY, 1)}, {Ld(kY, 1), FenceTso(), Ld(kX, 0)}}, xy);
+  ExpectVerdict("MP+fence.tso+fence.tso", InModes(mp_tso, weak2), Verdict::Rvwmo);
+  ExpectVerdict("MP+fence.tso reader only",
+                InModes(MakeExecution({{St(kX, 1), St(kY, 1)}, {Ld(kY, 1), FenceTso(), Ld(kX, 0)}},
+                                      xy),
+                        weak2),
+                Verdict::Pass);
+  ExpectVerdict("MP+fence w,w+fence.tso",
+                InModes(MakeExecution({writer, {Ld(kY, 1), FenceTso(), Ld(kX, 0)}}, xy), weak2),
+                Verdict::Rvwmo);
+  const Execution lb = MakeExecution({{Ld(kX, 1), FenceTso(), St(kY, 1)},
+                                      {Ld(kY, 1), FenceTso(), St(kX, 1)}},
+                                     xy);
+  ExpectVerdict("LB+fence.tso", InModes(lb, weak2), Verdict::Rvwmo);
+  ExpectVerdict("LB RVWMO",
+                InModes(MakeExecution({{Ld(kX, 1), St(kY, 1)}, {Ld(kY, 1), St(kX, 1)}}, xy), weak2),
+                Verdict::Pass);
+
+  // WRC, with the middle hart ordered by a fence or by TSO mode
+  auto wrc = [&xy](std::vector<MemoryOp> middle, std::vector<MemoryOp> reader) {
+    return MakeExecution({{St(kX, 1)}, std::move(middle), std::move(reader)}, xy);
+  };
+  const std::vector<MemoryOp> middle_plain = {Ld(kX, 1), St(kY, 1)};
+  const std::vector<MemoryOp> middle_fence = {Ld(kX, 1), fence_rw, St(kY, 1)};
+  const std::vector<MemoryOp> reader_plain = {Ld(kY, 1), Ld(kX, 0)};
+  const std::vector<MemoryOp> reader_fence = {Ld(kY, 1), fence_rr, Ld(kX, 0)};
+  ExpectVerdict("WRC RVWMO", InModes(wrc(middle_plain, reader_plain), weak3), Verdict::Pass);
+  ExpectVerdict("WRC TSO", InModes(wrc(middle_plain, reader_plain), {false, false, false}),
+                Verdict::Tso);
+  ExpectVerdict("WRC+fence r,w+fence r,r", InModes(wrc(middle_fence, reader_fence), weak3),
+                Verdict::Rvwmo);
+  ExpectVerdict("WRC TSO middle+fence r,r",
+                InModes(wrc(middle_plain, reader_fence), {true, false, true}), Verdict::Rvwmo);
+  ExpectVerdict("WRC TSO middle, plain reader",
+                InModes(wrc(middle_plain, reader_plain), {true, false, true}), Verdict::Pass);
+  ExpectVerdict("WRC plain middle+fence r,r", InModes(wrc(middle_plain, reader_fence), weak3),
+                Verdict::Pass);
+  ExpectVerdict("WRC+fence r,w, plain reader", InModes(wrc(middle_fence, reader_plain), weak3),
+                Verdict::Pass);
+
+  // ISA2
+  constexpr uint64_t kZ = 0x3000;
+  const CoherenceOrder xyz = {{kX, {1}}, {kY, {1}}, {kZ, {1}}};
+  auto isa2 = [&](const MemoryOp& middle) {
+    return MakeExecution({{St(kX, 1), fence_ww, St(kY, 1)},
+                          {Ld(kY, 1), middle, St(kZ, 1)},
+                          {Ld(kZ, 1), fence_rr, Ld(kX, 0)}},
+                         xyz);
+  };
+  ExpectVerdict("ISA2+fences", InModes(isa2(fence_rw), weak3), Verdict::Rvwmo);
+  ExpectVerdict("ISA2 with fence w,w in the middle", InModes(isa2(fence_ww), weak3), Verdict::Pass);
+
+  // Rule 3: a load that reads its own hart's AMO is ordered after it
+  ExpectVerdict("own AMO read by lr.aq",
+                InModes(MakeExecution({writer, {Amo(kY, 1, 2), Ordered(Lr(kY, 2), true, false),
+                                                Ld(kX, 0)}},
+                                      {{kX, {1}}, {kY, {1, 2}}}),
+                        weak2),
+                Verdict::Rvwmo);
+  ExpectRelation("own AMO read by lr.aq",
+                 InModes(MakeExecution({writer, {Amo(kY, 1, 2), Ordered(Lr(kY, 2), true, false),
+                                                 Ld(kX, 0)}},
+                                       {{kX, {1}}, {kY, {1, 2}}}),
+                         weak2),
+                 "ppo-sameaddr");
+  ExpectVerdict("own store read by lr.aq",
+                InModes(MakeExecution({writer, {St(kY, 2), Ordered(Lr(kY, 2), true, false),
+                                                Ld(kX, 0)}},
+                                      {{kX, {1}}, {kY, {1, 2}}}),
+                        weak2),
+                Verdict::Pass);
+
+  // Rule 2: two loads of y reading different writes. fr and co give the same
+  // order here, so the verdict cannot tell the rule apart.
+  ExpectVerdict("loads of y from different writes, then lr.aq",
+                InModes(MakeExecution({writer, {Ld(kY, 1), Ordered(Lr(kY, 2), true, false),
+                                                Ld(kX, 0)},
+                                       {St(kY, 2)}},
+                                      {{kX, {1}}, {kY, {1, 2}}}),
+                        weak3),
+                Verdict::Rvwmo);
+
+  // Split accesses are two unordered accesses under RVWMO
+  const uint64_t split    = 0x1004;
+  const MemoryOp store    = St(split, 0x0000000200000001);
+  const Execution halves  = MakeExecution(
+      {{store}, {Sized(Ld(split + 4, 2), 4), fence_rr, Sized(Ld(split, 0), 4)}},
+      {{split, {1}}, {split + 4, {2}}});
+  ExpectVerdict("split store, second half seen alone, RVWMO", InModes(halves, weak2),
+                Verdict::Pass);
+  ExpectVerdict("split store, second half seen alone, TSO writer", InModes(halves, {false, true}),
+                Verdict::Rvwmo);
+  const Execution torn = MakeExecution(
+      {{Sized(St(split + 4, 0xb), 4), fence_ww, Sized(St(split, 0xa), 4)}, {Ld(split, 0xa)}},
+      {{split, {0xa}}, {split + 4, {0xb}}});
+  ExpectVerdict("split load, first half newer, RVWMO", InModes(torn, weak2), Verdict::Pass);
+  ExpectVerdict("split load, first half newer, TSO reader", InModes(torn, {true, false}),
+                Verdict::Rvwmo);
+
+  // The report names the mode, the FENCE sets and only real events
+  const CheckResult result = CheckExecution(InModes(mp_fences, weak2));
+  Expect(result.report.find("RVWMO violation: RVWMO cycle") == 0 &&
+             result.report.find("fence w,w") != std::string::npos,
+         "RVWMO report names the mode and the FENCE sets\n  " + result.report);
+  bool real = true;
+  for (const auto& event : result.cycle)
+    real &= event.hart < 2 && event.index < mp_fences.harts[event.hart].size();
+  Expect(real, "RVWMO cycle holds only recorded events");
+  std::printf("RVWMO report:\n  %s\n", result.report.c_str());
+}
+
+// ----------------------------------------------------------------------------
+// Long RVWMO run
+// ----------------------------------------------------------------------------
+
+// A TSO execution is also an RVWMO execution, with any FENCE sets and
+// annotations, so a long run from the operational model must pass in every
+// mode. It also times the graph on thousands of events per hart.
+void TestLongRvwmoRun() {
+  constexpr unsigned kHarts = 4;
+  constexpr int      kLength = 4000;
+  const Location     locations[] = {{0x4000, 8}, {0x4008, 4}, {0x4040, 8}, {0x4050, 8}};
+
+  std::mt19937_64 random(0x7a11);
+  TsoMemory       memory(kHarts);
+  Execution       execution;
+  execution.harts.resize(kHarts);
+  memory.SetWriteObserver([&execution](unsigned, uint64_t address, unsigned, uint64_t value) {
+    execution.coherence[address].push_back(value);
+  });
+
+  uint64_t                        next_value = 1;
+  std::vector<std::vector<Instr>> programs(kHarts);
+  for (auto& thread : programs)
+    for (int i = 0; i < kLength; i++) {
+      const Location& location = locations[random() % 4];
+      const unsigned  pick     = random() % 16;
+      if (pick < 7)
+        thread.push_back(MakeLoad(location.address, 0, location.size));
+      else if (pick < 13)
+        thread.push_back(MakeStore(location.address, next_value++, location.size));
+      else if (pick < 14)
+        thread.push_back(MakeFence(random() % 2, random() % 2, random() % 2, random() % 2));
+      else if (pick < 15)
+        thread.push_back(WithOrdering(MakeAmo(AmoOp::Swap, location.address, next_value++, 0,
+                                              location.size),
+                                      random() % 2, random() % 2));
+      else
+        thread.push_back(WithOrdering(MakeLr(location.address, 0, location.size), random() % 2,
+                                      random() % 2));
+    }
+
+  std::vector<size_t> pc(kHarts, 0);
+  while (true) {
+    std::vector<std::pair<unsigned, bool>> choices;
+    for (unsigned hart = 0; hart < kHarts; hart++) {
+      if (pc[hart] < programs[hart].size() && memory.Ready(hart, programs[hart][pc[hart]]))
+        choices.push_back({hart, true});
+      if (!memory.BufferEmpty(hart)) choices.push_back({hart, false});
+    }
+    if (choices.empty()) break;
+    const auto [hart, step] = choices[random() % choices.size()];
+    if (!step) {
+      memory.DrainOne(hart);
+      continue;
+    }
+    const Instr&   instr  = programs[hart][pc[hart]++];
+    const uint64_t result = memory.Perform(hart, instr);
+    MemoryOp       op;
+    op.kind        = instr.kind;
+    op.address     = instr.address;
+    op.size        = instr.size;
+    op.sequence    = pc[hart];
+    op.read_value  = instr.kind == OpKind::Store ? 0 : result;
+    op.write_value = instr.kind == OpKind::Load || instr.kind == OpKind::Lr ? 0 : instr.value;
+    op.pred_read   = instr.pred_read;
+    op.pred_write  = instr.pred_write;
+    op.succ_read   = instr.succ_read;
+    op.succ_write  = instr.succ_write;
+    op.acquire     = instr.acquire;
+    op.release     = instr.release;
+    execution.harts[hart].push_back(op);
+  }
+
+  for (const auto& modes : std::vector<std::vector<bool>>{{false, false, false, false},
+                                                          {true, true, true, true},
+                                                          {true, false, true, false}}) {
+    execution.rvwmo   = modes;
+    const auto  start = std::chrono::steady_clock::now();
+    const auto  check = CheckExecution(execution);
+    const auto  time  = std::chrono::duration<double>(std::chrono::steady_clock::now() - start);
+    std::string name  = "long run, modes";
+    for (bool weak : modes) name += weak ? " W" : " T";
+    Expect(check.ok(), name + " rejected\n  " + check.report);
+    std::printf("%s: %u x %d operations checked in %.3f s\n", name.c_str(), kHarts, kLength,
+                time.count());
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -917,13 +1394,17 @@ int main() {
     TestTwoHarts();
     TestAllowedExecutions();
     TestViolations();
-    TestCandidates();
+    TestCandidates(false);
+    TestCandidates(true);
     TestEpochs();
     TestRandomExecutions();
     TestSplitRule();
     TestSplitSingleHart();
     TestSplitEnumeration();
     TestSplitChecker();
+    TestRvwmoLitmus();
+    TestRvwmoExecutions();
+    TestLongRvwmoRun();
   } catch (const std::exception& error) {
     std::printf("FAIL exception: %s\n", error.what());
     failures++;
