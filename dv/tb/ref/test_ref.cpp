@@ -1238,25 +1238,36 @@ void TestRvwmoExecutions() {
   ExpectVerdict("ISA2+fences", InModes(isa2(fence_rw), weak3), Verdict::Rvwmo);
   ExpectVerdict("ISA2 with fence w,w in the middle", InModes(isa2(fence_ww), weak3), Verdict::Pass);
 
-  // Rule 3: a load that reads its own hart's AMO is ordered after it
-  ExpectVerdict("own AMO read by lr.aq",
-                InModes(MakeExecution({writer, {Amo(kY, 1, 2), Ordered(Lr(kY, 2), true, false),
-                                                Ld(kX, 0)}},
-                                      {{kX, {1}}, {kY, {1, 2}}}),
-                        weak2),
-                Verdict::Rvwmo);
-  ExpectRelation("own AMO read by lr.aq",
-                 InModes(MakeExecution({writer, {Amo(kY, 1, 2), Ordered(Lr(kY, 2), true, false),
-                                                 Ld(kX, 0)}},
-                                       {{kX, {1}}, {kY, {1, 2}}}),
-                         weak2),
-                 "ppo-sameaddr");
+  // Rule 3: a load that reads its own hart's AMO is ordered after it. The
+  // plain load in between reads the same write as the lr.aq, so rule 2 does
+  // not order the two, and only rule 3 links the AMO to the lr.aq.
+  const Execution own_amo = MakeExecution(
+      {writer, {Amo(kY, 1, 2), Ld(kY, 2), Ordered(Lr(kY, 2), true, false), Ld(kX, 0)}},
+      {{kX, {1}}, {kY, {1, 2}}});
+  ExpectVerdict("own AMO read by lr.aq", InModes(own_amo, weak2), Verdict::Rvwmo);
+  ExpectRelation("own AMO read by lr.aq", InModes(own_amo, weak2), "ppo-sameaddr");
   ExpectVerdict("own store read by lr.aq",
-                InModes(MakeExecution({writer, {St(kY, 2), Ordered(Lr(kY, 2), true, false),
-                                                Ld(kX, 0)}},
+                InModes(MakeExecution({writer, {St(kY, 2), Ld(kY, 2),
+                                                Ordered(Lr(kY, 2), true, false), Ld(kX, 0)}},
                                       {{kX, {1}}, {kY, {1, 2}}}),
                         weak2),
                 Verdict::Pass);
+
+  // LR.rl without aq and SC.aq without rl carry no annotation
+  auto lr_sc_writer = [&xy](bool acquire, bool release) {
+    return MakeExecution({{St(kX, 1), Ordered(Lr(kY, 0), acquire, release), Sc(kY, 1, true)},
+                          {Ordered(Lr(kY, 1), true, false), Ld(kX, 0)}},
+                         xy);
+  };
+  ExpectVerdict("MP+lr.rl;sc+lr.aq", InModes(lr_sc_writer(false, true), weak2), Verdict::Pass);
+  ExpectVerdict("MP+lr.aqrl;sc+lr.aq", InModes(lr_sc_writer(true, true), weak2), Verdict::Rvwmo);
+  auto sc_reader = [&xy](bool acquire, bool release) {
+    return MakeExecution({{St(kX, 1), FenceSets(false, true, false, true), St(kY, 1)},
+                          {Lr(kY, 1), Ordered(Sc(kY, 2, true), acquire, release), Ld(kX, 0)}},
+                         {{kX, {1}}, {kY, {1, 2}}});
+  };
+  ExpectVerdict("MP+fence+lr;sc.aq", InModes(sc_reader(true, false), weak2), Verdict::Pass);
+  ExpectVerdict("MP+fence+lr;sc.aqrl", InModes(sc_reader(true, true), weak2), Verdict::Rvwmo);
 
   // Rule 2: two loads of y reading different writes. fr and co give the same
   // order here, so the verdict cannot tell the rule apart.
