@@ -1,6 +1,6 @@
-================================
-TSO Reference Model and Checkers
-================================
+==========================================
+TSO and RVWMO Reference Model and Checkers
+==========================================
 
 1. Model
 --------
@@ -31,6 +31,13 @@ with a valid reservation is explored both ways, because the ISA lets an SC
 fail at any time. More than 2,000,000 distinct states throws
 ``std::runtime_error``.
 
+An instruction (``Instr``) also carries the FENCE sets, the fence mode and
+aq and rl, with the same names and defaults as the checker input of section
+2. ``MakeFence`` with four flags, ``MakeFenceTso`` and ``WithOrdering`` set
+them. The model ignores them, because TSO mode treats every FENCE as rw,rw
+and every AMO, LR and SC as ordering everything around it (section 16.4 of
+the Lagginhorn-LSU Interface Specification).
+
 2. Checker Input
 ----------------
 
@@ -38,17 +45,31 @@ fail at any time. More than 2,000,000 distinct states throws
 operations in program order, and per address the coherence order. The fields
 of one operation are listed below.
 
-=============== ===============================================================
-Field           Content
-=============== ===============================================================
-``kind``        Load, Store, Fence, Amo, Lr or Sc
-``address``     Physical byte address (ignored for Fence)
-``size``        1, 2, 4 or 8
-``read_value``  Value returned by a Load, Amo or Lr
-``write_value`` Value written by a Store, an Amo or a successful Sc
-``sc_success``  Result of an Sc
-``sequence``    ROB order, unwrapped so that it strictly increases on a hart
-=============== ===============================================================
+================== ============================================================
+Field              Content
+================== ============================================================
+``kind``           Load, Store, Fence, Amo, Lr or Sc
+``address``        Physical byte address (ignored for Fence)
+``size``           1, 2, 4 or 8
+``read_value``     Value returned by a Load, Amo or Lr
+``write_value``    Value written by a Store, an Amo or a successful Sc
+``sc_success``     Result of an Sc
+``sequence``       ROB order, unwrapped so that it strictly increases on a hart
+``second_address`` Physical address of the second half of a split access, 0
+                   for the next word
+``pred_read``      FENCE predecessor set holds r (default set)
+``pred_write``     FENCE predecessor set holds w (default set)
+``succ_read``      FENCE successor set holds r (default set)
+``succ_write``     FENCE successor set holds w (default set)
+``fence_tso``      FENCE.TSO (``fm`` 1000). The four sets are then ignored
+``acquire``        aq of an Amo, Lr or Sc
+``release``        rl of an Amo, Lr or Sc
+================== ============================================================
+
+The defaults make a plain FENCE rw,rw. ``Execution.rvwmo`` holds one flag
+per hart, set for a hart in RVWMO mode. A hart beyond the end of the vector,
+or with its flag clear, is checked under TSO. The last seven fields of the
+table are read only for harts in RVWMO mode.
 
 The input must follow these rules, and a breach gives the verdict
 ``BadInput``:
@@ -60,8 +81,9 @@ The input must follow these rules, and a breach gives the verdict
   Mixed-size traffic belongs in single-hart directed tests.
 * Values are compared on their low ``size`` bytes, so sign-extended load
   results can be passed unchanged.
-* FENCE and failed SC operations are recorded. Both order every pair around
-  them, and leaving them out turns a forbidden outcome into an allowed one.
+* FENCE and failed SC operations are recorded. In TSO mode both order every
+  pair around them, and leaving them out turns a forbidden outcome into an
+  allowed one.
 * ``coherence[address]`` lists every value written to the address exactly
   once, oldest first, without the initial 0.
 
@@ -69,9 +91,9 @@ The input must follow these rules, and a breach gives the verdict
 -------------------
 
 The checker builds rf from values, co from the given order and fr from both.
-Preserved program order contains every program-order pair except a plain
-store followed by a plain load. FENCE, AMO, LR and SC keep every order around
-them, and an AMO counts as both a load and a store. The verdicts are listed
+The global graph holds the preserved program order (ppo) of every hart under
+its own mode, rf between harts (rfe), co and fr. The per-location graph holds
+po-loc, rf, co and fr and is the same in both modes. The verdicts are listed
 below, in the order in which they are tested.
 
 ================= ============================================================
@@ -82,14 +104,97 @@ Verdict           Reason
 ``Uniproc``       po-loc | rf | co | fr has a cycle (CoRR, CoWR, CoWW, CoRW)
 ``Atomicity``     Another hart's write lies in co between an LR's source and
                   its successful SC
-``Tso``           ppo | rfe | co | fr has a cycle
+``Tso``           ppo | rfe | co | fr has a cycle, and every hart is in TSO
+                  mode
+``Rvwmo``         ppo | rfe | co | fr has a cycle, and at least one hart is in
+                  RVWMO mode
 ``Pass``          None of the above
 ================= ============================================================
 
 For a cycle, ``CheckResult`` names its events in edge order as hart and
 program-order index, with the relation of each edge, and ``report`` prints
 them one per line. The cycle is the shortest found from up to 64 events of
-the first cyclic strongly connected component.
+the first cyclic strongly connected component. The events of a hart in RVWMO
+mode are printed with their FENCE sets and annotations (``fence r,rw``,
+``fence.tso``, ``lr.aq``, ``amo.aqrl``). The relation names are listed below.
+
+================= ============================================================
+Relation          Edge
+================= ============================================================
+``po-loc``        Program order on one location (per-location graph)
+``rf``, ``rfe``   Reads-from, and reads-from between harts
+``co``, ``fr``    Coherence order and from-reads
+``ppo``           Preserved program order of a TSO hart
+``ppo-sameaddr``  RVWMO rules 1 to 3 (overlapping-address orderings)
+``ppo-fence``     RVWMO rule 4 (FENCE and FENCE.TSO)
+``ppo-acq``       RVWMO rule 5 (acquire)
+``ppo-rl``        RVWMO rule 6 (release)
+``ppo-rcsc``      RVWMO rule 7 (two RCsc annotations)
+``ppo-pair``      RVWMO rule 8 (an LR and its paired SC)
+================= ============================================================
+
+3.1 TSO harts
+~~~~~~~~~~~~~
+
+Preserved program order contains every program-order pair except a plain
+store followed by a plain load. FENCE, AMO, LR and SC keep every order around
+them, and an AMO counts as both a load and a store. The FENCE sets, the fence
+mode and aq and rl are ignored, as TSO mode of the block ignores them. A
+FENCE w,w or a FENCE.TSO of a TSO hart therefore orders a store before a
+younger load, which Ztso alone would not require.
+
+3.2 RVWMO harts
+~~~~~~~~~~~~~~~
+
+Preserved program order follows rules 1 to 8 of the RVWMO memory model of the
+RISC-V unprivileged specification (chapter "RVWMO Memory Consistency Model").
+A failed SC is no memory operation and orders nothing. A read is a Load, an
+Lr or an Amo, and a write is a Store, an Amo or a successful Sc. The rules
+are applied as follows.
+
+1. An access is ordered before a younger write to its location.
+2. A load is ordered after an older load of its location when no write to the
+   location lies between them and the two read different writes.
+3. A load is ordered after the AMO or SC of its own hart that it reads.
+4. A FENCE orders the older accesses of its predecessor set before the younger
+   accesses of its successor set. FENCE.TSO orders older loads before every
+   younger access and older stores before younger stores.
+5. An Amo or Lr with aq, or an Sc with aq and rl, is ordered before every
+   younger access.
+6. An Amo or Sc with rl, or an Lr with aq and rl, is ordered after every
+   older access.
+7. Two accesses that both carry an annotation are ordered.
+8. An Lr is ordered before its paired successful Sc (no other Lr or Sc
+   between them).
+
+The testbench creates no register dependencies between memory operations,
+so rules 9 to 13 (syntactic and pipeline dependencies) have nothing to add.
+The checker leaves them out. A split load or store is two accesses, as
+section 2 gives, and under RVWMO the two halves are not ordered with each
+other. Each half is ordered with the other accesses of the hart by the rules
+above.
+
+Once the per-location graph is acyclic, the edges of rules 1, 2 and 8 are
+also implied by co and fr, so they never change a verdict and only name the
+cycle. Rule 3 does add order, because rf inside a hart is not part of the
+global graph.
+
+The graph stays linear in the number of events because each rule is reduced
+to a few edges per event. Rule 1 links an access to the next write of its
+location only, and rules 2 and 3 link a load to the previous access of its
+location and to the AMO or SC it reads. For rules 4 to 6 every access joins a
+chain of extra nodes per access type (read or write), which a FENCE or
+release drains, and takes an edge from a second chain, which a FENCE or
+acquire feeds. Rule 7 links each annotated access to the next one. The
+extra nodes never appear in a report, and each reported edge carries the
+relation of the rule it stands for.
+
+3.3 What the checker leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checker does not model I/O regions, the i and o FENCE bits, mixed-size
+accesses to overlapping bytes (section 2) or the progress axiom. It takes
+the coherence order from the harness and does not search for one.
 
 4. Coherence Order from Ownership Epochs
 ----------------------------------------
@@ -138,26 +243,49 @@ locations (an index into ``locations``), and ``ToProgram`` maps them to the
 physical addresses that the harness chooses. ``AllowedOutcomes`` is computed
 by the enumerator, with each location on its own line. ``TsoAllows`` tells
 whether an observed outcome is in that set, optionally on the registers
-alone. The verdict column is the textbook verdict of the condition, kept
-apart from the enumerator and compared with it by the self-test.
+alone. The verdict columns give the textbook verdict of the condition, kept
+apart from the enumerator and compared with it by the self-test. The TSO
+column is that of TSO mode, where every FENCE is rw,rw and every AMO, LR
+and SC orders everything.
 
-=========== ================================================== =========
-Test        Condition                                          Verdict
-=========== ================================================== =========
-MP          1:r0=1 /\\ 1:r1=0                                  Forbidden
-SB          0:r0=0 /\\ 1:r0=0, must be observed in random runs Allowed
-SB+fences   0:r0=0 /\\ 1:r0=0                                  Forbidden
-SB+amos     0:r0=0 /\\ 1:r0=0                                  Forbidden
-IRIW        2:r0=1 /\\ 2:r1=0 /\\ 3:r0=1 /\\ 3:r1=0            Forbidden
-2+2W        x=1 /\\ y=1                                        Forbidden
-CoRR        1:r0=1 /\\ 1:r1=0                                  Forbidden
-LB          0:r0=1 /\\ 1:r0=1                                  Forbidden
-WRC         1:r0=1 /\\ 2:r0=1 /\\ 2:r1=0                       Forbidden
-S           1:r0=1 /\\ x=2                                     Forbidden
-R           1:r0=0 /\\ y=2                                     Allowed
-AMO-add     x=1                                                Forbidden
-LR-SC       0:r0=0 /\\ 0:r1=0 /\\ x=1                          Forbidden
-=========== ================================================== =========
+``RvwmoAllowedOutcomes`` is the set of outcomes with every hart in RVWMO
+mode, and ``RvwmoAllows`` tests an outcome against it as ``TsoAllows`` does.
+The set is the TSO set together with the whole outcomes listed in the
+test's ``rvwmo_only`` field. That list is written by hand from the litmus
+verdicts of the RVWMO memory model, because the library holds no operational
+RVWMO model. The self-test checks it against the checker on every
+candidate execution (section 6). The field ``rvwmo`` holds the RVWMO verdict
+of the condition.
+
+================= ============================================= ========= =========
+Test              Condition                                     TSO       RVWMO
+================= ============================================= ========= =========
+MP                1:r0=1 /\\ 1:r1=0                             Forbidden Allowed
+SB                0:r0=0 /\\ 1:r0=0, observed in random runs    Allowed   Allowed
+SB+fences         0:r0=0 /\\ 1:r0=0                             Forbidden Forbidden
+SB+amos           0:r0=0 /\\ 1:r0=0                             Forbidden Allowed
+IRIW              2:r0=1 /\\ 2:r1=0 /\\ 3:r0=1 /\\ 3:r1=0       Forbidden Allowed
+2+2W              x=1 /\\ y=1                                   Forbidden Allowed
+CoRR              1:r0=1 /\\ 1:r1=0                             Forbidden Forbidden
+LB                0:r0=1 /\\ 1:r0=1                             Forbidden Allowed
+WRC               1:r0=1 /\\ 2:r0=1 /\\ 2:r1=0                  Forbidden Allowed
+S                 1:r0=1 /\\ x=2                                Forbidden Allowed
+R                 1:r0=0 /\\ y=2                                Allowed   Allowed
+AMO-add           x=1                                           Forbidden Forbidden
+LR-SC             0:r0=0 /\\ 0:r1=0 /\\ x=1                     Forbidden Forbidden
+MP+fences         1:r0=1 /\\ 1:r1=0                             Forbidden Forbidden
+MP+fence+lr.aq    1:r0=1 /\\ 1:r1=0                             Forbidden Forbidden
+MP+fence+amo.aq   1:r0=1 /\\ 1:r1=0                             Forbidden Forbidden
+MP+fence.tsos     1:r0=1 /\\ 1:r1=0                             Forbidden Forbidden
+SB+fence.tsos     0:r0=0 /\\ 1:r0=0                             Forbidden Allowed
+SB+rl+aq          0:r0=0 /\\ 1:r0=0                             Forbidden Forbidden
+WRC+fences        1:r0=1 /\\ 2:r0=1 /\\ 2:r1=0                  Forbidden Forbidden
+ISA2+fences       1:r0=1 /\\ 2:r0=1 /\\ 2:r1=0                  Forbidden Forbidden
+================= ============================================= ========= =========
+
+In the fenced variants the writer of MP and ISA2 uses FENCE w,w, the readers
+FENCE r,r, and the middle hart of WRC and ISA2 FENCE r,w. SB+rl+aq runs an
+AMO with rl followed by an LR with aq on each hart, which rule 7 orders.
 
 6. Self-Test
 ------------
@@ -178,4 +306,17 @@ report to ``build/ref/test_ref.log``. The self-test covers the following:
   enumerator allows its outcome.
 * 400 random executions of two to four harts from the operational model,
   which must pass the checker, with co rebuilt from simulated ownership
-  epochs and compared with the recorded one.
+  epochs and compared with the recorded one. Each also passes again with most
+  harts in RVWMO mode and random FENCE sets and annotations, because a TSO
+  execution is allowed under any weaker ordering.
+* Every litmus test's RVWMO table against its RVWMO verdict and the size of
+  its outcome set, and every candidate execution again with every hart in
+  RVWMO mode. The checker must accept a candidate exactly when the RVWMO
+  table allows its outcome.
+* Hand-written RVWMO and mixed-mode executions, each with a variant that is
+  allowed and one that is forbidden. They cover MP with FENCE sets, acquire
+  and release, SB and LB with FENCE w,r and FENCE.TSO, CoRR, WRC with a
+  fenced or TSO middle hart, ISA2, rule 3, failed SC, LR.rl and SC.aq without
+  annotations, and split accesses.
+* One run of four harts with 4,000 operations each, checked with every hart
+  in TSO mode, in RVWMO mode and in mixed modes, with the time printed.
