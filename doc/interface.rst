@@ -1702,8 +1702,12 @@ A hart in RVWMO mode shows only executions that the RVWMO memory model of the
 RISC-V unprivileged specification allows for its operations, and a hart in
 TSO mode only those that TSO allows. In a system of harts in both modes, the
 union of every hart's preserved program order (RVWMO rules for a hart in
-RVWMO mode, TSO rules for a hart in TSO mode), reads-from, coherence order and
-from-reads is acyclic, and every location is read in coherence order.
+RVWMO mode, TSO rules for a hart in TSO mode), reads-from between harts,
+coherence order and from-reads is acyclic, and every location is read in
+coherence order. A load that takes its value from a store of its own hart
+(forwarding) adds no edge to the union. In RVWMO mode the two halves of a
+split load or store (section 13.4) are ordered by nothing but the rules above,
+although the block performs them in program order.
 
 The relaxation is visible in message passing. When one hart writes x and then
 y, and a hart in RVWMO mode loads y and then x, the load of x can return the
