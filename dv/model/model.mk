@@ -5,12 +5,14 @@
 
 MODEL_DIR   := dv/model
 MODEL_BUILD := build/model
-MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe
+MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_wmo
+MODEL_BROKEN := lgh_wmo_broken_w1 lgh_wmo_broken_w2 lgh_wmo_broken_w3
 MODEL_CC    := cc
 MODEL_FLAGS := -O2 -mcx16
 
 .PHONY: model
-model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES)))
+model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES))) \
+       $(addprefix $(MODEL_BUILD)/,$(addsuffix .cex,$(MODEL_BROKEN)))
 
 # One thread, so the run time matches the five-minute limit on one core.
 # The checker exits non-zero on any error, and the grep fails a run that
@@ -37,5 +39,38 @@ $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
 $(MODEL_BUILD)/%.log: $(MODEL_BUILD)/%.bin
 	./$< > $@.tmp 2>&1 || (tail -n 40 $@.tmp; exit 1)
 	grep -q "No error found" $@.tmp
+	grep -E "states, .* rules fired" $@.tmp
+	mv $@.tmp $@
+
+# The squash model with the rules of the first RVWMO plan, each of which
+# must fail. W1 counts every older load without its value as a blocker, so
+# the relaxed MP outcome is never reached. W2 gives a merged load its value
+# at the install, and W3 gives a split load its value after its first half.
+$(MODEL_BUILD)/lgh_wmo_broken_w1.m: $(MODEL_DIR)/lgh_wmo.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(  return !has_value(j)\) & (!address_known(j) | touches(j, l));/\1;/' $< > $@
+	grep -q '^  return !has_value(j);' $@
+
+$(MODEL_BUILD)/lgh_wmo_broken_w2.m: $(MODEL_DIR)/lgh_wmo.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(    if h < halves(i) & \)half\[i\]\[h\] != H_READ then/\1!armed(half[i][h]) then/' $< > $@
+	grep -q '^    if h < halves(i) & !armed(half\[i\]\[h\]) then' $@
+
+$(MODEL_BUILD)/lgh_wmo_broken_w3.m: $(MODEL_DIR)/lgh_wmo.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(    if h\) < halves(i) \(& half\[i\]\[h\] != H_READ then\)/\1 = 0 \2/' $< > $@
+	grep -q '^    if h = 0 & half\[i\]\[h\] != H_READ then' $@
+
+$(addprefix $(MODEL_BUILD)/,$(addsuffix .c,$(MODEL_BROKEN))): %.c: %.m
+	rumur --threads 1 --colour off --output $@ $<
+
+$(MODEL_BUILD)/lgh_wmo_broken_w1.cex: MODEL_EXPECT := cover "RVWMO mode shows MP with r1=1 and r2=0" not hit
+$(MODEL_BUILD)/lgh_wmo_broken_w2.cex: MODEL_EXPECT := RVWMO mode returns an outcome that RVWMO allows
+$(MODEL_BUILD)/lgh_wmo_broken_w3.cex: MODEL_EXPECT := RVWMO mode returns an outcome that RVWMO allows
+
+# A broken variant passes only when the checker stops on its own error
+$(MODEL_BUILD)/%.cex: $(MODEL_BUILD)/%.bin
+	if ./$< > $@.tmp 2>&1; then tail -n 40 $@.tmp; echo "$*: no error found"; exit 1; fi
+	grep -q '$(MODEL_EXPECT)' $@.tmp || (tail -n 40 $@.tmp; exit 1)
 	grep -E "states, .* rules fired" $@.tmp
 	mv $@.tmp $@
