@@ -379,3 +379,215 @@ testbench. The cycle offsets are those of the update pipe.
        own line
      - The second Upgrade is held back by the evictable-way rule and both
        GetS installs complete
+
+6. RVWMO Squash Model
+=====================
+
+6.1 Contents
+------------
+
+The squash model (``lgh_wmo.m``) checks the squash decision of the RVWMO Mode
+section of the Lagginhorn-LSU Interface Specification, and rules 1 and 2 of
+its Ordering Rules section for TSO mode, before the load queue RTL is
+written. It holds one reader hart and one writer hart on two lines, X and Y.
+The writer stores X=1, Y=1 and X=2 in that order through its store buffer,
+and each store first invalidates the reader's copy of its line when the
+reader holds it. A line therefore holds a version number (0 to 2 for X, 0
+and 1 for Y) in place of data.
+
+The reader runs three loads in program order. The program is chosen in the
+start state from the items below, so one run covers every combination.
+
+- The mode, TSO or RVWMO.
+- For each load, a load of X, a load of Y, or a load split across both lines
+  with its first half on X or on Y. A program holds at most one split load.
+- For each of the two gaps between the loads, nothing, a FENCE r,r, or an
+  acquire, for which the older load of the gap is an LR.aq.
+
+Each load, and each half of a split load, moves through the LQ states
+given in the following table.
+
+===========  ==============================================  ======  =========
+State        Meaning                                         Armed   Has value
+===========  ==============================================  ======  =========
+Idle         Physical address not known                      No      No
+Known        Translated, not yet read (new or replaying)     No      No
+Parked       Missed, waiting on the MSHR of its line         No      No
+Filled       Line installed and read as installed (rule 3)   Yes     No
+Read         Bytes in hand                                   Yes     Yes
+===========  ==============================================  ======  =========
+
+A load has its value when every half is in Read, and a split load starts its
+second half only when its first half is in Read. A Known half that finds its
+line reads it at once, and one that does not allocates the MSHR of the line
+or merges on the one in flight. An install moves every Parked half of its
+line to Filled, and a Filled half either completes or gives up its fill and
+returns to Known, so it reads the cache again when it replays. Loads commit
+in order once they have their value. A FENCE r,r completes after every older
+load has committed, and no younger load commits before it. An LR.aq
+performs, reads memory and commits in one step when every older load has
+committed.
+
+The reader's copy of a line is lost by the writer's invalidation or by an
+eviction, which may happen at any time. Both compute the TSO decision and
+the RVWMO decision for every load, apply the one of the current mode, and
+restart every load from the oldest squashed one. When all three loads have
+committed and the writer has finished, the model returns to its start
+state.
+
+6.2 Properties
+--------------
+
+The checks are listed below.
+
+=========================  ==================================================
+Check                      Form
+=========================  ==================================================
+RVWMO outcome              In RVWMO mode the values of the three committed
+                           loads are allowed by RVWMO for the program
+TSO outcome                In TSO mode they are allowed by TSO
+Squash subset              At every invalidation and eviction, a load that
+                           the RVWMO rule squashes is also squashed by rules
+                           1 and 2
+Split order                A committed split load never returns a first
+                           half newer than its second half, in both modes
+Relaxation live            A cover: RVWMO mode reaches MP (ld Y, then ld X
+                           with no fence) with r1=1 and r2=0
+Squash of committed load   Never, by assertion
+Deadlock                   rumur stuttering detection
+=========================  ==================================================
+
+The allowed outcomes are computed from the memory model alone, with no use
+of the squash rule. Since the writer's stores are ordered, a read of a
+version can take its place in the global memory order only between the
+store that wrote the version and the next store to its line. An outcome is
+allowed when every read can be placed in such a slot no earlier than every
+read ordered before it, and placing each read at its earliest slot in
+program order decides this. RVWMO orders two reads of one line (CoRR), reads
+on either side of a FENCE r,r, and every read after an LR.aq. TSO orders
+every two reads, including the two halves of a split load (section 13.4 of
+the Interface Specification).
+
+6.3 Left Out
+------------
+
+The model leaves out the following.
+
+- Stores of the reader, and with them forwarding and rule 5. The
+  specification leaves rule 5 unchanged in RVWMO mode.
+- AMO, SC, FENCE.TSO and FENCE sets other than r,r. FENCE.TSO behaves as
+  FENCE r,r for the reader's loads, and an AMO.aq as the LR.aq modeled.
+- Faults, lost ways and their named sets, and flushes.
+- The cycle of a decision. A hit reads and writes back in one step, so the
+  ``inv_hit`` case, which is decided as in TSO mode, is not reached. The
+  older operations are read in the step of the invalidation, although the
+  RTL may sample them a cycle earlier, which only adds squashes. A commit
+  never meets a squash in the same step (rule 4).
+- An Inv for a line the reader does not hold. It only adds squashes.
+- Prefetches. A line arrives only by a load's miss, which also covers an
+  install with no load waiting after a squash.
+- A second split load in one program, a second writer, and more than three
+  loads.
+
+6.4 Decisions
+-------------
+
+The decisions below were taken while writing the model, and the RTL of the
+load queue should follow them or be checked against them.
+
+- Rule 3 applies to every load half that waited for a fill, merged or not.
+  A half that gives up its fill is no longer armed and has no version.
+- The second half of a split load counts as having a known address only
+  from its own translation in the second pass. Until then the split load
+  blocks an invalidation of either line. Once known, it still blocks both
+  of its lines until it has its value, including the line whose half is
+  already in hand.
+- A squash restarts the squashed load and every younger load from Idle.
+  MSHRs stay outstanding and their installs complete with no load waiting.
+- All accesses to a line touch the same bytes, so any two reads of one line
+  are ordered by CoRR under RVWMO.
+- The halves of a split load are unordered in the RVWMO check, as RVWMO
+  allows for a misaligned access, and the split order check covers
+  item 2 of section 13.4 separately.
+
+6.5 Results
+-----------
+
+The main run and the three runs of the broken rules are given in the
+following table. Every run is part of ``make model``. A broken run passes
+only when the checker stops with the expected error, which ``make`` looks for
+in its log. Wall-clock times were measured on the shared machine at a load
+average of about 20 on eight cores.
+
+==================  ===========  ===========  ======  ===========================
+Run                 States       Rules fired  Wall    Result
+==================  ===========  ===========  ======  ===========================
+lgh_wmo             1,271,500    5,496,319    75 s    No error found, MP cover
+                                                      hit 76 times
+lgh_wmo_broken_w1   1,249,086    5,401,524    161 s   MP cover not hit
+lgh_wmo_broken_w2   680,177      2,585,208    80 s    RVWMO outcome fails
+lgh_wmo_broken_w3   1,021,689    4,230,910    106 s   RVWMO outcome fails
+==================  ===========  ===========  ======  ===========================
+
+Each broken run is made from the model by one ``sed`` substitution in
+``model.mk``. The broken rules are the following.
+
+- W1: every older load without its value blocks, whatever its address.
+- W2: a load counts as having its value once every half is armed, so a load
+  read at its install has its value although it can still give up its fill.
+- W3: a split load counts as having its value once its first half is in
+  hand.
+
+The main run alone took 75 s of wall-clock time and 72 s of processor time,
+generation and compilation included. The broken runs were timed while three
+runs shared the machine. The correct rule of the specification finds no
+counterexample in either mode.
+
+The TSO outcome check and the squash subset check were also made to fail
+once by hand, outside ``make model``. With TSO mode applying the RVWMO
+decision, the TSO outcome check fails after 638,685 states, and with the
+RVWMO rule squashing every armed load, the subset check fails after 14,722
+states.
+
+6.6 Counterexamples
+-------------------
+
+Each case below is the shortest trace found by the run, restated as a
+litmus test. The writer runs ``st X=1; st Y=1; st X=2`` with its stores
+performed in order, and the reader runs in RVWMO mode with no fences. In the
+W2 and W3 traces the reader's first load is an LR.aq of X that performs
+first and reads X=0. It plays no part in the case and is left out of a test.
+
+.. list-table:: Counterexamples of the squash model
+   :header-rows: 1
+
+   * - Case
+     - Reader program
+     - Event order
+     - Outcome
+   * - MP relaxed (reached by the correct rule, never under W1)
+     - a: ld Y, b: ld X
+     - a misses on Y. b misses on X, X is installed and b reads X=0 and
+       completes. The store X=1 invalidates X. b is kept, because a has no
+       value and its line is Y. The store Y=1 is performed. Y is installed
+       and a reads Y=1. Both commit
+     - a=1, b=0. Allowed by RVWMO. Under W1, a blocks and b is squashed,
+       so the outcome is never reached
+   * - W2, merged load gives up its fill
+     - a: ld X, b: ld X
+     - a misses on X. X is installed and a reads X=0 without completing.
+       b hits and reads X=0. The store X=1 invalidates X. a, the oldest
+       load, is kept. W2 counts a as having its value and keeps b. a gives
+       up its fill, misses again and reads X=1 from the new install. Both
+       commit
+     - a=1, b=0. Breaks CoRR. With the correct rule, a blocks on X, b is
+       squashed and reads X=1
+   * - W3, split load between its passes
+     - a: split load, first half on Y and second half on X, b: ld X
+     - a's first half and b miss. X is installed, b reads X=0 and
+       completes. Y is installed and a's first half reads Y=0. a's second
+       half is translated. The store X=1 invalidates X. W3 counts a as
+       having its value and keeps b. a's second half misses and reads X=1
+       from the new install. Both commit
+     - a=(Y=0, X=1), b=0. Breaks CoRR on X. With the correct rule, a has a
+       half on X without its value, so b is squashed and reads X=1

@@ -513,6 +513,14 @@ invariant "RVWMO mode returns an outcome that RVWMO allows"
 invariant "TSO mode returns an outcome that TSO allows"
   (!rvwmo & all_committed()) -> allowed(true);
 
+-- The second half reads after the first, so the first half can be older but
+-- never newer than the second, in both modes
+invariant "a split load never returns a first half newer than its second"
+  forall i : LoadId do
+    (committed[i] & split(i))
+    -> first_slot(line_of(i, 0), value[i][0]) <= last_slot(line_of(i, 1), value[i][1])
+  endforall;
+
 -- Message passing without a fence: ld y returns the new value and ld x the
 -- old one, which only the RVWMO relaxation allows
 cover "RVWMO mode shows MP with r1=1 and r2=0"
