@@ -524,9 +524,9 @@ Run                 States       Rules fired  Wall    Result
 ==================  ===========  ===========  ======  ===========================
 lgh_wmo             1,271,500    5,496,319    75 s    No error found, MP cover
                                                       hit 76 times
-lgh_wmo_broken_w1   1,249,086    5,401,524    161 s   MP cover not hit
-lgh_wmo_broken_w2   680,177      2,585,208    80 s    RVWMO outcome fails
-lgh_wmo_broken_w3   1,021,689    4,230,910    106 s   RVWMO outcome fails
+lgh_wmo_broken_w1   1,249,086    5,401,524    115 s   MP cover not hit
+lgh_wmo_broken_w2   680,177      2,585,208    69 s    RVWMO outcome fails
+lgh_wmo_broken_w3   1,021,689    4,230,910    98 s    RVWMO outcome fails
 ==================  ===========  ===========  ======  ===========================
 
 Each broken run is made from the model by one ``sed`` substitution in
