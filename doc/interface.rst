@@ -1134,9 +1134,10 @@ The reference model and the TSO checker treat it as follows.
    first. When both halves are written by one SB drain, they become visible
    in the same cycle.
 2. A split load is two loads in program order, the first half before the
-   second half. Each half is single-copy atomic. Both halves are ordered after
-   every older load and before every younger load of the hart, as TSO orders
-   any two loads. A split load may therefore return a first half that is older
+   second half. Each half is single-copy atomic. In TSO mode both halves are
+   ordered after every older load and before every younger load of the hart,
+   as TSO orders any two loads. In RVWMO mode only the order of the two halves
+   holds, and section 16.3 orders them against other loads. A split load may therefore return a first half that is older
    than its second half. It never returns a remote store to its first half
    together with an older value of its second half when the remote hart wrote
    the second half first.
@@ -1629,7 +1630,9 @@ both halves for a split load, and can no longer replay. A load that has
 returned a fault also counts as having its value, because it never reads
 memory. Having a value is lost only by a squash or a flush. A load whose
 physical address is known is one whose translation has been written back to
-the LQ, for both halves of a split load.
+the LQ, for both halves of a split load. The second half of a split load is
+translated in its own pass (section 13.2), so a split load has an unknown
+address until its second pass, even when both halves lie in one page.
 
 16.3 Squash rule
 ----------------

@@ -3,8 +3,9 @@ Protocol Models
 ===============
 
 The coherence protocol and the update pipe are model-checked in Murphi with
-rumur before the coherence RTL is written. Two models are kept in
-``dv/model``. The message model (``lgh_msg.m``) holds two L1s and the home
+rumur before the coherence RTL is written. Three models are kept in
+``dv/model``. The squash model (``lgh_wmo.m``, section 6) checks the
+squash decision of RVWMO mode. The message model (``lgh_msg.m``) holds two L1s and the home
 node and checks the protocol of the Coherence Port and Protocol section of
 the architecture. The pipeline model (``lgh_pipe.m``) holds one L1's update
 pipe cycle by cycle, with its load queue and store buffer, against an
