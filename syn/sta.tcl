@@ -46,6 +46,15 @@ proc unit_of {pin_name} {
   return [lindex $parts 0]
 }
 
+# Ports are a unit of their own in the crossing table, so that a path from
+# an input through a unit is not taken for a path inside it.
+proc point_unit {pin_name} {
+  if {[string first / $pin_name] < 0} {
+    return "(port)"
+  }
+  return [unit_of $pin_name]
+}
+
 proc worst_of {paths} {
   if {[llength $paths] == 0} {
     return {}
@@ -111,18 +120,49 @@ proc slack_figures {} {
       -path_group asynchronous -group_path_count 1 -endpoint_path_count 1]]
   }
 
-  # Worst setup path per unit, named by the instance that holds the endpoint
+  # Worst setup path per unit, named by the instance that holds the endpoint,
+  # and worst setup path across each unit boundary. The near-critical paths
+  # are followed pin by pin, so a path that leaves a unit and returns to it
+  # counts for both crossings. Every other path adds the pair of its start
+  # and end units.
+  set period [get_property [get_clocks $clock] period]
+  set near [expr {0.1 * $period}]
+  set walk_limit 5000
+  set walked 0
   set unit_rows [dict create]
+  set cross_rows [dict create]
   foreach path [find_timing_paths -path_delay max -corner WC -path_group $clock \
                   -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack] {
+    set slack [get_property $path slack]
+    set startpoint [get_full_name [get_property $path startpoint]]
     set endpoint [get_full_name [get_property $path endpoint]]
     set unit [unit_of $endpoint]
     if {![dict exists $unit_rows $unit]} {
-      dict set unit_rows $unit [list [get_property $path slack] \
-                                  [get_full_name [get_property $path startpoint]] $endpoint]
+      dict set unit_rows $unit [list $slack $startpoint $endpoint]
+    }
+
+    set pairs {}
+    if {$slack < $near && $walked < $walk_limit} {
+      incr walked
+      set previous {}
+      foreach point [get_property $path points] {
+        set unit [point_unit [get_full_name [get_property $point pin]]]
+        if {$previous ne {} && $unit ne $previous} {
+          lappend pairs [list $previous $unit]
+        }
+        set previous $unit
+      }
+    } elseif {[point_unit $startpoint] ne [point_unit $endpoint]} {
+      lappend pairs [list [point_unit $startpoint] [point_unit $endpoint]]
+    }
+    foreach pair $pairs {
+      if {![dict exists $cross_rows $pair] || $slack < [lindex [dict get $cross_rows $pair] 0]} {
+        dict set cross_rows $pair [list $slack $startpoint $endpoint]
+      }
     }
   }
   dict set figures unit_rows $unit_rows
+  dict set figures cross_rows $cross_rows
 
   # Worst setup slack through each port bus, which is the budget a unit run
   # leaves to its neighbor beyond the port delay. The slack of every port bit
@@ -200,6 +240,14 @@ set buffer_slack [slack_figures]
 # Report
 # ----------------------------------------------------------------------------
 
+# A design whose paths cross no boundary has no crossing table, and the run
+# fails rather than write a report without it.
+set synth_cross  [dict get $synth_slack cross_rows]
+set buffer_cross [dict get $buffer_slack cross_rows]
+if {[dict size $buffer_cross] == 0} {
+  error "no setup path crosses a unit boundary, so the crossing table is empty"
+}
+
 set out [open $report w]
 puts $out "Synthesis timing of $design"
 puts $out ""
@@ -251,6 +299,21 @@ foreach unit [lsort [dict keys $buffer_units]] {
     set before [format "%.1f" [lindex [dict get $synth_units $unit] 0]]
   }
   puts $out [format "%-26s  %10s  %10.1f  %-60s  %s" $unit $before $slack $startpoint $endpoint]
+}
+puts $out ""
+puts $out "Worst setup slack across each unit boundary (WC), by the units on either side"
+puts $out ""
+puts $out [format "%-26s  %-26s  %10s  %10s  %-60s  %s" "Source unit" "Destination unit" \
+             "Synthesis" "Buffered" "Startpoint" "Endpoint"]
+foreach pair [lsort [dict keys $buffer_cross]] {
+  lassign $pair source destination
+  lassign [dict get $buffer_cross $pair] slack startpoint endpoint
+  set before "-"
+  if {[dict exists $synth_cross $pair]} {
+    set before [format "%.1f" [lindex [dict get $synth_cross $pair] 0]]
+  }
+  puts $out [format "%-26s  %-26s  %10s  %10.1f  %-60s  %s" $source $destination $before \
+               $slack $startpoint $endpoint]
 }
 puts $out ""
 puts $out "Worst setup slack through each port bus (WC), in ps"
