@@ -50,6 +50,12 @@ module lgh_dtlb
     pte_perm_t  perm;
   } entry_t;
 
+  // VPN levels that an entry compares, decoded from its size at install
+  typedef struct packed {
+    logic middle;
+    logic lower;
+  } span_t;
+
   // Page of the given size holding the first VPN covers the second VPN
   function automatic logic page_covers(vpn_t page, page_size_e size, vpn_t vpn);
     logic upper;
@@ -76,16 +82,39 @@ module lgh_dtlb
 
   entry_vec_t             valid_q;
   entry_t     [TLB_N-1:0] entry_q;
+  span_t      [TLB_N-1:0] span_q;
   tlb_idx_t               victim_q;
   logic                   sfence_done_q;
 
-  logic                   translate;
-  entry_vec_t             asid_match;
+  // --------------------------------------------------------------------------
+  // Context
+  // --------------------------------------------------------------------------
 
-  assign translate = core_tlb_ctx_i.sv48 && (core_tlb_ctx_i.priv != PRIV_M);
+  // The context is registered before it reaches the entries. The core changes
+  // it only while the block holds no uncommitted memory operation and
+  // dispatches nothing, so no lookup or miss falls in the cycle of a change.
+  ctx_t       ctx_q;
+  logic       translate;
+  entry_vec_t live;
+  entry_vec_t load_fault;
+  entry_vec_t store_fault;
 
-  for (genvar entry = 0; entry < TLB_N; entry++) begin : g_asid
-    assign asid_match[entry] = entry_q[entry].perm.g || entry_q[entry].asid == core_tlb_ctx_i.asid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q <= '0;
+    end else begin
+      ctx_q <= core_tlb_ctx_i;
+    end
+  end
+
+  assign translate = ctx_q.sv48 && (ctx_q.priv != PRIV_M);
+
+  // ASID match and permission faults of every entry, ahead of the VPN compare
+  for (genvar entry = 0; entry < TLB_N; entry++) begin : g_entry
+    assign live[entry] = valid_q[entry] &&
+        (entry_q[entry].perm.g || entry_q[entry].asid == ctx_q.asid);
+    assign load_fault[entry] = perm_check(entry_q[entry].perm, 1'b0, ctx_q, '0).valid;
+    assign store_fault[entry] = perm_check(entry_q[entry].perm, 1'b1, ctx_q, '0).valid;
   end
 
   // --------------------------------------------------------------------------
@@ -99,23 +128,37 @@ module lgh_dtlb
   assign lookup = {sp_tlb_lookup_st_i, lp_tlb_lookup_lt_i};
 
   for (genvar port = 0; port < LOOKUP_N; port++) begin : g_lookup
-    vpn_t   lookup_vpn;
-    entry_t selected;
-    logic   any_hit;
+    vpn_t lookup_vpn;
+    ppn_t hit_ppn;
+    logic hit_super_2m;
+    logic hit_super_1g;
+    logic hit_load_fault;
+    logic hit_store_fault;
+    logic any_hit;
 
     assign lookup_vpn = lookup[port].va[VA_W-1:PAGE_OFF_W];
 
     for (genvar entry = 0; entry < TLB_N; entry++) begin : g_match
-      assign hit[port][entry] = valid_q[entry] && asid_match[entry] && page_covers(
-          entry_q[entry].vpn, entry_q[entry].size, lookup_vpn
-      );
+      assign hit[port][entry] = live[entry] &&
+          entry_q[entry].vpn[VPN_W-1:2*LEVEL_W] == lookup_vpn[VPN_W-1:2*LEVEL_W] &&
+          (!span_q[entry].middle ||
+           entry_q[entry].vpn[2*LEVEL_W-1:LEVEL_W] == lookup_vpn[2*LEVEL_W-1:LEVEL_W]) &&
+          (!span_q[entry].lower || entry_q[entry].vpn[LEVEL_W-1:0] == lookup_vpn[LEVEL_W-1:0]);
     end
 
-    // One-hot select, valid because an install removes every overlap
+    // AND-OR select, exact because an install removes every overlap
     always_comb begin
-      selected = '0;
+      hit_ppn         = '0;
+      hit_super_2m    = 1'b0;
+      hit_super_1g    = 1'b0;
+      hit_load_fault  = 1'b0;
+      hit_store_fault = 1'b0;
       for (int entry = 0; entry < TLB_N; entry++) begin
-        selected |= entry_q[entry] & {$bits(entry_t) {hit[port][entry]}};
+        hit_ppn         |= entry_q[entry].ppn & {PPN_W{hit[port][entry]}};
+        hit_super_2m    |= hit[port][entry] && !span_q[entry].lower;
+        hit_super_1g    |= hit[port][entry] && !span_q[entry].middle;
+        hit_load_fault  |= hit[port][entry] && load_fault[entry];
+        hit_store_fault |= hit[port][entry] && store_fault[entry];
       end
     end
 
@@ -127,10 +170,18 @@ module lgh_dtlb
       result[port].hit  = lookup[port].valid && (!translate || any_hit);
       result[port].miss = lookup[port].valid && translate && !any_hit;
       if (translate) begin
-        result[port].pa = compose_pa(selected.ppn, selected.size, lookup[port].va);
-        result[port].exc =
-            perm_check(selected.perm, lookup[port].store, core_tlb_ctx_i, lookup[port].va);
-        result[port].exc.valid = result[port].exc.valid && lookup[port].valid && any_hit;
+        result[port].pa[PA_W-1:PAGE_OFF_W] = hit_ppn;
+        if (hit_super_2m) begin
+          result[port].pa[PAGE_OFF_W+:LEVEL_W] = lookup[port].va[PAGE_OFF_W+:LEVEL_W];
+        end
+        if (hit_super_1g) begin
+          result[port].pa[PAGE_OFF_W+LEVEL_W+:LEVEL_W] =
+              lookup[port].va[PAGE_OFF_W+LEVEL_W+:LEVEL_W];
+        end
+        result[port].exc.valid = lookup[port].valid &&
+            (lookup[port].store ? hit_store_fault : hit_load_fault);
+        result[port].exc.cause = lookup[port].store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
+        result[port].exc.tval = lookup[port].va;
       end
     end
   end
@@ -156,7 +207,7 @@ module lgh_dtlb
   ) u_walk (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .core_walk_asid_i       (core_tlb_ctx_i.asid),
+      .core_walk_asid_i       (ctx_q.asid),
       .tlb_walk_miss_i        ({sp_tlb_miss_sm_i, lp_tlb_miss_lm_i}),
       .walk_tlb_miss_rsp_o    (miss_rsp),
       .tlb_walk_sfence_i      (sq_tlb_sfence_i.valid),
@@ -259,7 +310,10 @@ module lgh_dtlb
   end
 
   always_ff @(posedge clk_i) begin
-    if (install) entry_q[install_index] <= install_entry;
+    if (install) begin
+      entry_q[install_index] <= install_entry;
+      span_q[install_index]  <= '{middle: install_size != PAGE_1G, lower: install_size == PAGE_4K};
+    end
   end
 
   assign tlb_sq_sfence_done_o = sfence_done_q;

@@ -14,6 +14,9 @@ module lgh_dtlb_chk
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
+    input ctx_t                                    core_tlb_ctx_i,
+    input ctx_t                                    ctx_q_i,
+    input tlb_lookup_t   [LOOKUP_N-1:0]            lookup_i,
     input logic          [LOOKUP_N-1:0][TLB_N-1:0] hit_i,
     input tlb_miss_t     [    LP_N-1:0]            lp_tlb_miss_lm_i,
     input tlb_miss_rsp_t [    LP_N-1:0]            tlb_lp_miss_lm_o,
@@ -39,7 +42,22 @@ module lgh_dtlb_chk
   for (genvar port = 0; port < LOOKUP_N; port++) begin : g_hit
     a_single_hit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_i[port]));
+
+    // The registered context is the one presented
+    a_lookup_ctx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup_i[port].valid |-> core_tlb_ctx_i == ctx_q_i);
   end
+
+  for (genvar port = 0; port < LP_N; port++) begin : g_lp_miss
+    a_lp_miss_ctx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lp_tlb_miss_lm_i[port].valid |-> core_tlb_ctx_i.asid == ctx_q_i.asid);
+  end
+
+  a_sp_miss_ctx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_tlb_miss_sm_i.valid |-> core_tlb_ctx_i.asid == ctx_q_i.asid);
 
   // --------------------------------------------------------------------------
   // Walker port
@@ -111,6 +129,9 @@ endmodule
 bind lgh_dtlb lgh_dtlb_chk u_dtlb_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
+    .core_tlb_ctx_i      (core_tlb_ctx_i),
+    .ctx_q_i             (ctx_q),
+    .lookup_i            (lookup),
     .hit_i               (hit),
     .lp_tlb_miss_lm_i    (lp_tlb_miss_lm_i),
     .tlb_lp_miss_lm_o    (tlb_lp_miss_lm_o),

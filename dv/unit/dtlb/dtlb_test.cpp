@@ -273,6 +273,7 @@ class Test {
   Model model_;
   const Phase* phase_ = nullptr;
   Context ctx_{kPrivS, false, false, true, 1};
+  bool quiet_next_ = true;
   std::vector<int> outstanding_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
@@ -348,6 +349,7 @@ class Test {
     dut_.eval();
     model_.reset();
     outstanding_.clear();
+    quiet_next_ = true;
   }
 
   // --------------------------------------------------------------------------
@@ -373,20 +375,26 @@ class Test {
   Stimulus make_stimulus() {
     Stimulus stim{};
 
-    uint64_t roll = pick(100);
-    ctx_.priv = roll < 70 ? kPrivS : roll < 92 ? kPrivU : kPrivM;
-    ctx_.sv48 = chance(0.93);
-    ctx_.sum = chance(0.5);
-    ctx_.mxr = chance(0.3);
-    if (chance(0.02)) ctx_.asid = random_asid();
+    // The context changes only in a cycle without lookups or misses, as the
+    // core port allows, and the DTLB sees it from the next cycle on
+    bool quiet = quiet_next_ || chance(0.15);
+    quiet_next_ = false;
+    if (quiet) {
+      uint64_t roll = pick(100);
+      ctx_.priv = roll < 70 ? kPrivS : roll < 92 ? kPrivU : kPrivM;
+      ctx_.sv48 = chance(0.93);
+      ctx_.sum = chance(0.5);
+      ctx_.mxr = chance(0.3);
+      if (chance(0.13)) ctx_.asid = random_asid();
+    }
 
     for (int port = 0; port < kPorts; port++) {
-      stim.lookup_valid[port] = chance(0.6);
+      stim.lookup_valid[port] = !quiet && chance(0.6);
       stim.lookup_store[port] = chance(0.5);
       uint64_t va = (random_vpn() << 12) | pick(4096);
       if (chance(0.05)) va |= rng_() << 48;
       stim.lookup_va[port] = va;
-      stim.miss_valid[port] = chance(phase_->miss_rate);
+      stim.miss_valid[port] = !quiet && chance(phase_->miss_rate);
       stim.miss_vpn[port] = random_vpn();
     }
 
