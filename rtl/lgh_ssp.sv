@@ -66,10 +66,31 @@ module lgh_ssp
   assign addr_event = sp_ssp_addr_sm_i.valid && !sp_ssp_addr_sm_i.park;
 
   // --------------------------------------------------------------------------
+  // Flush
+  // --------------------------------------------------------------------------
+
+  // The LFST is cleared a cycle after the flush. Nothing reads it in that
+  // cycle, because D1 then holds the dispatch of the flush cycle, which is
+  // never accepted.
+  logic    flush_q;
+  sq_pos_t flush_sq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q    <= 1'b0;
+      flush_sq_q <= '0;
+    end else begin
+      flush_q    <= core_ssp_flush_valid_i;
+      flush_sq_q <= core_ssp_flush_sq_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Sweep and clear interval
   // --------------------------------------------------------------------------
 
   logic   sweep_q;
+  logic   d1_sweep_q;
   row_t   sweep_row_q;
   count_t interval_q;
   count_t interval_count_q;
@@ -174,9 +195,12 @@ module lgh_ssp
     end
   end
 
-  // The load entry is written first, together with the store entry when
-  // both are in one row
+  // The violation arrives a cycle after the store's SM cycle, so a request is
+  // written in its own cycle. A violation that meets a write left over from
+  // the previous request, or a sweep in this or the previous cycle, is not
+  // trained.
   train_t                    train_q;
+  train_t                    train_now;
   train_t                    train_left;
   ssit_wr_t                  ssit_wr;
   logic                      train_same_row;
@@ -184,45 +208,51 @@ module lgh_ssp
   logic     [SSIT_LANES-1:0] train_load_lane;
   logic     [SSIT_LANES-1:0] train_store_lane;
 
-  assign train_load_lane  = SSIT_LANES'(1) << train_q.load_idx[SSIT_IDX_W-1:SSIT_ROW_W];
-  assign train_store_lane = SSIT_LANES'(1) << train_q.store_idx[SSIT_IDX_W-1:SSIT_ROW_W];
-  assign train_same_row   = train_q.load_idx[SSIT_ROW_W-1:0] == train_q.store_idx[SSIT_ROW_W-1:0];
+  always_comb begin
+    train_now = train_q;
+    if (!train_q.load_write && !train_q.store_write && !d1_sweep_q) begin
+      train_now = train_request;
+    end
+  end
+
+  // The load entry is written first, together with the store entry when
+  // both are in one row
+  assign train_load_lane  = SSIT_LANES'(1) << train_now.load_idx[SSIT_IDX_W-1:SSIT_ROW_W];
+  assign train_store_lane = SSIT_LANES'(1) << train_now.store_idx[SSIT_IDX_W-1:SSIT_ROW_W];
+  assign train_same_row   =
+      train_now.load_idx[SSIT_ROW_W-1:0] == train_now.store_idx[SSIT_ROW_W-1:0];
 
   always_comb begin
     ssit_wr    = '0;
-    train_left = train_q;
+    train_left = train_now;
     if (sweep_q) begin
       ssit_wr.valid = 1'b1;
       ssit_wr.row   = sweep_row_q;
       ssit_wr.lanes = '1;
-    end else if (train_q.load_write) begin
+    end else if (train_now.load_write) begin
       ssit_wr.valid = 1'b1;
-      ssit_wr.row   = train_q.load_idx[SSIT_ROW_W-1:0];
+      ssit_wr.row   = train_now.load_idx[SSIT_ROW_W-1:0];
       ssit_wr.lanes = train_load_lane;
-      ssit_wr.entry = train_q.entry;
-      if (train_q.store_write && train_same_row) begin
+      ssit_wr.entry = train_now.entry;
+      if (train_now.store_write && train_same_row) begin
         ssit_wr.lanes          = ssit_wr.lanes | train_store_lane;
         train_left.store_write = 1'b0;
       end
       train_left.load_write = 1'b0;
-    end else if (train_q.store_write) begin
+    end else if (train_now.store_write) begin
       ssit_wr.valid          = 1'b1;
-      ssit_wr.row            = train_q.store_idx[SSIT_ROW_W-1:0];
+      ssit_wr.row            = train_now.store_idx[SSIT_ROW_W-1:0];
       ssit_wr.lanes          = train_store_lane;
-      ssit_wr.entry          = train_q.entry;
+      ssit_wr.entry          = train_now.entry;
       train_left.store_write = 1'b0;
     end
   end
 
-  // A violation that meets a pending write or a sweep is not trained
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       train_q <= '0;
     end else if (sweep_q) begin
       train_q <= '0;
-    end else if (!train_left.load_write && !train_left.store_write &&
-                 (train_request.load_write || train_request.store_write)) begin
-      train_q <= train_request;
     end else begin
       train_q <= train_left;
     end
@@ -263,7 +293,6 @@ module lgh_ssp
   logic    [DISP_N-1:0] d1_store_q;
   lq_pos_t [DISP_N-1:0] d1_lq_q;
   sq_pos_t [DISP_N-1:0] d1_sq_q;
-  logic                 d1_sweep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,9 +383,7 @@ module lgh_ssp
     end else begin
       for (int set = 0; set < LFST_N; set++) begin
         if (sweep_q || (addr_event && lfst_sq_q[set] == sp_ssp_addr_sm_i.sq) ||
-            (core_ssp_flush_valid_i && sq_at_or_after(
-                lfst_sq_q[set], core_ssp_flush_sq_i
-            ))) begin
+            (flush_q && sq_at_or_after(lfst_sq_q[set], flush_sq_q))) begin
           lfst_valid_q[set] <= 1'b0;
         end
       end
@@ -505,14 +532,26 @@ module lgh_ssp
   // Counters
   // --------------------------------------------------------------------------
 
+  // Waits are counted a cycle after LW, as violations are
+  logic [1:0] waits;
+  logic [1:0] waits_q;
+
   always_comb begin
-    ssp_regs_stat_o = '0;
+    waits = '0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      ssp_regs_stat_o.waits += 2'(lp_ssp_wb_lw_i[pipe].valid &&
-                                  lp_ssp_wb_lw_i[pipe].outcome == LDO_PARK &&
-                                  lp_ssp_wb_lw_i[pipe].wake == WAKE_STORE_ADDR);
+      waits += 2'(lp_ssp_wb_lw_i[pipe].valid && lp_ssp_wb_lw_i[pipe].outcome == LDO_PARK &&
+                  lp_ssp_wb_lw_i[pipe].wake == WAKE_STORE_ADDR);
     end
-    ssp_regs_stat_o.violations = 2'(viol.valid);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waits_q <= '0;
+    end else begin
+      waits_q <= waits;
+    end
+  end
+
+  assign ssp_regs_stat_o = '{waits: waits_q, violations: 2'(viol.valid)};
 
 endmodule

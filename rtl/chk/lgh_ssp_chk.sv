@@ -23,6 +23,7 @@ module lgh_ssp_chk
     input logic      [    DISP_N-1:0] d1_store_q,
     input ssp_wait_t [    DISP_N-1:0] d1_wait,
     input logic                       d1_update,
+    input logic                       flush_q,
     input ssp_wait_t [      LP_N-1:0] ssp_lp_wait_la_o,
     input logic      [      SQ_N-1:0] store_wait_valid_q,
     input logic      [      SQ_N-1:0] ssp_sq_wait_o,
@@ -63,6 +64,15 @@ module lgh_ssp_chk
   a_disabled_no_store_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !regs_ssp_enable_i |-> ssp_sq_wait_o == '0 && !ssp_sp_hold_sm_o);
+
+  // --------------------------------------------------------------------------
+  // Flush
+  // --------------------------------------------------------------------------
+
+  // The LFST is cleared a cycle after a flush, when D1 must read nothing
+  a_no_d1_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_q |-> d1_load_q == '0 && d1_store_q == '0);
 
   // --------------------------------------------------------------------------
   // Tables

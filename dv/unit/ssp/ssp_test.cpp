@@ -148,7 +148,7 @@ class Model {
                              !(event && wait_sq_[entry].idx == in.addr_sq.idx);
       out.wait[pipe].sq = wait_sq_[entry];
     }
-    out.violations = (viol_store_ && viol_found_) ? 1 : 0;
+    out.violations = viol_counted_ ? 1 : 0;
     out.hold       = in.enable && hold_;
     for (int entry = 0; entry < kSq; entry++) {
       if (in.enable && store_wait_valid_[entry]) out.store_wait |= 1ull << entry;
@@ -315,7 +315,8 @@ class Model {
       }
     }
 
-    // Violation record
+    // Violation record, counted a cycle after it trains
+    viol_counted_ = viol_store_ && viol_found_;
     viol_store_ = in.viol;
     viol_sq_    = in.viol_sq;
     viol_found_ = in.viol && in.marks != 0;
@@ -418,6 +419,7 @@ class Model {
   bool     d1_sweep_ = true;
   bool     viol_store_ = false;
   bool     viol_found_ = false;
+  bool     viol_counted_ = false;
   Pos      viol_sq_;
   Pos      viol_load_;
   Train    train_;
