@@ -258,6 +258,25 @@ written into the SQ with ``park`` and ``hold``, ``walk`` is not used, and SM
 raises no completion, no search of the LQ and no prefetcher training. It is
 still shown on ``sp_lp_bypass_sm_o``, as a store that missed the DTLB is.
 
+The predictor registers ``sp_viol_sm_o``, ``lq_ssp_viol`` and the loads
+leaving LW before it chooses the pair to train, because the marks come from a
+search of the LQ and the loads from the LW merge. The pair is chosen two
+cycles after the store's SM cycle, and the first SSIT write of the training
+is issued in that same cycle. The SSP_VIOL counter counts at the choice, and
+SSP_WAITS counts a cycle after LW. The flush clears the LFST a cycle after the flush cycle, from
+a register. In that cycle D1 holds only the dispatch of the flush cycle, which
+is never accepted, so no prediction reads a flushed LFST entry. Dispatch
+acceptance and the D1 update still take the flush of their own cycle, which
+is a block input.
+
+Every predictor output but one comes from flops or from a short decode of
+flops, which is the gate with the enable bit of CONTROL or the address
+compare of the registered violation. ``ssp_lp_wait_la_o`` is a combinational crossing,
+because the wait of the load named in LA must be released by the store
+address written in SM in that same cycle. Its budget is 941 ps, as for the
+DTLB crossings (section 6), and the unit synthesis of ``lgh_ssp`` uses 627 ps
+of it.
+
 6. Translation
 ==============
 
@@ -270,6 +289,42 @@ response is registered. After an SFENCE.VMA, a stale walk broadcasts with
 ``xlat.valid`` clear, and its waiters look up again. ``sq_tlb_sfence_o`` is a
 one-cycle request and ``tlb_sq_sfence_done_o`` answers no earlier than the
 next cycle.
+
+The DTLB registers ``core_lsu_ctx_i`` and uses the registered context for its
+lookups and for the ASID of a new walker slot. The core changes the context
+only in a cycle without uncommitted memory operations and without dispatch
+(Lagginhorn-LSU Interface Specification, section 2.1), so no lookup or miss
+meets a change. Each entry's ASID match and its load and store permission
+faults are decoded from the registered context ahead of the VPN compare.
+
+The signals that the DTLB drives out of its unit are listed below. A
+combinational crossing has a budget, which is the time the DTLB may take
+from its inputs to its outputs. The budget is 941 ps, the clock period less
+the 706 ps port delays of the synthesis constraints on either side, and the
+unit synthesis of ``lgh_dtlb`` times it.
+
+======================  ================================  ==================
+Signal                  Timing                            Budget (used)
+======================  ================================  ==================
+tlb_lp_result_lt_o,     *comb* crossing. A load or store  941 ps (796 ps)
+tlb_sp_result_st_o      translates in its LT or ST cycle
+                        so that its PA is registered for
+                        the tag compare of the 4-cycle
+                        hit
+tlb_lp_miss_lm_o,       *comb* crossing. The missing      941 ps (838 ps)
+tlb_sp_miss_sm_o        operation parks in its own cycle
+                        with the walker slot, which
+                        depends on the misses of the
+                        other ports in that cycle
+tlb_wake_o              Registered walker response. Only  Flops
+                        ``xlat.valid`` is gated by the
+                        SFENCE.VMA request of the cycle
+tlb_sq_sfence_done_o    Registered                        Flops
+lsu_ptw_req_valid_o     Lock flop or any busy slot not    Block port
+                        yet sent
+lsu_ptw_req_o           Key flops of the slot picked by   Block port
+                        rotation among the 8 slot flops
+======================  ================================  ==================
 
 7. Store Queue, Store Buffer and Atomics
 ========================================
