@@ -93,11 +93,11 @@ module lgh_dtlb
   // The context is registered before it reaches the entries. The core changes
   // it only while the block holds no uncommitted memory operation and
   // dispatches nothing, so no lookup or miss falls in the cycle of a change.
-  ctx_t       ctx_q;
-  logic       translate;
-  entry_vec_t live;
-  entry_vec_t load_fault;
-  entry_vec_t store_fault;
+  ctx_t                   ctx_q;
+  logic                   translate;
+  entry_vec_t             live;
+  entry_vec_t             load_fault;
+  entry_vec_t             store_fault;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,10 +154,10 @@ module lgh_dtlb
       hit_load_fault  = 1'b0;
       hit_store_fault = 1'b0;
       for (int entry = 0; entry < TLB_N; entry++) begin
-        hit_ppn         |= entry_q[entry].ppn & {PPN_W{hit[port][entry]}};
-        hit_super_2m    |= hit[port][entry] && !span_q[entry].lower;
-        hit_super_1g    |= hit[port][entry] && !span_q[entry].middle;
-        hit_load_fault  |= hit[port][entry] && load_fault[entry];
+        hit_ppn |= entry_q[entry].ppn & {PPN_W{hit[port][entry]}};
+        hit_super_2m |= hit[port][entry] && !span_q[entry].lower;
+        hit_super_1g |= hit[port][entry] && !span_q[entry].middle;
+        hit_load_fault |= hit[port][entry] && load_fault[entry];
         hit_store_fault |= hit[port][entry] && store_fault[entry];
       end
     end

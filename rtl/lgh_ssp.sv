@@ -217,10 +217,9 @@ module lgh_ssp
 
   // The load entry is written first, together with the store entry when
   // both are in one row
-  assign train_load_lane  = SSIT_LANES'(1) << train_now.load_idx[SSIT_IDX_W-1:SSIT_ROW_W];
+  assign train_load_lane = SSIT_LANES'(1) << train_now.load_idx[SSIT_IDX_W-1:SSIT_ROW_W];
   assign train_store_lane = SSIT_LANES'(1) << train_now.store_idx[SSIT_IDX_W-1:SSIT_ROW_W];
-  assign train_same_row   =
-      train_now.load_idx[SSIT_ROW_W-1:0] == train_now.store_idx[SSIT_ROW_W-1:0];
+  assign train_same_row = train_now.load_idx[SSIT_ROW_W-1:0] == train_now.store_idx[SSIT_ROW_W-1:0];
 
   always_comb begin
     ssit_wr    = '0;
@@ -383,7 +382,9 @@ module lgh_ssp
     end else begin
       for (int set = 0; set < LFST_N; set++) begin
         if (sweep_q || (addr_event && lfst_sq_q[set] == sp_ssp_addr_sm_i.sq) ||
-            (flush_q && sq_at_or_after(lfst_sq_q[set], flush_sq_q))) begin
+            (flush_q && sq_at_or_after(
+                lfst_sq_q[set], flush_sq_q
+            ))) begin
           lfst_valid_q[set] <= 1'b0;
         end
       end

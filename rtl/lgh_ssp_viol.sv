@@ -53,13 +53,11 @@ module lgh_ssp_viol
       store_q <= sp_ssp_viol_sm_i;
       marks_q <= lq_ssp_viol_i;
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        load_in_q[pipe] <= '{
-            hit: lp_ssp_wb_lw_i[pipe].valid && lp_ssp_wb_lw_i[pipe].outcome == LDO_DONE &&
-                 lp_ssp_wb_lw_i[pipe].viol_hit,
-            lq: lp_ssp_wb_lw_i[pipe].lq,
-            size: lp_ssp_wb_lw_i[pipe].size,
-            pa: lp_ssp_wb_lw_i[pipe].pa
-        };
+        load_in_q[pipe].hit <= lp_ssp_wb_lw_i[pipe].valid &&
+            lp_ssp_wb_lw_i[pipe].outcome == LDO_DONE && lp_ssp_wb_lw_i[pipe].viol_hit;
+        load_in_q[pipe].lq <= lp_ssp_wb_lw_i[pipe].lq;
+        load_in_q[pipe].size <= lp_ssp_wb_lw_i[pipe].size;
+        load_in_q[pipe].pa <= lp_ssp_wb_lw_i[pipe].pa;
       end
     end
   end
