@@ -261,21 +261,21 @@ still shown on ``sp_lp_bypass_sm_o``, as a store that missed the DTLB is.
 The predictor registers ``sp_viol_sm_o``, ``lq_ssp_viol`` and the loads
 leaving LW before it chooses the pair to train, because the marks come from a
 search of the LQ and the loads from the LW merge. The pair is chosen two
-cycles after the store's SM cycle, and the first SSIT write of the training
-is issued in that same cycle. The SSP_VIOL counter counts at the choice, and
-SSP_WAITS counts a cycle after LW. The flush clears the LFST a cycle after the flush cycle, from
-a register. In that cycle D1 holds only the dispatch of the flush cycle, which
-is never accepted, so no prediction reads a flushed LFST entry. Dispatch
-acceptance and the D1 update still take the flush of their own cycle, which
-is a block input.
+cycles after the store's SM cycle, and the first SSIT write of the training is
+issued in that same cycle. The SSP_VIOL counter counts at the choice, and
+SSP_WAITS counts a cycle after LW. The flush clears the LFST a cycle after the
+flush cycle, from a register. In that cycle D1 holds only the dispatch of the
+flush cycle, which is never accepted, so no prediction reads a flushed LFST
+entry. Dispatch acceptance and the D1 update still take the flush of their own
+cycle, which is a block input.
 
 Every predictor output but one comes from flops or from a short decode of
-flops, which is the gate with the enable bit of CONTROL or the address
-compare of the registered violation. ``ssp_lp_wait_la_o`` is a combinational crossing,
-because the wait of the load named in LA must be released by the store
-address written in SM in that same cycle. Its budget is 941 ps, as for the
-DTLB crossings (section 6), and the unit synthesis of ``lgh_ssp`` uses 627 ps
-of it.
+flops, which is the gate with the enable bit of CONTROL or the address compare
+of the registered violation. ``ssp_lp_wait_la_o`` is a combinational crossing,
+because the wait of the load named in LA must be released by the store address
+written in SM in that same cycle. Its budget is 941 ps, as for the DTLB
+crossings (section 6), and the unit synthesis of ``lgh_ssp`` uses 627 ps of
+it.
 
 6. Translation
 ==============
