@@ -49,6 +49,23 @@ const char* KindName(Kind kind) {
 
 uint64_t SizeMask(unsigned size) { return size >= 8 ? ~0ull : (1ull << (8 * size)) - 1; }
 
+// An incomplete operation that younger loads may not pass in RVWMO mode
+bool OrdersReads(const ProgOp& op) {
+  switch (op.kind) {
+    case Kind::Fence: return (op.fence_succ & kFenceR) || op.fence_fm == kFenceFmTso;
+    case Kind::Amo:
+    case Kind::Lr:
+    case Kind::Sc:    return op.aq;
+    default:          return false;
+  }
+}
+
+bool TouchesLine(const ProgOp& op, uint64_t line) {
+  for (const auto& part : PhysicalParts(op))
+    if (part.address >> 6 == line || (part.address + part.size - 1) >> 6 == line) return true;
+  return false;
+}
+
 }  // namespace
 
 uint64_t ProgramPc(const Phase& phase, size_t index) {
@@ -86,6 +103,7 @@ void Core::Reset() {
   fetch_           = 0;
   started_         = false;
   ctx_             = Ctx{};
+  contexts_.clear();
 }
 
 bool Core::IsOrdering(const Entry& entry) const {
@@ -165,8 +183,10 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
   if (!started_ && phase_ < phases_.size() && rob_.empty() && phase_released) {
     if (phases_[phase_].before) phases_[phase_].before();
     const Ctx& next = phases_[phase_].ctx;
-    starting        = next.priv != ctx_.priv || next.sum != ctx_.sum || next.mxr != ctx_.mxr ||
-               next.sv48 != ctx_.sv48 || next.asid != ctx_.asid;
+    starting        = next.rvwmo != ctx_.rvwmo || next.priv != ctx_.priv || next.sum != ctx_.sum ||
+               next.mxr != ctx_.mxr || next.sv48 != ctx_.sv48 || next.asid != ctx_.asid;
+    if (starting || contexts_.empty()) contexts_.push_back({cycle, next});
+    ran_rvwmo_ |= next.rvwmo;
     ctx_       = next;
     drive->ctx = ctx_;
     started_   = true;
@@ -176,6 +196,7 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
   int    flush_at     = -1;
   size_t fetch        = 0;
   size_t commit_limit = rob_.size();
+  const int named     = view.squash_valid ? view.squash.rob_id : -1;
   if (refetch_pending_) {
     refetch_pending_ = false;
     flush_at         = 0;
@@ -191,6 +212,7 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
         Fail("squash names ROB ID " + std::to_string(view.squash.rob_id) +
              ", which is no uncommitted load");
       } else {
+        if (last_squash_ != view.squash.rob_id) stats_.squash_named++;
         squash_cycles_.emplace(std::make_pair(phase_, rob_[index].index), cycle);
         // A load executed by the install of its miss may be named before its
         // result comes, so any uncommitted load is a legal target
@@ -223,6 +245,8 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
       }
     }
   }
+
+  last_squash_ = named;
 
   // Commit, older than any flush
   size_t   limit  = flush_at < 0 ? commit_limit : std::min(commit_limit, static_cast<size_t>(flush_at));
@@ -260,9 +284,14 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
   expected_slots_.fill(-1);
   static const std::vector<ProgOp> kNone;
   const std::vector<ProgOp>&       ops = phase_ < phases_.size() ? phases_[phase_].ops : kNone;
+  const bool first_dispatch = started_ && fetch_ == 0 && rob_.empty() && phase_ < phases_.size() &&
+                              phases_[phase_].dispatch_at_start;
   if (!drive->flush_valid && started_ && !starting && view.disp_ready && fetch_ < ops.size() &&
-      rob_.size() < config_.rob_limit && random_.Chance(config_.dispatch_chance)) {
-    unsigned count = config_.greedy ? kDispSlots : static_cast<unsigned>(random_.Range(1, kDispSlots));
+      rob_.size() < config_.rob_limit &&
+      (first_dispatch || random_.Chance(config_.dispatch_chance))) {
+    unsigned count = config_.greedy || first_dispatch
+                         ? kDispSlots
+                         : static_cast<unsigned>(random_.Range(1, kDispSlots));
     count          = std::min<unsigned>(count, static_cast<unsigned>(ops.size() - fetch_));
     count          = std::min<unsigned>(count, config_.rob_limit - static_cast<unsigned>(rob_.size()));
     std::vector<unsigned> slots = {0, 1, 2, 3};
@@ -294,6 +323,15 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
       drive->disp[slot].amo         = op.amo;
       drive->disp[slot].sfence_va   = op.sfence_va;
       drive->disp[slot].sfence_asid = op.sfence_asid;
+      if (op.kind == Kind::Fence) {
+        drive->disp[slot].fence_fm   = op.fence_fm;
+        drive->disp[slot].fence_pred = op.fence_pred;
+        drive->disp[slot].fence_succ = op.fence_succ;
+      }
+      if (op.kind == Kind::Amo || op.kind == Kind::Lr || op.kind == Kind::Sc) {
+        drive->disp[slot].aq = op.aq;
+        drive->disp[slot].rl = op.rl;
+      }
       drive->disp[slot].rob_id      = entry.rob_id;
       drive->disp[slot].pc          = static_cast<uint16_t>(ProgramPc(phases_[phase_], entry.index) >> 1);
       expected_slots_[slot]         = static_cast<int>(rob_.size());
@@ -544,23 +582,30 @@ void Core::Sample(uint64_t cycle, const CoreView& view) {
 // ----------------------------------------------------------------------------
 
 // Exemption only grows while the snoop waits, so judging it at the answer
-// can pass a load the block squashed but never fails a correct one.
+// can pass a load the block squashed but never fails a correct one. In RVWMO
+// mode an older load counts only when it has not issued or has a half on the
+// line, because one that issued to another line may or may not have its
+// address in the block.
 void Core::LineLost(uint64_t line, uint64_t arrival) {
-  bool older_ordering = false;
-  bool older_load     = false;
+  const bool rvwmo          = ctx_.rvwmo;
+  bool       older_ordering = false;
+  bool       older_load     = false;
+  bool       older_pending  = false;
   for (auto& entry : rob_) {
+    const ProgOp& op = Op(entry);
     if (IsOrdering(entry)) {
-      older_ordering = true;
+      older_ordering |= !rvwmo || OrdersReads(op);
       continue;
     }
     if (!IsLoad(entry) || entry.committed) continue;
-    const ProgOp&  op     = Op(entry);
-    const bool     exempt = !older_load && !older_ordering;
-    older_load            = true;
-    if (!entry.resulted || entry.exc.valid || entry.result_cycle >= arrival || exempt) continue;
-    for (const auto& part : PhysicalParts(op))
-      if (part.address >> 6 == line || (part.address + part.size - 1) >> 6 == line)
-        entry.must_squash = true;
+    const bool exempt = rvwmo ? !older_pending && !older_ordering : !older_load && !older_ordering;
+    const bool before = older_pending;
+    older_load        = true;
+    older_pending |= !entry.resulted && (!entry.addr_issued || TouchesLine(op, line));
+    if (!entry.resulted || entry.exc.valid || entry.result_cycle >= arrival) continue;
+    if (!TouchesLine(op, line)) continue;
+    lost_values_.push_back({phase_, entry.index, arrival, before});
+    if (!exempt) entry.must_squash = true;
   }
 }
 
@@ -655,6 +700,8 @@ void Core::FinishOrdering(Entry& entry, const OrdDone& done) {
   record.sequence = (static_cast<uint64_t>(phase_) << 32) | entry.index;
   record.address  = op.pa;
   record.size     = op.size;
+  record.acquire  = op.aq;
+  record.release  = op.rl;
   switch (op.kind) {
     case Kind::Amo:
       record.kind        = OpKind::Amo;
@@ -673,7 +720,14 @@ void Core::FinishOrdering(Entry& entry, const OrdDone& done) {
       if (done.data > 1) Fail(Describe(entry) + " SC result " + Hex(done.data));
       break;
     default:
-      record.kind = OpKind::Fence;
+      record.kind       = OpKind::Fence;
+      record.acquire    = false;
+      record.release    = false;
+      record.pred_read  = op.fence_pred & kFenceR;
+      record.pred_write = op.fence_pred & kFenceW;
+      record.succ_read  = op.fence_succ & kFenceR;
+      record.succ_write = op.fence_succ & kFenceW;
+      record.fence_tso  = op.fence_fm == kFenceFmTso;
       break;
   }
   if (op.dest >= 0) registers_[{phase_, op.dest}] = done.data;

@@ -30,6 +30,11 @@ struct ProgOp {
   uint64_t data        = 0;  // store data, AMO operand, SC value, SFENCE ASID
   bool     sfence_va   = false;
   bool     sfence_asid = false;
+  uint8_t  fence_fm    = 0;
+  uint8_t  fence_pred  = kFenceR | kFenceW;
+  uint8_t  fence_succ  = kFenceR | kFenceW;
+  bool     aq          = false;
+  bool     rl          = false;
   int      dest        = -1;  // litmus register
   int64_t  pc          = -1;  // instruction address, or -1 for one from the position
 
@@ -50,6 +55,7 @@ struct Phase {
   std::function<void()> before;  // runs once the hart is idle, before dispatch
   bool                  sync = false;  // every hart starts the phase together
   size_t                loop_ops = 0;  // default pcs repeat with this period when set
+  bool                  dispatch_at_start = false;  // first dispatch right after the context
 };
 
 constexpr uint64_t kPcBase = 0x1000;
@@ -113,6 +119,7 @@ struct CoreStats {
   uint64_t results         = 0;
   uint64_t commits         = 0;
   uint64_t squashes        = 0;
+  uint64_t squash_named    = 0;  // loads named on the squash port, each once a request
   uint64_t flushes         = 0;
   uint64_t exceptions      = 0;
   uint64_t last_progress   = 0;
@@ -130,8 +137,23 @@ class Core {
   void Drive(uint64_t cycle, const CoreView& view, bool phase_released, CoreDrive* drive);
   void Sample(uint64_t cycle, const CoreView& view);
 
-  // Rule 1 and rule 2: loads holding a value of a lost line must not commit
+  // Rule 1 and rule 2, or section 16.3 in RVWMO mode: loads holding a value
+  // of a lost line must not commit
   void LineLost(uint64_t line, uint64_t arrival);
+
+  // A load that held its value when its line was lost, and whether an older
+  // load without its value had a half on that line or no address yet
+  struct LostValue {
+    size_t   phase;
+    size_t   index;
+    uint64_t cycle;
+    bool     older_pending;
+  };
+  const std::vector<LostValue>& LostValues() const { return lost_values_; }
+
+  // Contexts presented, with the first cycle of each
+  const std::vector<std::pair<uint64_t, Ctx>>& Contexts() const { return contexts_; }
+  bool RanRvwmo() const { return ran_rvwmo_; }
 
   bool Done() const;
   std::string HeadState() const;
@@ -222,6 +244,10 @@ class Core {
   std::map<std::pair<size_t, size_t>, LoadTiming> timings_;
   std::map<std::pair<size_t, size_t>, uint64_t>   commit_cycles_;
   std::map<std::pair<size_t, size_t>, uint64_t>   squash_cycles_;
+  std::vector<LostValue>  lost_values_;
+  int                     last_squash_ = -1;  // ROB ID named in the previous cycle
+  std::vector<std::pair<uint64_t, Ctx>> contexts_;
+  bool                    ran_rvwmo_ = false;
   CoreStats               stats_;
 };
 

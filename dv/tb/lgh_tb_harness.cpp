@@ -589,7 +589,11 @@ void Harness::FinalChecks() {
 
   if (config_.tso_check) {
     Execution execution;
-    for (const auto& core : cores_) execution.harts.push_back(core->Committed());
+    // A hart that ran any phase in RVWMO mode is checked under RVWMO
+    for (const auto& core : cores_) {
+      execution.harts.push_back(core->Committed());
+      execution.rvwmo.push_back(core->RanRvwmo());
+    }
     std::string error;
     if (!DeriveCoherence(execution, home_->Histories(), &execution.coherence, &error)) {
       Fail("coherence order: " + error);

@@ -14,6 +14,11 @@ bool     kMisalignSplit = false;
 
 Ctx Bare() { return Ctx{}; }
 
+Ctx Rvwmo(Ctx ctx) {
+  ctx.rvwmo = true;
+  return ctx;
+}
+
 Ctx Supervisor(uint16_t asid) {
   Ctx ctx;
   ctx.priv = kPrivS;
@@ -46,6 +51,33 @@ ProgOp StoreOp(uint64_t va, unsigned size, uint64_t data) {
 }
 
 ProgOp FenceOp() { return ProgOp{}; }
+
+ProgOp FenceOp(uint8_t pred, uint8_t succ) {
+  ProgOp op;
+  op.fence_pred = pred;
+  op.fence_succ = succ;
+  return op;
+}
+
+ProgOp FenceTsoOp() {
+  ProgOp op;
+  op.fence_fm = kFenceFmTso;
+  return op;
+}
+
+ProgOp RandomFence(Random* random) {
+  constexpr uint8_t kRw = kFenceR | kFenceW;
+  switch (random->Range(0, 6)) {
+    case 0:  return FenceOp(kRw, kRw);
+    case 1:  return FenceTsoOp();
+    case 2:  return FenceOp(kFenceW, kFenceR);
+    case 3:  return FenceOp(kFenceR, kFenceR);
+    case 4:  return FenceOp(kFenceW, kFenceW);
+    case 5:  return FenceOp(kFenceR, kRw);
+    default: return FenceOp(static_cast<uint8_t>(random->Range(0, 15)),
+                            static_cast<uint8_t>(random->Range(0, 15)));
+  }
+}
 
 ProgOp AtomicOp(Kind kind, uint64_t va, unsigned size, uint64_t data, uint8_t amo, int dest) {
   ProgOp op;

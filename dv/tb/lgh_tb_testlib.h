@@ -40,6 +40,7 @@ constexpr uint8_t kPermAll = kPermR | kPermW | kPermX | kPermA | kPermD;
 
 Ctx Bare();
 Ctx Supervisor(uint16_t asid = 1);
+Ctx Rvwmo(Ctx ctx);
 
 // ----------------------------------------------------------------------------
 // Operations and phases
@@ -48,6 +49,10 @@ Ctx Supervisor(uint16_t asid = 1);
 ProgOp LoadOp(uint64_t va, unsigned size, bool sign = false, int dest = -1);
 ProgOp StoreOp(uint64_t va, unsigned size, uint64_t data);
 ProgOp FenceOp();
+ProgOp FenceOp(uint8_t pred, uint8_t succ);
+ProgOp FenceTsoOp();
+// FENCE of a random kind: rw,rw, FENCE.TSO, w,r, r,r, w,w or any sets with i and o
+ProgOp RandomFence(Random* random);
 ProgOp AtomicOp(Kind kind, uint64_t va, unsigned size, uint64_t data, uint8_t amo = 0,
                 int dest = -1);
 ProgOp SfenceOp(uint64_t va, bool by_va, uint16_t asid, bool by_asid);
