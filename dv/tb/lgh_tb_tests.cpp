@@ -106,7 +106,8 @@ bool TestForward(TestRun* run) {
 }
 
 // A load issued in every cycle around the commit of an older store to its address
-bool TestCommitRace(TestRun* run) {
+bool RunCommitRace(TestRun* run, bool rvwmo) {
+  const Ctx  ctx    = rvwmo ? Rvwmo(Bare()) : Bare();
   Report     report;
   TestConfig config        = BaseConfig(run, 1);
   config.core.greedy       = true;
@@ -127,9 +128,9 @@ bool TestCommitRace(TestRun* run) {
       store.commit_delay   = commit_at;
       ProgOp load          = LoadOp(va, 8);
       load.issue_delay     = commit_at + offset;
-      phases.push_back(MakePhase(Bare(), {store, load}, harness.Tables()));
+      phases.push_back(MakePhase(ctx, {store, load}, harness.Tables()));
     }
-  phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
+  phases.push_back(MakePhase(ctx, {FenceOp()}, harness.Tables()));
   harness.CoreOf(0).SetProgram(phases);
   bool ok = harness.Run();
 
@@ -276,7 +277,8 @@ bool TestPermissions(TestRun* run) {
 }
 
 // PTE change, SFENCE.VMA and an access to the page
-bool TestSfence(TestRun* run) {
+bool RunSfence(TestRun* run, bool rvwmo) {
+  const Ctx   ctx    = rvwmo ? Rvwmo(Supervisor()) : Supervisor();
   Report      report;
   TestConfig  config = BaseConfig(run, 1);
   config.shadow = true;
@@ -297,7 +299,7 @@ bool TestSfence(TestRun* run) {
     for (unsigned i = 0; i < 4; i++) warm.push_back(LoadOp(page + 8 * random.Range(0, 63), 8));
     warm.push_back(StoreOp(page + 8 * random.Range(0, 63), 8, random.Next()));
     warm.push_back(FenceOp());
-    Phase first  = MakePhase(Supervisor(), warm, tables);
+    Phase first  = MakePhase(ctx, warm, tables);
     first.before = [&tables, page, old_pa]() { tables.Map(1, page, old_pa, 0, kPermRw); };
     phases.push_back(first);
 
@@ -312,7 +314,7 @@ bool TestSfence(TestRun* run) {
       after.push_back(random.Chance(0.3) ? StoreOp(va, 8, random.Next()) : LoadOp(va, 8));
     }
     after.push_back(FenceOp());
-    Phase second  = MakePhase(Supervisor(), after, tables);
+    Phase second  = MakePhase(ctx, after, tables);
     second.before = [&tables, page, new_pa]() { tables.Map(1, page, new_pa, 0, kPermRw); };
     phases.push_back(second);
   }
@@ -432,7 +434,8 @@ bool TestFenceFullSb4(TestRun* run) {
 // ----------------------------------------------------------------------------
 
 // Recalls at random cycles against loads reading the same lines
-bool TestInvRace(TestRun* run) {
+bool RunInvRace(TestRun* run, bool rvwmo) {
+  const Ctx  ctx           = rvwmo ? Rvwmo(Bare()) : Bare();
   Report     report;
   TestConfig config        = BaseConfig(run, 1);
   config.home.recall_rate  = 0.15;
@@ -447,7 +450,7 @@ bool TestInvRace(TestRun* run) {
                                      (kData >> 6) + 3});
   auto ops = RandomOps(&random, static_cast<unsigned>(1500 * run->scale), lines, 0.15, 0.01);
   ops.push_back(FenceOp());
-  harness.CoreOf(0).SetProgram({MakePhase(Bare(), ops, harness.Tables())});
+  harness.CoreOf(0).SetProgram({MakePhase(ctx, ops, harness.Tables())});
 
   // Sweep a recall of a loaded line over the cycles after the load issues
   Core&    core  = harness.CoreOf(0);
@@ -1093,15 +1096,18 @@ const std::vector<TestEntry>& Tests() {
     std::vector<TestEntry> all = {
         {"basic", TestBasic},
         {"forward", TestForward},
-        {"commit_race", TestCommitRace},
+        {"commit_race", [](TestRun* run) { return RunCommitRace(run, false); }},
+        {"commit_race_wmo", [](TestRun* run) { return RunCommitRace(run, true); }},
         {"faults", TestFaults},
         {"permissions", TestPermissions},
-        {"sfence", TestSfence},
+        {"sfence", [](TestRun* run) { return RunSfence(run, false); }},
+        {"sfence_wmo", [](TestRun* run) { return RunSfence(run, true); }},
         {"sq_full", TestSqFull},
         {"lq_full", TestLqFull},
         {"fence_full_sb", TestFenceFullSb},
         {"fence_full_sb_4", TestFenceFullSb4},
-        {"inv_race", TestInvRace},
+        {"inv_race", [](TestRun* run) { return RunInvRace(run, false); }},
+        {"inv_race_wmo", [](TestRun* run) { return RunInvRace(run, true); }},
         {"aba", TestAba},
         {"litmus_mp", [](TestRun* run) { return RunLitmus(run, "MP", 200); }},
         {"litmus_sb", [](TestRun* run) { return RunLitmus(run, "SB", 300); }},
