@@ -164,6 +164,101 @@ that a hold never starts on a line with a waiting snoop. In ``lr_hold_limit``
 the SC commits about 300 cycles after its dispatch, and the hold can then end
 only at the reservation's own limit.
 
+3.1 RVWMO Mode
+--------------
+
+Every hart of a top-level run is given its memory model by the test, and the
+core model drives it on ``ctx.rvwmo``. The core model dispatches FENCE with
+its predecessor and successor sets and its fence mode, and AMO, LR and SC with
+aq and rl. A plain FENCE is FENCE rw,rw, so every test of the table above runs
+in TSO mode with the fences it had before. The axiomatic checker receives the
+FENCE sets, aq, rl and the mode of every hart, and a hart that ran any phase
+in RVWMO mode is checked under RVWMO.
+
+The squash check of the core model follows the mode. In TSO mode a load that
+returned its value before its line was lost must not commit unless rule 2
+exempts it. In RVWMO mode it must not commit only when, at the snoop answer,
+an older FENCE with r in its successor set (or FENCE.TSO), or an older AMO, LR
+or SC with aq, has not completed, or an older load has no result and has
+either not issued or a half on the lost line (specification section 16.3).
+An older load that issued to another line is never counted, because its
+address may not yet be known inside the block. Judged at the answer, every
+condition can only have been true at the invalidation, so the check never
+fails a block that squashes more.
+
+The litmus tests of this section use fresh lines in every iteration, a
+warm-up phase that places the lines, and directed issue delays. Each one
+also counts the iterations that reached the race it is after, from the lines
+lost under loads that held a value, and fails when too few did. The RVWMO
+tests are listed below with the review row (W1 to W6) each one covers.
+
+=====================  ========================================================  ======
+Test                   Cases and checks                                          Row
+=====================  ========================================================  ======
+wmo_mp                 MP without fences, writer in TSO mode and reader in       W1
+                       RVWMO mode. The reader holds x and the writer holds y
+                       in M, so the load of y misses and the load of x hits,
+                       and the load of y is issued 1 to 60 cycles late. The
+                       outcome y=1, x=0 must appear in 300 iterations
+wmo_mp_fences          The same with FENCE w,w on the writer and FENCE r,r on    W1
+                       the reader, both in RVWMO mode. y=1, x=0 must never
+                       appear
+wmo_mp_acquire         The same without the reader's FENCE, with LR.aq and       W1
+                       AMOSWAP.aq in place of the load of y, in alternate
+                       iterations. y=1, x=0 must never appear
+wmo_sb                 SB without fences in RVWMO mode. (0,0) must appear        W6
+wmo_sb_fences          SB with FENCE w,r on both harts in RVWMO mode. (0,0)      W6
+                       must never appear
+wmo_corr               CoRR with one reader in TSO mode and one in RVWMO         W2
+                       mode. The younger load hits early and the older one
+                       is issued up to 40 cycles late. The second value must
+                       never precede the first in coherence order
+wmo_corr_merged        CoRR in RVWMO mode with two merged misses. The older      W2
+                       load a reads x and parks on an older store of its low
+                       half whose address comes after the issue and whose
+                       data comes 80 to 120 cycles late, so it gives its fill
+                       up. The younger load b reads the high half. A remote
+                       store to the high half is swept over the time until a
+                       replays. a must never return the new high half while b
+                       keeps the old one
+wmo_corr_split         Default build. A split load across lines A and B with a   W3
+                       younger load of B, and a store to B swept until the
+                       split load returns (CoRR on B). Then MP over a flag and
+                       A with FENCE w,w and FENCE r,r, where the reader holds
+                       A but not B, so an Inv of A can reach the split load
+                       between its passes. flag=1 with the old A is never
+                       allowed
+wmo_random_2, _4       Random runs on 2 and 4 harts (4 translated) with          W1
+                       heavy sharing and recalls, harts in both modes, FENCEs
+                       of random sets including FENCE.TSO and FENCE w,r,
+                       checked by the axiomatic checker. Snoop latency is
+                       measured on every snoop
+wmo_atomics            The same on 3 harts with AMO, LR and SC of random aq      W1
+                       and rl
+wmo_squash_count       One program and seed on 4 contended harts, run once       --
+                       with every hart in TSO mode and once in RVWMO mode. The
+                       log carries the line ``SQUASHES wmo_squash_count seed
+                       <seed> tso <count> rvwmo <count>``. The figures are
+                       only reported, because the specification relates the
+                       squashes of the two modes only within one state
+wmo_mode_change        Hart 0 alternates TSO and RVWMO phases of random          --
+                       traffic while harts 1 to 3 keep running. Each phase
+                       starts on a drained block, and its first load is
+                       dispatched in the first cycle after the change. MODEL
+                       is read in every change cycle, in the cycle after and
+                       every 97 cycles, and bit 0 must equal the mode
+                       presented one cycle before the accept. FEATURE bit 4
+                       must be set
+commit_race_wmo        The tests commit_race and inv_race in RVWMO mode, in      W4
+inv_race_wmo           which loads read rows written in the same cycle
+sfence_wmo             The test sfence in RVWMO mode                             W5
+=====================  ========================================================  ======
+
+The test ``wmo_mp`` needs the relaxation of RVWMO mode, so it is listed as a
+known failure until the block keeps loads in RVWMO mode. Every other test of
+the table must pass also on a block that treats both modes as TSO, which
+RVWMO allows.
+
 4. Cover Points
 ===============
 
@@ -602,7 +697,8 @@ Variable            Meaning                                     Default
 
 The random tests are ``tso_random_2``, ``tso_random_4``, ``tso_atomics``,
 ``ecc_random_tso``, ``ecc_tag_tso``, ``misalign_tso``, ``ssp_tso_2``,
-``ssp_tso_4`` and ``pf_tso_streams``. A failing seed counts as a known
+``ssp_tso_4``, ``pf_tso_streams``, ``wmo_random_2``, ``wmo_random_4`` and
+``wmo_atomics``. A failing seed counts as a known
 failure only when ``dv/tb/tests.list`` lists that test and seed with the
 expectation ``fail`` for the build. Every other failure makes the target
 fail.
