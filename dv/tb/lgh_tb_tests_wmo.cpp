@@ -9,6 +9,7 @@
 #include <string>
 
 #include "lgh_tb_testlib.h"
+#include "verilated.h"
 
 namespace lgh {
 
@@ -29,6 +30,7 @@ struct Litmus {
   unsigned          locations   = 2;
   unsigned          latency_max = 16;
   unsigned          skew        = 20;
+  bool              axiomatic   = true;  // the checker takes one size per location
 
   // Warm-up and body of one iteration, given the addresses of its locations
   std::function<void(unsigned, const std::vector<uint64_t>&, Random*, HartOps*, HartOps*)> build;
@@ -60,7 +62,7 @@ bool RunLitmusWmo(TestRun* run, const Litmus& litmus) {
   Report         report;
   TestConfig     config       = BaseConfig(run, harts);
   config.single_reference     = false;
-  config.tso_check            = true;
+  config.tso_check            = litmus.axiomatic;
   config.phase_skew_max       = litmus.skew;
   config.core.issue_delay_max = 6;
   config.home.latency_min     = 2;
@@ -118,9 +120,12 @@ bool RunLitmusWmo(TestRun* run, const Litmus& litmus) {
   return Finish(run, &harness, &report, ok);
 }
 
-// Times a load at a position held its value when its line was lost, while a
-// given older operation was still without its value or incomplete
-unsigned LostBefore(Harness& harness, unsigned hart, size_t phase, size_t load, size_t older) {
+// Whether a load at a position held its value when its line was lost, while
+// a given older operation was still without its value or incomplete. With
+// issued set, the older load must also have been issued at least four cycles
+// before, so that its address is known inside the block.
+unsigned LostBefore(Harness& harness, unsigned hart, size_t phase, size_t load, size_t older,
+                    bool issued = false) {
   Core&      core     = harness.CoreOf(hart);
   const auto timings  = core.LoadTimings();
   const auto commits  = core.CommitCycles();
@@ -132,9 +137,11 @@ unsigned LostBefore(Harness& harness, unsigned hart, size_t phase, size_t load, 
     until = result->second.result;
   else if (kind != Kind::Load && complete != commits.end())
     until = complete->second;
+  const uint64_t from = issued && result != timings.end() ? result->second.issue + 4 : 0;
+  if (issued && result == timings.end()) return 0;
   unsigned count = 0;
   for (const auto& lost : core.LostValues())
-    count += lost.phase == phase && lost.index == load && lost.cycle < until;
+    count += lost.phase == phase && lost.index == load && lost.cycle < until && lost.cycle > from;
   return count > 0;
 }
 
@@ -195,9 +202,14 @@ Litmus MessagePassing(MpKind kind) {
   auto relaxed = [](const Registers& r) { return Reg(r, 1, 0) == 1 && Reg(r, 1, 1) == 0; };
   if (kind == MpKind::Plain) litmus.wanted = relaxed;
   else litmus.forbidden = relaxed;
+  // Without fences only the iterations whose load of y returned the new
+  // value after the loss could show the relaxation
   const size_t load_x = kind == MpKind::Fences ? 2 : 1;
-  litmus.reached = [load_x](Harness& harness, unsigned, size_t phase) {
-    return LostBefore(harness, 1, phase, load_x, 0);
+  litmus.reached = [kind, load_x](Harness& harness, unsigned, size_t phase) -> unsigned {
+    if (kind != MpKind::Plain) return LostBefore(harness, 1, phase, load_x, 0);
+    const auto& registers = harness.CoreOf(1).Registers();
+    const auto  y         = registers.find({phase, 0});
+    return y != registers.end() && y->second == 1 && LostBefore(harness, 1, phase, 1, 0, true);
   };
   litmus.reached_minimum = 5;
   return litmus;
@@ -279,11 +291,14 @@ Litmus CoherentReads() {
 // must wait for the store data after the install, so it gives the fill up;
 // load b reads the high half and completes at the install. The writer's store
 // to the high half is swept over the interval until a replays, and b must not
-// keep the old half while a returns the new one.
+// keep the old half while a returns the new one. The axiomatic checker does
+// not take two sizes at one location, so the outcome and the squash check
+// judge this test.
 Litmus MergedReads() {
   Litmus litmus;
   litmus.name        = "CoRR+merged";
   litmus.rvwmo       = {false, true};
+  litmus.axiomatic   = false;
   litmus.locations   = 1;
   litmus.latency_max = 24;
   litmus.skew        = 0;
@@ -332,7 +347,7 @@ Litmus SplitReads(bool first_line) {
       (*body)[1] = {Timed(LoadOp(flag, 8, false, 0), static_cast<int>(random->Range(1, 40))),
                     FenceOp(kFenceR, kFenceR), Timed(LoadOp(split, 8, false, 1), 1)};
     } else {
-      (*warm)[1] = {LoadOp(b, 8)};
+      (*warm)[1] = {LoadOp(b, 4)};
       (*body)[0] = {Timed(StoreOp(b, 4, 1), static_cast<int>(random->Range(1, 40)), 1)};
       (*body)[1] = {Timed(LoadOp(split, 8, false, 0), 1),
                     Timed(LoadOp(b, 4, false, 1), static_cast<int>(random->Range(1, 6)))};
@@ -346,18 +361,19 @@ Litmus SplitReads(bool first_line) {
     litmus.forbidden = [](const Registers& r) {
       return Reg(r, 1, 0) == 1 && (Reg(r, 1, 1) & 0xffff'ffffull) == 0;
     };
-    // Snoops of A that arrived while s was issued and without its result
-    litmus.reached = [](Harness& harness, unsigned iteration, size_t phase) {
+    // s was squashed, which only an Inv of A can cause here, or a snoop of A
+    // arrived between the last issue of s and its result
+    litmus.reached = [](Harness& harness, unsigned, size_t phase) -> unsigned {
       Core&      core   = harness.CoreOf(1);
+      if (core.SquashCycles().count({phase, 2})) return 1;
       const auto timing = core.LoadTimings().find({phase, 2});
-      if (timing == core.LoadTimings().end() || !timing->second.result) return 0u;
+      if (timing == core.LoadTimings().end() || !timing->second.result) return 0;
       const uint64_t line = core.Phases()[phase].ops[2].pa >> 6;
-      unsigned       count = 0;
       for (const auto& snoop : harness.HomeNode().SnoopRecords())
-        count += snoop.hart == 1 && snoop.line == line && snoop.arrived > timing->second.issue &&
-                 snoop.arrived < timing->second.result;
-      (void)iteration;
-      return count > 0 ? 1u : 0u;
+        if (snoop.hart == 1 && snoop.line == line && snoop.arrived > timing->second.issue &&
+            snoop.arrived < timing->second.result)
+          return 1;
+      return 0;
     };
   } else {
     litmus.outcome = [](const Registers& r) {
@@ -372,12 +388,18 @@ Litmus SplitReads(bool first_line) {
   return litmus;
 }
 
+// A second system in one test needs simulation time back at zero, because
+// Verilator adds models only then
+void Restart(TestRun* run) { run->context->time(0); }
+
 bool TestSplitReads(TestRun* run) {
   if (!kMisalignSplit) {
     std::printf("  the misaligned split unit is not built, so the split cases cannot run\n");
     return false;
   }
-  return RunLitmusWmo(run, SplitReads(false)) && RunLitmusWmo(run, SplitReads(true));
+  const bool second = RunLitmusWmo(run, SplitReads(false));
+  Restart(run);
+  return RunLitmusWmo(run, SplitReads(true)) && second;
 }
 
 // ----------------------------------------------------------------------------
@@ -464,6 +486,7 @@ std::vector<bool> MixedModes(uint64_t seed, unsigned harts) {
 bool TestSquashCount(TestRun* run) {
   const unsigned harts = 4;
   const WmoRun   tso   = RunWmo(run, std::vector<bool>(harts, false), 6, 900, false, false, "tso");
+  Restart(run);
   const WmoRun   wmo   = RunWmo(run, std::vector<bool>(harts, true), 6, 900, false, false, "rvwmo");
   std::printf("SQUASHES wmo_squash_count seed %llu tso %llu rvwmo %llu\n",
               static_cast<unsigned long long>(run->seed),
@@ -483,12 +506,13 @@ bool TestSquashCount(TestRun* run) {
 // dispatches in the first cycle after its context, with a load issued at
 // once. MODEL is read in the cycle of every change and in the cycle after,
 // and while traffic runs.
-bool TestModeChange(TestRun* run) {
+bool RunModeChange(TestRun* run, bool registers) {
   Report     report;
   TestConfig config       = BaseConfig(run, 4);
   config.single_reference = false;
   config.tso_check        = true;
   config.register_chance  = 1.0;
+  config.max_cycles       = 400000;
   config.home             = RecallingHome();
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
@@ -501,7 +525,8 @@ bool TestModeChange(TestRun* run) {
     uint64_t data;
   };
   std::vector<ModelRead> reads;
-  auto read_model = [&harness, &reads]() {
+  auto read_model = [&harness, &reads, registers]() {
+    if (!registers) return;
     harness.QueueRegister(Capture(0x80, [&harness, &reads](uint64_t data) {
       reads.push_back({harness.Cycle() - 1, data});
     }));
@@ -529,7 +554,7 @@ bool TestModeChange(TestRun* run) {
                           false),
                    harness.Tables())});
 
-  // A read in the cycle after each change, and one every 97 cycles
+  // A read in the cycle after each change, and one every 500 cycles
   size_t changes = 0;
   harness.SetCycleHook([&](uint64_t cycle) {
     const auto& contexts = core.Contexts();
@@ -537,9 +562,9 @@ bool TestModeChange(TestRun* run) {
       changes = contexts.size();
       if (contexts.back().first + 1 == cycle) read_model();
     }
-    if (cycle % 97 == 0) read_model();
+    if (cycle % 500 == 0) read_model();
   });
-  harness.QueueRegister(Read(0x00, 1u << 4, 1u << 4));
+  if (registers) harness.QueueRegister(Read(0x00, 1u << 4, 1u << 4));
   bool ok = harness.Run();
 
   // Expected MODEL: the mode presented in the cycle before the accept
@@ -579,7 +604,7 @@ bool TestModeChange(TestRun* run) {
   if (ok && contexts.size() != kPhases)
     report.Fail(harness.Cycle(), "hart 0 presented " + std::to_string(contexts.size()) +
                                      " contexts, expected " + std::to_string(kPhases));
-  if (ok && (at_change + 1 < kPhases || after_change + 1 < kPhases))
+  if (ok && registers && (at_change + 1 < kPhases || after_change + 1 < kPhases))
     report.Fail(harness.Cycle(), "MODEL was not read in every change cycle and the cycle after");
   if (ok && prompt + 1 < kPhases)
     report.Fail(harness.Cycle(), "a phase did not dispatch in the first cycle after its change");
@@ -594,7 +619,8 @@ const TestTable kWmoTests({
     {"wmo_atomics",
      [](TestRun* run) { return RunWmo(run, MixedModes(run->seed, 3), 10, 600, false, true, "atomics").ok; }},
     {"wmo_squash_count", TestSquashCount},
-    {"wmo_mode_change", TestModeChange},
+    {"wmo_mode_change", [](TestRun* run) { return RunModeChange(run, true); }},
+    {"wmo_mode_traffic", [](TestRun* run) { return RunModeChange(run, false); }},
     {"wmo_mp", [](TestRun* run) { return RunLitmusWmo(run, MessagePassing(MpKind::Plain)); }},
     {"wmo_mp_fences", [](TestRun* run) { return RunLitmusWmo(run, MessagePassing(MpKind::Fences)); }},
     {"wmo_mp_acquire", [](TestRun* run) { return RunLitmusWmo(run, MessagePassing(MpKind::Acquire)); }},
