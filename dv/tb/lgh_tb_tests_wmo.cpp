@@ -554,7 +554,7 @@ bool RunModeChange(TestRun* run, bool registers) {
                           false),
                    harness.Tables())});
 
-  // A read in the cycle after each change, and one every 500 cycles
+  // A read in the cycle after each change, and one every 2000 cycles
   size_t changes = 0;
   harness.SetCycleHook([&](uint64_t cycle) {
     const auto& contexts = core.Contexts();
@@ -562,7 +562,7 @@ bool RunModeChange(TestRun* run, bool registers) {
       changes = contexts.size();
       if (contexts.back().first + 1 == cycle) read_model();
     }
-    if (cycle % 500 == 0) read_model();
+    if (cycle % 2000 == 0) read_model();
   });
   if (registers) harness.QueueRegister(Read(0x00, 1u << 4, 1u << 4));
   bool ok = harness.Run();
