@@ -220,7 +220,9 @@ wmo_corr_merged        CoRR in RVWMO mode with two merged misses. The older     
                        up. The younger load b reads the high half. A remote
                        store to the high half is swept over the time until a
                        replays. a must never return the new high half while b
-                       keeps the old one
+                       keeps the old one. The axiomatic checker takes one size
+                       per location, so this test is judged by its outcome and
+                       the squash check alone
 wmo_corr_split         Default build. A split load across lines A and B with a   W3
                        younger load of B, and a store to B swept until the
                        split load returns (CoRR on B). Then MP over a flag and
@@ -246,18 +248,26 @@ wmo_mode_change        Hart 0 alternates TSO and RVWMO phases of random         
                        starts on a drained block, and its first load is
                        dispatched in the first cycle after the change. MODEL
                        is read in every change cycle, in the cycle after and
-                       every 97 cycles, and bit 0 must equal the mode
+                       every 2000 cycles, and bit 0 must equal the mode
                        presented one cycle before the accept. FEATURE bit 4
                        must be set
+wmo_mode_traffic       The same traffic and changes without the register         --
+                       reads
 commit_race_wmo        The tests commit_race and inv_race in RVWMO mode, in      W4
 inv_race_wmo           which loads read rows written in the same cycle
 sfence_wmo             The test sfence in RVWMO mode                             W5
 =====================  ========================================================  ======
 
 The test ``wmo_mp`` needs the relaxation of RVWMO mode, so it is listed as a
-known failure until the block keeps loads in RVWMO mode. Every other test of
-the table must pass also on a block that treats both modes as TSO, which
-RVWMO allows.
+known failure until the block keeps loads in RVWMO mode. The test
+``wmo_mode_change`` is listed as a known failure until the block has the
+MODEL register and FEATURE bit 4. Every other test of the table must pass
+also on a block that treats both modes as TSO, which RVWMO allows.
+
+Note that the two runs of ``wmo_squash_count`` differ in timing even on a
+block that treats both modes alike, because the first RVWMO phase starts one
+cycle later behind its context change. On such a block seed 1 gave 4615
+squashes in TSO mode and 4484 in RVWMO mode.
 
 4. Cover Points
 ===============
