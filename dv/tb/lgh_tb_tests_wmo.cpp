@@ -3,7 +3,6 @@
 // Top-level tests of RVWMO mode
 // ----------------------------------------------------------------------------
 
-#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <string>
