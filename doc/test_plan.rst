@@ -189,8 +189,11 @@ fails a block that squashes more.
 The litmus tests of this section use fresh lines in every iteration, a
 warm-up phase that places the lines, and directed issue delays. Each one
 also counts the iterations that reached the race it is after, from the lines
-lost under loads that held a value, and fails when too few did. The RVWMO
-tests are listed below with the review row (W1 to W6) each one covers.
+lost under loads that held a value, and fails when fewer than 5 did (3 for
+``wmo_corr_merged`` and ``wmo_corr_split``). In ``wmo_mp`` an iteration counts
+only when the load of y was issued at least 4 cycles before x was lost and
+then returned the new value, so that each one could show the relaxation. The
+RVWMO tests are listed below with the review row (W1 to W6) each one covers.
 
 =====================  ========================================================  ======
 Test                   Cases and checks                                          Row
