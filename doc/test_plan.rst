@@ -391,7 +391,8 @@ shares the job slots of one make. The following rules keep the run short:
    -O2 and simulates no slower.
 
 8. Formal Proofs
-==
+================
+
 ``make formal`` runs one SymbiYosys job for each harness in ``dv/formal``. A
 harness instantiates one unit at its full size, resets it in the first cycle
 and leaves every other input free, except where it assumes an obligation of a
@@ -559,6 +560,7 @@ Property                Fault                                               Step
 ``p_snoop_wait``        ``lgh_update_pipe``: a snoop yields to a valid      6
                         atomic
 ======================  ==================================================  ========
+
 9. Coverage
 ===========
 
@@ -685,7 +687,7 @@ With ``lgh_lq`` and ``lgh_sq`` added as well, Verilator needed more than
 5 GB while it was still reading the netlists, and the build was stopped on
 the shared machine. The whole block is larger still, so it is not simulated
 under Verilator.
-=======
+
 11. Seed Sweep
 ==============
 
