@@ -9,6 +9,7 @@ rtl/chk/lgh_dcache_chk.sv
 rtl/chk/lgh_update_pipe_chk.sv
 rtl/chk/lgh_amo_chk.sv
 rtl/chk/lgh_coh_chk.sv
+rtl/chk/lgh_mshr_alloc_chk.sv
 rtl/chk/lgh_mshr_chk.sv
 rtl/chk/lgh_prefetch_chk.sv
 rtl/chk/lgh_coh_rspo_credit_sva.sv

@@ -66,34 +66,10 @@ module lgh_load_pipe
     output scrub_req_t lp_up_scrub_o,
 
     // Writeback and result
-    output lp_lq_wb_t  lp_lq_wb_lw_o,
+    output lp_lq_wb_t  lp_lq_wb_lr_o,
     output logic       lp_core_result_valid_o,
     output ld_result_t lp_core_result_o
 );
-
-  // Load state carried from stage to stage
-  typedef struct packed {
-    lq_pos_t    lq;
-    rob_id_t    rob_id;
-    sq_pos_t    sq_older;
-    vaddr_t     va;
-    size_e      size;
-    logic       sign;
-    byte_mask_t mask;
-    xlat_t      xlat;
-    logic       fill;
-    mshr_idx_t  mshr;
-    exc_t       exc;
-    logic       park;
-    wake_e      wake;
-    logic [5:0] wake_tag;
-    vaddr_t     load_va;
-    logic       split;
-    logic       second;
-    logic       cross_page;
-    byte_mask_t held_mask;
-    xlen_t      held_data;
-  } ld_ctl_t;
 
   logic flush_valid;
   lq_pos_t flush_lq;
@@ -466,11 +442,9 @@ module lgh_load_pipe
     end
   end
 
-  // LM to LW register, where the SQ age and the MSHR index are no longer read
+  // LM to LW register
   logic     lw_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
   ld_ctl_t  lw_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   paddr_t   lw_pa_q;
   logic     lw_pa_valid_q;
   logic     lw_hit_q;
@@ -517,117 +491,52 @@ module lgh_load_pipe
   // --------------------------------------------------------------------------
 
   logic       lw_live;
-  xlen_t      lw_merged;
-  xlen_t      lw_shifted;
-  xlen_t      lw_value;
   byte_mask_t lw_uncovered;
-  logic       lw_fwd_replay;
-  logic       lw_miss;
-  logic       lw_first_half;
-  lp_lq_wb_t  lw_wb;
+  logic       lw_inv_hit;
+  logic       lw_viol_hit;
   logic       ecc_lw_park;
   logic       ecc_lw_fault;
 
+  // The LW outcome before its register is read by the bound checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  lp_lq_wb_t lw_wb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign lw_live = lw_valid_q && !(flush_valid && at_or_after(lw_q.lq, flush_lq));
-
-  // Byte merge
-  always_comb begin
-    for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
-      if (lw_q.held_mask[lane]) begin
-        lw_merged[8*lane+:8] = lw_q.held_data[8*lane+:8];
-      end else if (lw_sq_q.mask[lane]) begin
-        lw_merged[8*lane+:8] = lw_sq_q.data[8*lane+:8];
-      end else if (lw_sb_q.mask[lane]) begin
-        lw_merged[8*lane+:8] = lw_sb_q.data[8*lane+:8];
-      end else begin
-        lw_merged[8*lane+:8] = lw_data_q[8*lane+:8];
-      end
-    end
-  end
-
-  // Alignment and extension. The rotate brings the second half's bytes,
-  // which sit in the low lanes, above those of the first half.
-  assign lw_shifted = value_from_lanes(lw_merged, lw_q.load_va[WORD_OFF_W-1:0]);
-
-  always_comb begin
-    case (lw_q.size)
-      SIZE_B:  lw_value = {{(XLEN - 8) {lw_q.sign & lw_shifted[7]}}, lw_shifted[7:0]};
-      SIZE_H:  lw_value = {{(XLEN - 16) {lw_q.sign & lw_shifted[15]}}, lw_shifted[15:0]};
-      SIZE_W:  lw_value = {{(XLEN - 32) {lw_q.sign & lw_shifted[31]}}, lw_shifted[31:0]};
-      default: lw_value = lw_shifted;
-    endcase
-  end
 
   // Bytes that forwarding did not supply must come from the array or a fill
   assign lw_uncovered = lw_q.mask & ~(lw_sq_q.mask | lw_sb_q.mask);
-  assign lw_fwd_replay = lw_sq_q.replay || lw_sb_q.replay;
-  assign lw_miss = !lw_q.fill && !lw_hit_q && (|lw_uncovered);
-  assign lw_first_half = lw_q.split && !lw_q.second;
 
-  assign lp_mshr_req_lw_o = '{
-          valid: lw_live && !lw_q.exc.valid && !lw_q.park && !lw_fwd_replay && lw_miss,
-          line: lw_pa_q[PA_W-1:LINE_OFF_W],
-          lq: lw_q.lq
-      };
+  assign lw_inv_hit = lw_inv_hit_q ||
+      inv_match(up_lp_inv_u4_i, up_lp_lost_u4_i, lw_pa_q[PA_W-1:LINE_OFF_W]);
+  assign lw_viol_hit = lw_viol_hit_q ||
+      viol_match(sp_lp_viol_sm_i, lw_q.lq, lw_pa_q[PA_W-1:WORD_OFF_W], lw_q.mask);
 
-  always_comb begin
-    lw_wb = '0;
-    lw_wb.valid = lw_live;
-    lw_wb.lq = lw_q.lq;
-    lw_wb.va = lw_q.load_va;
-    lw_wb.size = lw_q.size;
-    lw_wb.sign = lw_q.sign;
-    lw_wb.pa_valid = lw_pa_valid_q;
-    lw_wb.pa = lw_pa_q;
-    lw_wb.xlat = lw_q.xlat;
-    lw_wb.inv_hit = lw_inv_hit_q || inv_match(up_lp_inv_u4_i, up_lp_lost_u4_i,
-                                                 lw_pa_q[PA_W-1:LINE_OFF_W]);
-    lw_wb.viol_hit = lw_viol_hit_q ||
-        viol_match(sp_lp_viol_sm_i, lw_q.lq, lw_pa_q[PA_W-1:WORD_OFF_W], lw_q.mask);
-    lw_wb.pass_mask = lw_q.mask;
-    lw_wb.split = lw_q.split;
-    lw_wb.second = lw_q.second;
-    lw_wb.held_data = lw_merged;
-    lw_wb.outcome = LDO_DONE;
-    lw_wb.wake = WAKE_NEXT;
-    lw_wb.wake_tag = '0;
-    if (lw_q.exc.valid) begin
-      lw_wb.outcome = LDO_FAULT;
-    end else if (lw_q.park) begin
-      lw_wb.outcome  = LDO_PARK;
-      lw_wb.wake     = lw_q.wake;
-      lw_wb.wake_tag = lw_q.wake_tag;
-    end else if (lw_sq_q.replay) begin
-      lw_wb.outcome  = LDO_PARK;
-      lw_wb.wake     = lw_sq_q.wake;
-      lw_wb.wake_tag = lw_sq_q.wake_tag;
-    end else if (lw_sb_q.replay) begin
-      lw_wb.outcome  = LDO_PARK;
-      lw_wb.wake     = lw_sb_q.wake;
-      lw_wb.wake_tag = lw_sb_q.wake_tag;
-    end else if (lw_miss) begin
-      lw_wb.outcome = LDO_PARK;
-      if (mshr_lp_rsp_lw_i.accepted) begin
-        lw_wb.wake     = WAKE_FILL;
-        lw_wb.wake_tag = 6'(mshr_lp_rsp_lw_i.mshr);
-      end else begin
-        lw_wb.wake = WAKE_MSHR_FREE;
-      end
-    end else if (ecc_lw_fault) begin
-      lw_wb.outcome = LDO_FAULT;
-    end else if (ecc_lw_park) begin
-      lw_wb.outcome = LDO_PARK;
-      lw_wb.wake    = WAKE_SCRUB;
-    end else if (lw_first_half) begin
-      // The first half hands its bytes to the LQ and replays for the second.
-      // One that met an Inv or an older store runs again instead.
-      lw_wb.outcome   = LDO_PARK;
-      lw_wb.half_done = !lw_wb.inv_hit && !lw_wb.viol_hit;
-      lw_wb.xlat      = '0;
-    end
-  end
-
-  assign lp_lq_wb_lw_o = lw_wb;
+  lgh_load_pipe_lw u_lw (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .core_lp_flush_valid_i (core_lp_flush_valid_i),
+      .core_lp_flush_i       (core_lp_flush_i),
+      .lw_live_i             (lw_live),
+      .lw_ctl_i              (lw_q),
+      .lw_pa_i               (lw_pa_q),
+      .lw_pa_valid_i         (lw_pa_valid_q),
+      .lw_hit_i              (lw_hit_q),
+      .lw_data_i             (lw_data_q),
+      .lw_sq_i               (lw_sq_q),
+      .lw_sb_i               (lw_sb_q),
+      .lw_uncovered_i        (lw_uncovered),
+      .lw_inv_hit_i          (lw_inv_hit),
+      .lw_viol_hit_i         (lw_viol_hit),
+      .ecc_lw_park_i         (ecc_lw_park),
+      .ecc_lw_fault_i        (ecc_lw_fault),
+      .lp_mshr_req_lw_o      (lp_mshr_req_lw_o),
+      .mshr_lp_rsp_lw_i      (mshr_lp_rsp_lw_i),
+      .lw_wb_o               (lw_wb),
+      .lp_lq_wb_lr_o         (lp_lq_wb_lr_o),
+      .lp_core_result_valid_o(lp_core_result_valid_o),
+      .lp_core_result_o      (lp_core_result_o)
+  );
 
   // Tag near match, data check and poison
   lgh_load_pipe_ecc #(
@@ -658,43 +567,11 @@ module lgh_load_pipe
       .lp_up_scrub_o           (lp_up_scrub_o)
   );
 
-  // Result register
-  logic       result_valid_q;
-  ld_result_t result_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_q <= 1'b0;
-    end else begin
-      result_valid_q <= lw_wb.valid && (lw_wb.outcome != LDO_PARK);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_q <= '0;
-    end else if (lw_wb.valid && (lw_wb.outcome != LDO_PARK)) begin
-      result_q.rob_id <= lw_q.rob_id;
-      result_q.lq     <= lw_q.lq;
-      result_q.data   <= lw_q.exc.valid ? '0 : lw_value;
-      result_q.exc    <= lw_q.exc;
-      if (ecc_lw_fault && !lw_q.exc.valid) begin
-        result_q.exc <= '{valid: 1'b1, cause: CAUSE_LD_ACCESS, tval: lw_q.load_va};
-      end
-    end
-  end
-
-  assign lp_core_result_valid_o = result_valid_q;
-  assign lp_core_result_o       = result_q;
-
-  // A DTLB miss is taken as neither hit nor fault, and a full MSHR file parks
-  // the same way as any other refusal.
+  // A DTLB miss is taken as neither hit nor fault
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{
           tlb_lp_result_lt_i.miss,
-          mshr_lp_rsp_lw_i.full,
-          core_lp_flush_i.sq,
           sp_lp_viol_sm_i.sq,
           ssp_lp_wait_la_i.sq.wrap
       };

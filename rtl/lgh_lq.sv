@@ -26,7 +26,7 @@ module lgh_lq
     output lq_info_t   [LP_N-1:0] lq_lp_info_la_o,
     output logic       [LP_N-1:0] lq_lp_replay_soon_o,
     output lq_replay_t [LP_N-1:0] lq_lp_replay_la_o,
-    input  lp_lq_wb_t  [LP_N-1:0] lp_lq_wb_lw_i,
+    input  lp_lq_wb_t  [LP_N-1:0] lp_lq_wb_lr_i,
 
     // Squash sources
     input line_event_t up_lq_inv_u4_i,
@@ -121,7 +121,7 @@ module lgh_lq
   logic       [      LQ_N-1:0]             woken_q;
   logic       [      LQ_N-1:0]             flight_q;
   logic       [      LQ_N-1:0]             fill_q;
-  logic       [      LQ_N-1:0]             mark_q;
+  logic       [      LQ_N-1:0]             marks;
 
   rob_id_t    [      LQ_N-1:0]             rob_id_q;
   sq_pos_t    [      LQ_N-1:0]             sq_older_q;
@@ -137,8 +137,6 @@ module lgh_lq
 
   lq_replay_t [      LP_N-1:0]             replay_q;
   lq_vec_t                                 free_q;
-  logic                                    squash_valid_q;
-  squash_t                                 squash_q;
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -263,12 +261,18 @@ module lgh_lq
     events.scrub         = up_lq_scrub_done_u4_i;
   end
 
-  // A parking load also counts the events of the two previous cycles, because
-  // the SQ and SB choose its wake cause in LT or LM and an event there would
-  // otherwise be lost. Walker and fill tags can be granted again at once, so
-  // their events are not kept.
-  wake_events_t [1:0] recent_q;
+  // A parking load also counts the untagged events of the three previous
+  // cycles, because the SQ and SB choose its wake cause in LT or LM, two or
+  // three cycles before the LQ writes the entry. Walker and fill tags can be
+  // granted again at once, so their events are kept for the parking load
+  // only from the LW cycle, where a walker slot granted in LM may already
+  // answer. An MSHR granted in LW answers in the writeback cycle at the
+  // earliest.
+  wake_events_t [2:0] recent_q;
   wake_events_t       recent_next;
+  logic               walk_last_q;
+  walk_idx_t          walk_last_slot_q;
+  xlat_t              walk_last_xlat_q;
 
   always_comb begin
     recent_next      = events;
@@ -280,7 +284,21 @@ module lgh_lq
     if (!rst_ni) begin
       recent_q <= '0;
     end else begin
-      recent_q <= {recent_q[0], recent_next};
+      recent_q <= {recent_q[1:0], recent_next};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_last_q      <= 1'b0;
+      walk_last_slot_q <= '0;
+      walk_last_xlat_q <= '0;
+    end else begin
+      walk_last_q <= tlb_lq_wake_i.valid;
+      if (tlb_lq_wake_i.valid) begin
+        walk_last_slot_q <= tlb_lq_wake_i.slot;
+        walk_last_xlat_q <= tlb_lq_wake_i.xlat;
+      end
     end
   end
 
@@ -298,42 +316,77 @@ module lgh_lq
   // Writeback decode
   // --------------------------------------------------------------------------
 
+  lp_lq_wb_t [LP_N-1:0]             wb_in;
+  logic      [LP_N-1:0]             wb_inv_now;
+  logic      [LP_N-1:0]             wb_viol_now;
   logic      [LP_N-1:0]             wb_live;
   logic      [LP_N-1:0]             wb_woken;
   logic      [LP_N-1:0]             wb_fill;
-  logic      [LP_N-1:0]             wb_walk;
+  xlat_t     [LP_N-1:0]             wb_xlat;
   logic      [LQ_N-1:0][  LP_N-1:0] wb_hit;
   logic      [LQ_N-1:0]             wb_write;
   logic      [LQ_N-1:0][PIPE_W-1:0] wb_pipe;
   lp_lq_wb_t [LQ_N-1:0]             wb_entry;
+  logic      [LQ_N-1:0]             wb_entry_viol_now;
+  wake_events_t                     walk_last;
+
+  // Broadcasts of the register cycle count as if the load had met them in
+  // LW. A first half that meets one runs again instead of handing its bytes.
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      wb_in[pipe] = lp_lq_wb_lr_i[pipe];
+      wb_in[pipe].inv_hit = lp_lq_wb_lr_i[pipe].inv_hit || wb_inv_now[pipe];
+      wb_in[pipe].viol_hit = lp_lq_wb_lr_i[pipe].viol_hit || wb_viol_now[pipe];
+      wb_in[pipe].half_done = lp_lq_wb_lr_i[pipe].half_done && !wb_inv_now[pipe] &&
+          !wb_viol_now[pipe];
+    end
+  end
 
   // Each entry matches the writebacks against its own state, which keeps the
-  // free vector and wide index muxes off the path from LW to the entries.
+  // free vector and wide index muxes off the path from the register to the
+  // entries.
   always_comb begin
     wb_live = '0;
     for (int entry = 0; entry < LQ_N; entry++) begin
       wb_pipe[entry] = '0;
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        wb_hit[entry][pipe] = lp_lq_wb_lw_i[pipe].valid &&
-            lp_lq_wb_lw_i[pipe].lq.idx == idx_t'(entry) && valid_q[entry] &&
-            wrap_q[entry] == lp_lq_wb_lw_i[pipe].lq.wrap;
+        wb_hit[entry][pipe] = wb_in[pipe].valid &&
+            wb_in[pipe].lq.idx == idx_t'(entry) && valid_q[entry] &&
+            wrap_q[entry] == wb_in[pipe].lq.wrap;
         if (wb_hit[entry][pipe]) wb_pipe[entry] = PIPE_W'(pipe);
         if (wb_hit[entry][pipe] && !free[entry]) wb_live[pipe] = 1'b1;
       end
       wb_write[entry] = |wb_hit[entry] && !free[entry];
-      wb_entry[entry] = lp_lq_wb_lw_i[wb_pipe[entry]];
+      wb_entry[entry] = wb_in[wb_pipe[entry]];
+      wb_entry_viol_now[entry] = wb_viol_now[wb_pipe[entry]];
     end
+  end
+
+  // A walker answer of the LW cycle is the parking load's own, so it wins
+  // over one of the register cycle for the same slot.
+  always_comb begin
+    walk_last           = '0;
+    walk_last.walk      = walk_last_q;
+    walk_last.walk_slot = walk_last_slot_q;
   end
 
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      wb_woken[pipe] = wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, events) ||
-          wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, recent_q[0]) ||
-          wake_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, recent_q[1]);
-      wb_fill[pipe] = fill_hit(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag, events.fill,
+      logic walk_now;
+      logic walk_before;
+      wb_woken[pipe] = wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, events) ||
+          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, walk_last) ||
+          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, recent_q[0]) ||
+          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, recent_q[1]) ||
+          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, recent_q[2]);
+      wb_fill[pipe] = fill_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, events.fill,
                                events.fill_mshr);
-      wb_walk[pipe] = walk_match(lp_lq_wb_lw_i[pipe].wake, lp_lq_wb_lw_i[pipe].wake_tag,
-                                 events.walk, events.walk_slot);
+      walk_now = walk_match(wb_in[pipe].wake, wb_in[pipe].wake_tag, events.walk,
+                            events.walk_slot);
+      walk_before = walk_match(wb_in[pipe].wake, wb_in[pipe].wake_tag, walk_last_q,
+                               walk_last_slot_q);
+      wb_xlat[pipe] = walk_before ? walk_last_xlat_q : walk_now ? tlb_lq_wake_i.xlat :
+          wb_in[pipe].xlat;
     end
   end
 
@@ -597,7 +650,7 @@ module lgh_lq
         va_q[entry]   <= wb_entry[entry].va;
         size_q[entry] <= wb_entry[entry].size;
         sign_q[entry] <= wb_entry[entry].sign;
-        xlat_q[entry] <= wb_walk[wb_pipe[entry]] ? tlb_lq_wake_i.xlat : wb_entry[entry].xlat;
+        xlat_q[entry] <= wb_xlat[wb_pipe[entry]];
         if (wb_fill[wb_pipe[entry]]) mshr_q[entry] <= up_lq_installed_u4_i.mshr;
       end else begin
         if (event_walk[entry]) xlat_q[entry] <= tlb_lq_wake_i.xlat;
@@ -607,103 +660,51 @@ module lgh_lq
   end
 
   // --------------------------------------------------------------------------
-  // Squash marks
+  // Squash marks and request
   // --------------------------------------------------------------------------
 
-  idx_t               head_idx;
-  idx_t               oldest_idx;
-  ptr_t               viol_offset;
-  sq_pos_t            oldest_sq_older;
-  logic               oldest_exempt;
-  logic    [LQ_N-1:0] exempt;
-  logic    [LQ_N-1:0] inv_mark;
-  logic    [LQ_N-1:0] viol_mark;
-  logic    [LQ_N-1:0] wb_mark;
-
-  // The exemption goes to the oldest load left after this cycle's commits
-  assign head_idx = head_q[LQ_IDX_W-1:0];
-  assign oldest_idx = head_d[LQ_IDX_W-1:0];
-  assign viol_offset = ptr_t'(sp_lq_viol_sm_i.lq_younger) - head_q;
-  assign oldest_sq_older = sq_older_q[oldest_idx];
-
-  assign oldest_exempt = !(sq_lq_order_i.valid && sq_older(sq_lq_order_i.sq, oldest_sq_older));
+  logic [LQ_N-1:0] wb_inv;
+  logic [LQ_N-1:0] wb_viol;
 
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
-      exempt[entry] = oldest_exempt && oldest_idx == idx_t'(entry);
-
-      // A lost way squashes every load of its set, since its line is unknown
-      inv_mark[entry] = exec_q[entry] && !exempt[entry] && (split_inv[entry] ||
-          (up_lq_inv_u4_i.valid &&
-           word_q[entry][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == up_lq_inv_u4_i.line) ||
-          (up_lq_lost_u4_i.valid &&
-           word_q[entry][LINE_OFF_W-WORD_OFF_W+:SET_W] == up_lq_lost_u4_i.set));
-
-      viol_mark[entry] = sp_lq_viol_sm_i.valid && exec_q[entry] &&
-          {1'b0, head_offset[entry]} >= viol_offset &&
-          ((word_q[entry] == sp_lq_viol_sm_i.pa && |(bytes_q[entry] & sp_lq_viol_sm_i.mask)) ||
-           split_viol[entry]);
-
-      wb_mark[entry] = wb_write[entry] &&
-          wb_entry[entry].outcome == LDO_DONE &&
-          (wb_entry[entry].viol_hit ||
-           (wb_entry[entry].inv_hit && !exempt[entry]));
+      wb_inv[entry]  = wb_entry[entry].inv_hit;
+      wb_viol[entry] = wb_entry[entry].viol_hit;
     end
   end
 
-  assign lq_ssp_viol_o = viol_mark;
-
-  // A commit in the same cycle frees the entry first, so a load that
-  // commits is never marked.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_q <= '0;
-    end else begin
-      mark_q <= (mark_q | inv_mark | viol_mark | wb_mark) & valid_q & ~free;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Squash request
-  // --------------------------------------------------------------------------
-
-  // The request is taken from the marks held at the start of the cycle less
-  // the entries freed in it, so the registered output never names a load
-  // that has committed. New marks are reported one cycle later.
-  logic [LQ_N-1:0] squash_live;
-  logic [LQ_N-1:0] squash_upper;
-  idx_t            squash_low_idx;
-  idx_t            squash_upper_idx;
-  idx_t            squash_idx;
-
-  always_comb begin
-    squash_live      = mark_q & ~free;
-    squash_low_idx   = '0;
-    squash_upper_idx = '0;
-    for (int entry = 0; entry < LQ_N; entry++) begin
-      squash_upper[entry] = squash_live[entry] && idx_t'(entry) >= head_idx;
-    end
-    for (int entry = LQ_N - 1; entry >= 0; entry--) begin
-      if (squash_live[entry]) squash_low_idx = idx_t'(entry);
-      if (squash_upper[entry]) squash_upper_idx = idx_t'(entry);
-    end
-    squash_idx = |squash_upper ? squash_upper_idx : squash_low_idx;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      squash_valid_q <= 1'b0;
-      squash_q       <= '0;
-    end else begin
-      squash_valid_q <= |squash_live;
-      if (|squash_live) begin
-        squash_q.rob_id <= rob_id_q[squash_idx];
-        squash_q.lq     <= lq_pos_t'({wrap_q[squash_idx], squash_idx});
-      end
-    end
-  end
-
-  assign lq_core_squash_valid_o = squash_valid_q;
-  assign lq_core_squash_o       = squash_q;
+  lgh_lq_squash u_squash (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .head_q_i              (head_q),
+      .head_next_idx_i       (head_d[LQ_IDX_W-1:0]),
+      .valid_i               (valid_q),
+      .wrap_i                (wrap_q),
+      .exec_i                (exec_q),
+      .free_i                (free),
+      .head_offset_i         (head_offset),
+      .word_i                (word_q),
+      .bytes_i               (bytes_q),
+      .sq_older_i            (sq_older_q),
+      .rob_id_i              (rob_id_q),
+      .split_inv_i           (split_inv),
+      .split_viol_i          (split_viol),
+      .lp_lq_wb_lr_i         (lp_lq_wb_lr_i),
+      .squash_wb_inv_o       (wb_inv_now),
+      .squash_wb_viol_o      (wb_viol_now),
+      .wb_write_i            (wb_write),
+      .wb_done_i             (wb_done),
+      .wb_inv_i              (wb_inv),
+      .wb_viol_i             (wb_viol),
+      .wb_viol_now_i         (wb_entry_viol_now),
+      .up_lq_inv_u4_i        (up_lq_inv_u4_i),
+      .up_lq_lost_u4_i       (up_lq_lost_u4_i),
+      .sp_lq_viol_sm_i       (sp_lq_viol_sm_i),
+      .sq_lq_order_i         (sq_lq_order_i),
+      .squash_mark_o         (marks),
+      .lq_ssp_viol_o         (lq_ssp_viol_o),
+      .lq_core_squash_valid_o(lq_core_squash_valid_o),
+      .lq_core_squash_o      (lq_core_squash_o)
+  );
 
 endmodule

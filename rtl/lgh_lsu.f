@@ -7,9 +7,11 @@ rtl/lgh_agu.sv
 rtl/lgh_dtlb_walk.sv
 rtl/lgh_dtlb.sv
 rtl/lgh_load_pipe_ecc.sv
+rtl/lgh_load_pipe_lw.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
 rtl/lgh_lq_split.sv
+rtl/lgh_lq_squash.sv
 rtl/lgh_lq.sv
 rtl/lgh_ssp_ssit.sv
 rtl/lgh_ssp_viol.sv

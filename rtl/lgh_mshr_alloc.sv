@@ -6,8 +6,12 @@
 module lgh_mshr_alloc
   import lgh_pkg::*;
 (
+    input logic clk_i,
+    input logic rst_ni,
+
     // Entry summary
     input logic       [MSHR_N-1:0] entry_busy_i,
+    input logic       [MSHR_N-1:0] entry_busy_next_i,
     input line_addr_t [MSHR_N-1:0] entry_line_i,
     input logic       [MSHR_N-1:0] entry_merge_open_i,
     input logic       [MSHR_N-1:0] entry_merge_room_i,
@@ -126,26 +130,55 @@ module lgh_mshr_alloc
   // Free entries
   // --------------------------------------------------------------------------
 
-  entry_vec_t free;
-  entry_vec_t free_first;
-  entry_vec_t free_last;
-  entry_vec_t free_middle;
+  entry_vec_t free_next;
+  entry_vec_t free_next_first;
+  entry_vec_t free_next_last;
+  entry_vec_t free_next_middle;
+  entry_vec_t free_first_q;
+  entry_vec_t free_last_q;
+  entry_vec_t free_middle_q;
+  mshr_idx_t  free_first_idx_q;
+  mshr_idx_t  free_last_idx_q;
+  logic       free_any_q;
+  logic       free_two_q;
+  logic       free_three_q;
+  logic       free_four_q;
   entry_vec_t store_pick;
-  logic       free_two;
-  logic       free_three;
-  logic       free_four;
 
-  // The lowest and the highest free entry differ whenever two are free, so
-  // both load pipes get an entry without a chained search. The store side
-  // takes a third entry that the loads never use, chosen from flops alone.
-  assign free        = ~entry_busy_i;
-  assign free_first  = first_one(free);
-  assign free_last   = last_one(free);
-  assign free_middle = first_one(free & ~free_first & ~free_last);
-  assign free_two    = |(free & ~free_first);
-  assign free_three  = |free_middle;
-  assign free_four   = |(free & ~free_first & ~free_last & ~free_middle);
-  assign store_pick  = free_three ? free_middle : free_last;
+  // The free entries are chosen at the end of the previous cycle from the
+  // next busy vector, so every answer starts at a flop. The lowest and the
+  // highest free entry differ whenever two are free, and the store side
+  // takes a third entry that the loads never use.
+  assign free_next        = ~entry_busy_next_i;
+  assign free_next_first  = first_one(free_next);
+  assign free_next_last   = last_one(free_next);
+  assign free_next_middle = first_one(free_next & ~free_next_first & ~free_next_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_first_q     <= entry_vec_t'(1);
+      free_last_q      <= entry_vec_t'(1) << (MSHR_N - 1);
+      free_middle_q    <= entry_vec_t'(2);
+      free_first_idx_q <= '0;
+      free_last_idx_q  <= mshr_idx_t'(MSHR_N - 1);
+      free_any_q       <= 1'b1;
+      free_two_q       <= 1'b1;
+      free_three_q     <= 1'b1;
+      free_four_q      <= 1'b1;
+    end else begin
+      free_first_q     <= free_next_first;
+      free_last_q      <= free_next_last;
+      free_middle_q    <= free_next_middle;
+      free_first_idx_q <= encode(free_next_first);
+      free_last_idx_q  <= encode(free_next_last);
+      free_any_q       <= |free_next;
+      free_two_q       <= |(free_next & ~free_next_first);
+      free_three_q     <= |free_next_middle;
+      free_four_q      <= |(free_next & ~free_next_first & ~free_next_last & ~free_next_middle);
+    end
+  end
+
+  assign store_pick = free_three_q ? free_middle_q : free_last_q;
 
   // --------------------------------------------------------------------------
   // Load pipes
@@ -155,7 +188,6 @@ module lgh_mshr_alloc
   logic       [LP_N-1:0] lp_found;
   logic       [LP_N-1:0] lp_wb;
   logic                  lp_same_line;
-  logic                  lp1_joins_lp0;
   logic       [LP_N-1:0] lp_open;
 
   always_comb begin
@@ -163,6 +195,7 @@ module lgh_mshr_alloc
       lp_hits[pipe]  = line_hits(lp_mshr_req_lw_i[pipe].line, entry_busy_i, entry_line_i);
       lp_found[pipe] = |lp_hits[pipe];
       lp_wb[pipe]    = wb_hit(lp_mshr_req_lw_i[pipe].line, coh_mshr_wb_lines_i);
+      lp_open[pipe]  = |(lp_hits[pipe] & entry_merge_open_i);
     end
     lp_same_line = lp_mshr_req_lw_i[0].valid &&
         (lp_mshr_req_lw_i[0].line == lp_mshr_req_lw_i[1].line);
@@ -170,39 +203,42 @@ module lgh_mshr_alloc
 
   // Pipe 0
   always_comb begin
-    lp_open[0] = |(lp_hits[0] & entry_merge_open_i);
     lp_merge_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && lp_found[0] &&
         (|(lp_hits[0] & entry_merge_open_i & entry_merge_room_i));
-    lp_alloc_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && !lp_found[0] && free_two;
-    lp_pick_o[0] = lp_found[0] ? lp_hits[0] : free_first;
+    lp_alloc_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && !lp_found[0] && free_two_q;
+    lp_pick_o[0] = lp_found[0] ? lp_hits[0] : free_first_q;
+    lp_index_o[0] = lp_found[0] ? encode(lp_hits[0]) : free_first_idx_q;
   end
 
-  // Pipe 1 merges into what pipe 0 allocated for the same line
+  // Pipe 1 is answered without pipe 0's answer. On the same line both see the
+  // same entries and writeback lines, so pipe 1 merges into what pipe 0
+  // allocates and, when both merge, asks for room for two. On another line
+  // it takes the highest free entry, or the lowest when pipe 0 has no
+  // request, and is refused when the two could collide.
   always_comb begin
-    lp_open[1] = |(lp_hits[1] & entry_merge_open_i);
-    lp1_joins_lp0 = lp_same_line && lp_alloc_o[0];
     lp_merge_o[1] = 1'b0;
     lp_alloc_o[1] = 1'b0;
-    lp_pick_o[1] = free_first;
+    lp_pick_o[1] = free_first_q;
+    lp_index_o[1] = free_first_idx_q;
     if (lp_mshr_req_lw_i[1].valid && !lp_wb[1]) begin
       if (lp_found[1]) begin
         lp_pick_o[1] = lp_hits[1];
-        if (lp_same_line && lp_merge_o[0]) begin
+        lp_index_o[1] = encode(lp_hits[1]);
+        if (lp_same_line) begin
           lp_merge_o[1] = |(lp_hits[1] & entry_merge_open_i & entry_merge_pair_i);
         end else begin
           lp_merge_o[1] = |(lp_hits[1] & entry_merge_open_i & entry_merge_room_i);
         end
-      end else if (lp1_joins_lp0) begin
-        lp_merge_o[1] = 1'b1;
-      end else if (!lp_same_line) begin
-        lp_alloc_o[1] = lp_alloc_o[0] ? free_three : free_two;
-        lp_pick_o[1]  = lp_alloc_o[0] ? free_last : free_first;
+      end else if (lp_same_line) begin
+        lp_merge_o[1] = free_two_q;
+      end else if (free_three_q) begin
+        lp_alloc_o[1] = 1'b1;
+        lp_pick_o[1]  = free_last_q;
+        lp_index_o[1] = free_last_idx_q;
+      end else begin
+        lp_alloc_o[1] = free_two_q && !lp_mshr_req_lw_i[0].valid;
       end
     end
-  end
-
-  always_comb begin
-    for (int pipe = 0; pipe < LP_N; pipe++) lp_index_o[pipe] = encode(lp_pick_o[pipe]);
   end
 
   // A capacity refusal sets full. A refusal for a busy line does not.
@@ -238,15 +274,17 @@ module lgh_mshr_alloc
   logic       [COUNT_W-1:0] sb_load;
   logic                     sb_room;
 
-  // A line that a load pipe allocates in this cycle is busy for the others
+  // A line that a load pipe asks for in this cycle is busy for the others.
+  // The request alone decides, so no store-side answer waits for the load
+  // pipes' answers.
   always_comb begin
     amo_lp_line = 1'b0;
     sb_lp_line  = 1'b0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      if (lp_alloc_o[pipe] && (lp_mshr_req_lw_i[pipe].line == amo_mshr_req_i.line)) begin
+      if (lp_mshr_req_lw_i[pipe].valid && (lp_mshr_req_lw_i[pipe].line == amo_mshr_req_i.line)) begin
         amo_lp_line = 1'b1;
       end
-      if (lp_alloc_o[pipe] && (lp_mshr_req_lw_i[pipe].line == sb_mshr_req_i.line)) begin
+      if (lp_mshr_req_lw_i[pipe].valid && (lp_mshr_req_lw_i[pipe].line == sb_mshr_req_i.line)) begin
         sb_lp_line = 1'b1;
       end
     end
@@ -271,7 +309,7 @@ module lgh_mshr_alloc
       amo_mshr_hold_i.valid,
       amo_mshr_hold_i.line[SET_W-1:0]
     );
-    amo_room = amo_mshr_req_i.head ? (|free) : free_four;
+    amo_room = amo_mshr_req_i.head ? free_any_q : free_four_q;
 
     amo_takeover_o = amo_mshr_req_valid_i && !amo_wb && amo_found && amo_mshr_req_i.head &&
         (|(amo_hits & entry_takeover_open_i));
@@ -295,7 +333,7 @@ module lgh_mshr_alloc
       amo_mshr_hold_i.valid,
       amo_mshr_hold_i.line[SET_W-1:0]
     );
-    sb_room = sb_mshr_req_i.head ? (|free) : free_four;
+    sb_room = sb_mshr_req_i.head ? free_any_q : free_four_q;
 
     sb_takeover_o = sb_mshr_req_valid_i && !amo_mshr_req_valid_i && !sb_wb && sb_found &&
         sb_mshr_req_i.head && (|(sb_hits & entry_takeover_open_i));
@@ -326,7 +364,8 @@ module lgh_mshr_alloc
     pf_wb = wb_hit(up_mshr_pf_req_u2_i.line, coh_mshr_wb_lines_i);
     pf_lp_line = 1'b0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      if (lp_alloc_o[pipe] && (lp_mshr_req_lw_i[pipe].line == up_mshr_pf_req_u2_i.line)) begin
+      if (lp_mshr_req_lw_i[pipe].valid &&
+          (lp_mshr_req_lw_i[pipe].line == up_mshr_pf_req_u2_i.line)) begin
         pf_lp_line = 1'b1;
       end
     end
@@ -344,7 +383,7 @@ module lgh_mshr_alloc
 
     pf_alloc_o = up_mshr_pf_req_u2_i.valid && up_mshr_pf_req_u2_i.ask &&
         !amo_mshr_req_valid_i && !sb_mshr_req_valid_i && !pf_wb && !(|pf_hits) &&
-        !pf_lp_line && !pf_u1_set && free_four && pf_way_room;
+        !pf_lp_line && !pf_u1_set && free_four_q && pf_way_room;
     pf_pick_o = store_pick;
     mshr_up_pf_ready_o = pf_alloc_o;
   end

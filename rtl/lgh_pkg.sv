@@ -621,6 +621,30 @@ package lgh_pkg;
     xlen_t       held_data;
   } lp_lq_wb_t;
 
+  // Load state carried from stage to stage in a load pipe
+  typedef struct packed {
+    lq_pos_t    lq;
+    rob_id_t    rob_id;
+    sq_pos_t    sq_older;
+    vaddr_t     va;
+    size_e      size;
+    logic       sign;
+    byte_mask_t mask;
+    xlat_t      xlat;
+    logic       fill;
+    mshr_idx_t  mshr;
+    exc_t       exc;
+    logic       park;
+    wake_e      wake;
+    logic [5:0] wake_tag;
+    vaddr_t     load_va;
+    logic       split;
+    logic       second;
+    logic       cross_page;
+    byte_mask_t held_mask;
+    xlen_t      held_data;
+  } ld_ctl_t;
+
   // Forwarding search in LT, on virtual addresses
   typedef struct packed {
     logic        valid;

@@ -133,7 +133,7 @@ module lgh_lq_fv
       .lq_lp_info_la_o       (),
       .lq_lp_replay_soon_o   (),
       .lq_lp_replay_la_o     (),
-      .lp_lq_wb_lw_i         (wb_i),
+      .lp_lq_wb_lr_i         (wb_i),
       .up_lq_inv_u4_i        (inv_i),
       .up_lq_lost_u4_i       (lost_i),
       .sp_lq_viol_sm_i       (viol_i),

@@ -395,8 +395,56 @@ module lgh_mshr_fv
     end
   end
 
+  // The allocator's registered picks name the free entries of this cycle
+  entry_vec_t              free;
+  entry_vec_t              free_first;
+  entry_vec_t              free_last;
+  entry_vec_t              free_middle;
+  mshr_idx_t               free_first_idx;
+  mshr_idx_t               free_last_idx;
+  logic       [MSHR_IDX_W:0] free_count;
+  logic                    picks_match;
+
+  always_comb begin
+    free           = ~u_mshr.busy;
+    free_first     = '0;
+    free_last      = '0;
+    free_middle    = '0;
+    free_first_idx = '0;
+    free_last_idx  = '0;
+    free_count     = '0;
+    for (int entry = MSHR_N - 1; entry >= 0; entry--) begin
+      if (free[entry]) begin
+        free_first     = entry_vec_t'(1) << entry;
+        free_first_idx = mshr_idx_t'(entry);
+      end
+    end
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      if (free[entry]) begin
+        free_last     = entry_vec_t'(1) << entry;
+        free_last_idx = mshr_idx_t'(entry);
+      end
+      free_count = free_count + (MSHR_IDX_W + 1)'(free[entry]);
+    end
+    for (int entry = MSHR_N - 1; entry >= 0; entry--) begin
+      if (free[entry] && !free_first[entry] && !free_last[entry]) begin
+        free_middle = entry_vec_t'(1) << entry;
+      end
+    end
+    picks_match = u_mshr.u_alloc.free_first_q == free_first &&
+        u_mshr.u_alloc.free_last_q == free_last &&
+        u_mshr.u_alloc.free_middle_q == free_middle &&
+        u_mshr.u_alloc.free_first_idx_q == free_first_idx &&
+        u_mshr.u_alloc.free_last_idx_q == free_last_idx &&
+        u_mshr.u_alloc.free_any_q == (free_count >= 1) &&
+        u_mshr.u_alloc.free_two_q == (free_count >= 2) &&
+        u_mshr.u_alloc.free_three_q == (free_count >= 3) &&
+        u_mshr.u_alloc.free_four_q == (free_count >= 4);
+  end
+
   always_comb begin
     if (rst_ni) begin
+      i_free_picks : assert (picks_match);
       i_entries : assert (entry_bad == '0);
       i_pipe : assert (pipe_match);
       i_credit_total : assert (held_q + owed_q + grant_left_q == count_t'(GET_GRANT));

@@ -19,7 +19,8 @@ module lgh_load_pipe_chk
     input lq_replay_t   lq_lp_replay_la_i,
     input tlb_miss_t    lp_tlb_miss_lm_o,
     input lp_mshr_req_t lp_mshr_req_lw_o,
-    input lp_lq_wb_t    lp_lq_wb_lw_o,
+    input lp_lq_wb_t    lw_wb,
+    input lp_lq_wb_t    lp_lq_wb_lr_o,
     input logic         lp_core_result_valid_o,
     input ld_result_t   lp_core_result_o,
 
@@ -32,14 +33,20 @@ module lgh_load_pipe_chk
   logic flushed;
   logic wb_park;
 
-  assign wb_final = lp_lq_wb_lw_o.valid && (lp_lq_wb_lw_o.outcome != LDO_PARK);
+  assign wb_final = lw_wb.valid && (lw_wb.outcome != LDO_PARK);
   // The LQ position is a counter modulo twice the queue, so a load is at or
   // after the flush position when their difference is under one queue.
   logic [LQ_IDX_W:0] flush_distance;
 
   assign flush_distance = lw_lq - core_lp_flush_i.lq;
   assign flushed        = core_lp_flush_valid_i && !flush_distance[LQ_IDX_W];
-  assign wb_park        = lp_lq_wb_lw_o.valid && (lp_lq_wb_lw_o.outcome == LDO_PARK);
+  assign wb_park        = lw_wb.valid && (lw_wb.outcome == LDO_PARK);
+
+  logic [LQ_IDX_W:0] lr_flush_distance;
+  logic              lr_flushed;
+
+  assign lr_flush_distance = lp_lq_wb_lr_o.lq - core_lp_flush_i.lq;
+  assign lr_flushed        = core_lp_flush_valid_i && !lr_flush_distance[LQ_IDX_W];
 
   // --------------------------------------------------------------------------
   // Issue and replay
@@ -60,40 +67,52 @@ module lgh_load_pipe_chk
 
   a_wb_from_lw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lw_o.valid |-> lw_valid_q && (lp_lq_wb_lw_o.lq == lw_lq));
+      lw_wb.valid |-> lw_valid_q && (lw_wb.lq == lw_lq));
 
   a_wb_for_every_live_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lw_valid_q && !flushed
-      |-> lp_lq_wb_lw_o.valid);
+      |-> lw_wb.valid);
 
   a_wb_flushed_silent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flushed |-> !lp_lq_wb_lw_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flushed |-> !lw_wb.valid);
 
   // A replay needs a park first, so one position cannot write back in LW
   // again within the depth of the pipe.
   a_wb_once_per_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lp_lq_wb_lw_o.valid |-> !($past(
-      lp_lq_wb_lw_o.valid, 1
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lw_wb.valid |-> !($past(
+      lw_wb.valid, 1
   ) && ($past(
-      lp_lq_wb_lw_o.lq, 1
-  ) == lp_lq_wb_lw_o.lq)) && !($past(
-      lp_lq_wb_lw_o.valid, 2
+      lw_wb.lq, 1
+  ) == lw_wb.lq)) && !($past(
+      lw_wb.valid, 2
   ) && ($past(
-      lp_lq_wb_lw_o.lq, 2
-  ) == lp_lq_wb_lw_o.lq)) && !($past(
-      lp_lq_wb_lw_o.valid, 3
+      lw_wb.lq, 2
+  ) == lw_wb.lq)) && !($past(
+      lw_wb.valid, 3
   ) && ($past(
-      lp_lq_wb_lw_o.lq, 3
-  ) == lp_lq_wb_lw_o.lq)));
+      lw_wb.lq, 3
+  ) == lw_wb.lq)));
 
   a_wb_outcome_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lw_o.valid |-> lp_lq_wb_lw_o.outcome inside {LDO_DONE, LDO_FAULT, LDO_PARK});
+      lw_wb.valid |-> lw_wb.outcome inside {LDO_DONE, LDO_FAULT, LDO_PARK});
 
   a_done_has_pa :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lw_o.valid && (lp_lq_wb_lw_o.outcome == LDO_DONE) |-> lp_lq_wb_lw_o.pa_valid);
+      lw_wb.valid && (lw_wb.outcome == LDO_DONE) |-> lw_wb.pa_valid);
+
+  // The LQ sees the LW outcome one cycle later, unchanged, unless flushed
+  a_lr_from_lw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_lq_wb_lr_o.valid |-> $past(lw_wb.valid) && (lp_lq_wb_lr_o == $past(lw_wb)));
+
+  a_lr_for_every_lw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(lw_wb.valid) && !lr_flushed |-> lp_lq_wb_lr_o.valid);
+
+  a_lr_flushed_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lr_flushed |-> !lp_lq_wb_lr_o.valid);
 
   // --------------------------------------------------------------------------
   // Split loads
@@ -101,24 +120,24 @@ module lgh_load_pipe_chk
 
   a_half_parks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.half_done |-> wb_park &&
-      (lp_lq_wb_lw_o.wake == WAKE_NEXT) && lp_lq_wb_lw_o.split && !lp_lq_wb_lw_o.second &&
-      lp_lq_wb_lw_o.pa_valid);
+      lw_wb.valid && lw_wb.half_done |-> wb_park &&
+      (lw_wb.wake == WAKE_NEXT) && lw_wb.split && !lw_wb.second &&
+      lw_wb.pa_valid);
 
   a_first_half_never_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.split && !lp_lq_wb_lw_o.second |->
-      lp_lq_wb_lw_o.outcome != LDO_DONE);
+      lw_wb.valid && lw_wb.split && !lw_wb.second |->
+      lw_wb.outcome != LDO_DONE);
 
   a_second_is_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.second |-> lp_lq_wb_lw_o.split);
+      lw_wb.valid && lw_wb.second |-> lw_wb.split);
 
   // A second half starts at lane 0 of its word
   a_second_low_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lw_o.valid && lp_lq_wb_lw_o.second |->
-      lp_lq_wb_lw_o.pass_mask[0] && ((lp_lq_wb_lw_o.pass_mask & (lp_lq_wb_lw_o.pass_mask + 1'b1)) == '0));
+      lw_wb.valid && lw_wb.second |->
+      lw_wb.pass_mask[0] && ((lw_wb.pass_mask & (lw_wb.pass_mask + 1'b1)) == '0));
 
   // --------------------------------------------------------------------------
   // Result
@@ -128,7 +147,7 @@ module lgh_load_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) lp_core_result_valid_o |-> $past(
       wb_final
   ) && (lp_core_result_o.lq == $past(
-      lp_lq_wb_lw_o.lq
+      lw_wb.lq
   )));
 
   a_final_gives_result :
@@ -140,7 +159,7 @@ module lgh_load_pipe_chk
   a_fault_matches_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lp_core_result_valid_o |-> lp_core_result_o.exc.valid == $past(
-      lp_lq_wb_lw_o.outcome == LDO_FAULT
+      lw_wb.outcome == LDO_FAULT
   ));
 
   // --------------------------------------------------------------------------
@@ -153,7 +172,7 @@ module lgh_load_pipe_chk
   a_mshr_req_parks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lp_mshr_req_lw_o.valid |-> wb_park &&
-      (lp_lq_wb_lw_o.wake inside {WAKE_FILL, WAKE_MSHR_FREE}));
+      (lw_wb.wake inside {WAKE_FILL, WAKE_MSHR_FREE}));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -169,7 +188,8 @@ bind lgh_load_pipe lgh_load_pipe_chk u_load_pipe_chk (
     .lq_lp_replay_la_i     (lq_lp_replay_la_i),
     .lp_tlb_miss_lm_o      (lp_tlb_miss_lm_o),
     .lp_mshr_req_lw_o      (lp_mshr_req_lw_o),
-    .lp_lq_wb_lw_o         (lp_lq_wb_lw_o),
+    .lw_wb                 (lw_wb),
+    .lp_lq_wb_lr_o         (lp_lq_wb_lr_o),
     .lp_core_result_valid_o(lp_core_result_valid_o),
     .lp_core_result_o      (lp_core_result_o),
     .lm_valid_q            (lm_valid_q),

@@ -19,7 +19,7 @@ module lgh_lq_chk
     input logic       [  LQ_N-1:0] wait_q,
     input logic       [  LQ_N-1:0] woken_q,
     input logic       [  LQ_N-1:0] flight_q,
-    input logic       [  LQ_N-1:0] mark_q,
+    input logic       [  LQ_N-1:0] marks,
     input logic       [  LQ_N-1:0] picked,
     input rob_id_t    [  LQ_N-1:0] rob_id_q,
     input logic       [DISP_N-1:0] disp_load,
@@ -30,7 +30,7 @@ module lgh_lq_chk
     input logic                    core_lq_flush_valid_i,
     input flush_t                  core_lq_flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input lp_lq_wb_t  [  LP_N-1:0] lp_lq_wb_lw_i,
+    input lp_lq_wb_t  [  LP_N-1:0] lp_lq_wb_lr_i,
     input logic       [  LP_N-1:0] wb_live,
     input lq_replay_t [  LP_N-1:0] lq_lp_replay_la_o,
     input logic                    lq_core_squash_valid_o,
@@ -98,12 +98,12 @@ module lgh_lq_chk
   for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_pipe
     a_wb_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (lp_lq_wb_lw_i[pipe].valid && !core_lq_flush_valid_i) |-> wb_live[pipe]);
+                     (lp_lq_wb_lr_i[pipe].valid && !core_lq_flush_valid_i) |-> wb_live[pipe]);
 
     a_wb_not_parked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      wb_live[pipe] |->
-                     !wait_q[lp_lq_wb_lw_i[pipe].lq.idx] && !woken_q[lp_lq_wb_lw_i[pipe].lq.idx]);
+                     !wait_q[lp_lq_wb_lr_i[pipe].lq.idx] && !woken_q[lp_lq_wb_lr_i[pipe].lq.idx]);
 
     a_replay_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(picked & pipe_mask[pipe]));
@@ -118,7 +118,7 @@ module lgh_lq_chk
   a_wb_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (wb_live[0] && wb_live[LP_N-1]) |->
-                   lp_lq_wb_lw_i[0].lq.idx != lp_lq_wb_lw_i[LP_N-1].lq.idx);
+                   lp_lq_wb_lr_i[0].lq.idx != lp_lq_wb_lr_i[LP_N-1].lq.idx);
 
   a_picked_woken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (picked & ~woken_q) == '0);
@@ -129,7 +129,7 @@ module lgh_lq_chk
 
   a_state_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((wait_q | woken_q | flight_q | exec_q | mark_q) & ~valid_q) == '0);
+                   ((wait_q | woken_q | flight_q | exec_q | marks) & ~valid_q) == '0);
 
   // --------------------------------------------------------------------------
   // Squash
@@ -143,7 +143,7 @@ module lgh_lq_chk
 
   a_squash_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lq_core_squash_valid_o |-> mark_q[lq_core_squash_o.lq.idx]);
+                   lq_core_squash_valid_o |-> marks[lq_core_squash_o.lq.idx]);
 
   a_squash_rob_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -152,8 +152,8 @@ module lgh_lq_chk
 
   // A mark that survives a cycle is reported
   a_squash_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |(mark_q & $past(
-      mark_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |(marks & $past(
+      marks
   )) |-> lq_core_squash_valid_o);
 
   // --------------------------------------------------------------------------

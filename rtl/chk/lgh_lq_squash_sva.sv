@@ -18,7 +18,7 @@ module lgh_lq_squash_sva
     input commit_t                  core_lq_commit_i,
     input logic                     core_lq_flush_valid_i,
     input flush_t                   core_lq_flush_i,
-    input lp_lq_wb_t   [  LP_N-1:0] lp_lq_wb_lw_i,
+    input lp_lq_wb_t   [  LP_N-1:0] lp_lq_wb_lr_i,
     input mshr_event_t              up_lq_installed_u4_i,
     input line_event_t              up_lq_inv_u4_i,
     input set_event_t               up_lq_lost_u4_i,
@@ -117,9 +117,9 @@ module lgh_lq_squash_sva
       wb_seen[entry] = 1'b0;
       wb_data[entry] = '0;
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        if (lp_lq_wb_lw_i[pipe].valid && lp_lq_wb_lw_i[pipe].lq == pos_q[entry]) begin
+        if (lp_lq_wb_lr_i[pipe].valid && lp_lq_wb_lr_i[pipe].lq == pos_q[entry]) begin
           wb_seen[entry] = valid_q[entry] && !free[entry];
-          wb_data[entry] = lp_lq_wb_lw_i[pipe];
+          wb_data[entry] = lp_lq_wb_lr_i[pipe];
         end
       end
 
@@ -238,7 +238,7 @@ bind lgh_lq lgh_lq_squash_sva u_lgh_lq_squash_sva (
     .core_lq_commit_i      (core_lq_commit_i),
     .core_lq_flush_valid_i (core_lq_flush_valid_i),
     .core_lq_flush_i       (core_lq_flush_i),
-    .lp_lq_wb_lw_i         (lp_lq_wb_lw_i),
+    .lp_lq_wb_lr_i         (lp_lq_wb_lr_i),
     .up_lq_installed_u4_i  (up_lq_installed_u4_i),
     .up_lq_inv_u4_i        (up_lq_inv_u4_i),
     .up_lq_lost_u4_i       (up_lq_lost_u4_i),

@@ -30,8 +30,8 @@ constexpr int kEntries    = 64;
 constexpr int kSqEntries  = 48;
 constexpr int kPipes      = 2;
 constexpr int kSlots      = 4;
-constexpr int kCycles     = 30000;
-constexpr int kPipeDepth  = 3;
+constexpr int kCycles     = 36000;
+constexpr int kPipeDepth  = 4;
 constexpr int kReadyLimit = kEntries - kSlots;
 
 constexpr int kPosW       = 7;
@@ -269,9 +269,10 @@ class Bench {
   Pos      exp_squash_lq_;
   uint8_t  exp_squash_rob_ = 0;
 
-  // Events of the two previous cycles, without walker and fill events,
-  // also wake a parking load
-  Events recent_[2];
+  // Events of the three previous cycles, without walker and fill events,
+  // also wake a parking load, and so does a walker answer of the cycle before
+  Events recent_[3];
+  Events walk_last_;
 
   // Per pipe, the entry whose writeback is due in a given cycle
   std::map<uint64_t, Pos> schedule_[kPipes];
@@ -279,6 +280,7 @@ class Bench {
   uint64_t replays_ = 0, fill_replays_ = 0, squashes_ = 0, flushes_ = 0, commits_ = 0;
   uint64_t marks_ = 0, exempted_ = 0, full_cycles_ = 0, full_tail_flushes_ = 0, lap_denials_ = 0;
   uint64_t halves_ = 0, second_replays_ = 0, second_marks_ = 0, split_done_ = 0;
+  uint64_t late_marks_ = 0, late_halves_ = 0;
   uint64_t lost_marks_ = 0, lost_only_marks_ = 0, lost_second_marks_ = 0, lost_exempted_ = 0;
 };
 
@@ -554,7 +556,7 @@ void Bench::Step() {
       packer.Put(1, w.half_done);
       packer.Put(64, w.held);
     }
-    lgh::Drive(&dut_->lp_lq_wb_lw_i, bits);
+    lgh::Drive(&dut_->lp_lq_wb_lr_i, bits);
   }
 
   dut_->up_lq_inv_u4_i  = (static_cast<uint64_t>(inv_valid) << 50) | inv_line;
@@ -766,11 +768,26 @@ void Bench::Step() {
   bool wb_hit[kEntries] = {};
   uint64_t release_mask = 0;
   for (int pipe = 0; pipe < kPipes; pipe++) {
-    const Writeback& w = wb[pipe];
-    if (!w.valid) continue;
+    if (!wb[pipe].valid) continue;
+    Writeback w = wb[pipe];
     Entry& entry = entries_[w.lq.idx];
     if (!entry.valid || entry.wrap != w.lq.wrap || freed[w.lq.idx]) continue;
     wb_hit[w.lq.idx] = true;
+
+    // Broadcasts of the writeback's own cycle count as met in LW
+    const uint64_t w_line = w.pa >> 6;
+    const bool inv_now = (inv_valid && w_line == inv_line) ||
+                         (lost_valid && (w_line & kSetMask) == lost_set);
+    const bool viol_now =
+        viol_valid &&
+        Distance(head_, w.lq, kEntries) >= Distance(head_, viol_younger, kEntries) &&
+        (((w.pa >> 3) == viol_word && (w.pass_mask & viol_mask)) ||
+         ((w.pa >> 3) == viol_word2 && (w.pass_mask & viol_mask2)));
+    w.inv_hit   = w.inv_hit || inv_now;
+    w.viol_hit  = w.viol_hit || viol_now;
+    if (w.half_done && (inv_now || viol_now)) late_halves_++;
+    w.half_done = w.half_done && !inv_now && !viol_now;
+    if (w.outcome == kDone && (inv_now || viol_now)) late_marks_++;
     if (w.outcome == kDone && (w.viol_hit || (w.inv_hit && !exempt(w.lq.idx)))) {
       new_mark[w.lq.idx] = true;
     }
@@ -813,8 +830,9 @@ void Bench::Step() {
       entry.exec  = false;
       entry.complete_cycle = cycle_;
     } else {
-      const bool woken = WakeHit(w.wake, w.tag, ev) || WakeHit(w.wake, w.tag, recent_[0]) ||
-                         WakeHit(w.wake, w.tag, recent_[1]);
+      const bool woken = WakeHit(w.wake, w.tag, ev) || WakeHit(w.wake, w.tag, walk_last_) ||
+                         WakeHit(w.wake, w.tag, recent_[0]) ||
+                         WakeHit(w.wake, w.tag, recent_[1]) || WakeHit(w.wake, w.tag, recent_[2]);
       const bool fill  = FillHit(w.wake, w.tag, ev);
       entry.state = woken ? kWoken : kWaiting;
       entry.wake  = w.wake;
@@ -822,7 +840,9 @@ void Bench::Step() {
       entry.va    = w.va;
       entry.size  = w.size;
       entry.sign  = w.sign;
-      entry.xlat  = WalkKeep(w.wake, w.tag, ev) ? ev.walk_xlat : w.xlat;
+      entry.xlat  = WalkKeep(w.wake, w.tag, walk_last_) ? walk_last_.walk_xlat
+                    : WalkKeep(w.wake, w.tag, ev)       ? ev.walk_xlat
+                                                        : w.xlat;
       // A load that parks after reading its fill gives the fill up and
       // releases its MSHR, and replays as a new execution
       if (entry.fill) {
@@ -938,10 +958,15 @@ void Bench::Step() {
     }
   }
   for (int pipe = 0; pipe < kPipes; pipe++) exp_replay_[pipe] = next_replay[pipe];
+  recent_[2]      = recent_[1];
   recent_[1]      = recent_[0];
   recent_[0]      = ev;
   recent_[0].walk = false;
   recent_[0].fill = false;
+  walk_last_           = Events();
+  walk_last_.walk      = ev.walk;
+  walk_last_.walk_slot = ev.walk_slot;
+  walk_last_.walk_xlat = ev.walk_xlat;
 
   // --------------------------------------------------------------------------
   // Clock and registered checks
@@ -1017,7 +1042,8 @@ int Bench::Run() {
       "lq_test: %llu cycles, %llu commits, %llu flushes, %llu replays (%llu from fills), "
       "%llu marks, %llu exempt, %llu denied by a full SQ, %llu squash cycles, %llu full cycles, "
       "%llu tail flushes, %llu halves held, %llu second-half replays, %llu split results, "
-      "%llu second-half marks, %llu lost-set marks (%llu new, %llu by the second half, %llu exempt)\n",
+      "%llu second-half marks, %llu lost-set marks (%llu new, %llu by the second half, %llu exempt), "
+      "%llu writebacks hit in their own cycle, %llu halves run again\n",
       static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(commits_),
       static_cast<unsigned long long>(flushes_), static_cast<unsigned long long>(replays_),
       static_cast<unsigned long long>(fill_replays_), static_cast<unsigned long long>(marks_),
@@ -1029,14 +1055,15 @@ int Bench::Run() {
       static_cast<unsigned long long>(second_marks_), static_cast<unsigned long long>(lost_marks_),
       static_cast<unsigned long long>(lost_only_marks_),
       static_cast<unsigned long long>(lost_second_marks_),
-      static_cast<unsigned long long>(lost_exempted_));
+      static_cast<unsigned long long>(lost_exempted_), static_cast<unsigned long long>(late_marks_),
+      static_cast<unsigned long long>(late_halves_));
 
   // A run that never reaches these cases has checked little
   if (commits_ < 1000 || flushes_ < 50 || replays_ < 1000 || fill_replays_ < 50 || marks_ < 50 ||
       exempted_ < 10 || squashes_ < 50 || full_cycles_ < 100 ||
       full_tail_flushes_ < 5 || lap_denials_ < 5 || halves_ < 100 || second_replays_ < 100 ||
       split_done_ < 50 || second_marks_ < 10 || lost_marks_ < 50 || lost_only_marks_ < 20 ||
-      lost_second_marks_ < 5 || lost_exempted_ < 5) {
+      lost_second_marks_ < 5 || lost_exempted_ < 5 || late_marks_ < 20 || late_halves_ < 5) {
     Fail("too little activity");
     return 1;
   }

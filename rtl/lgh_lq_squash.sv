@@ -1,0 +1,188 @@
+// ----------------------------------------------------------------------------
+// lgh_lq_squash.sv
+// Load queue squash marks and squash request
+// ----------------------------------------------------------------------------
+
+module lgh_lq_squash
+  import lgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Queue state
+    input logic       [LQ_IDX_W:0]               head_q_i,
+    input logic       [LQ_IDX_W-1:0]             head_next_idx_i,
+    input logic       [    LQ_N-1:0]             valid_i,
+    input logic       [    LQ_N-1:0]             wrap_i,
+    input logic       [    LQ_N-1:0]             exec_i,
+    input logic       [    LQ_N-1:0]             free_i,
+    input logic       [    LQ_N-1:0][LQ_IDX_W-1:0] head_offset_i,
+    input word_addr_t [    LQ_N-1:0]             word_i,
+    input byte_mask_t [    LQ_N-1:0]             bytes_i,
+    input sq_pos_t    [    LQ_N-1:0]             sq_older_i,
+    input rob_id_t    [    LQ_N-1:0]             rob_id_i,
+    input logic       [    LQ_N-1:0]             split_inv_i,
+    input logic       [    LQ_N-1:0]             split_viol_i,
+
+    // Registered writebacks, and each entry's writeback once selected
+    input  lp_lq_wb_t [LP_N-1:0] lp_lq_wb_lr_i,
+    output logic      [LP_N-1:0] squash_wb_inv_o,
+    output logic      [LP_N-1:0] squash_wb_viol_o,
+    input  logic      [LQ_N-1:0] wb_write_i,
+    input  logic      [LQ_N-1:0] wb_done_i,
+    input  logic      [LQ_N-1:0] wb_inv_i,
+    input  logic      [LQ_N-1:0] wb_viol_i,
+    input  logic      [LQ_N-1:0] wb_viol_now_i,
+
+    // Squash sources
+    input line_event_t up_lq_inv_u4_i,
+    input set_event_t  up_lq_lost_u4_i,
+    input sp_viol_t    sp_lq_viol_sm_i,
+    input sq_order_t   sq_lq_order_i,
+
+    // Marks and squash request
+    output logic    [LQ_N-1:0] squash_mark_o,
+    output lq_vec_t            lq_ssp_viol_o,
+    output logic               lq_core_squash_valid_o,
+    output squash_t            lq_core_squash_o
+);
+
+  localparam int unsigned PTR_W = LQ_IDX_W + 1;
+  localparam int unsigned LINE_LO = LINE_OFF_W - WORD_OFF_W;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [LQ_IDX_W-1:0] idx_t;
+
+  // --------------------------------------------------------------------------
+  // Writebacks in their register cycle
+  // --------------------------------------------------------------------------
+
+  // A load is not yet executed in the LQ while its outcome sits in the load
+  // pipe's register, so the broadcasts of that cycle are compared here with
+  // the registered address and added to its own flags.
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      squash_wb_inv_o[pipe] =
+          (up_lq_inv_u4_i.valid &&
+           lp_lq_wb_lr_i[pipe].pa[PA_W-1:LINE_OFF_W] == up_lq_inv_u4_i.line) ||
+          (up_lq_lost_u4_i.valid &&
+           lp_lq_wb_lr_i[pipe].pa[LINE_OFF_W+:SET_W] == up_lq_lost_u4_i.set);
+
+      squash_wb_viol_o[pipe] = sp_lq_viol_sm_i.valid &&
+          !lq_older(lp_lq_wb_lr_i[pipe].lq, sp_lq_viol_sm_i.lq_younger) &&
+          ((lp_lq_wb_lr_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.pa &&
+            |(lp_lq_wb_lr_i[pipe].pass_mask & sp_lq_viol_sm_i.mask)) ||
+           (lp_lq_wb_lr_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.second_pa &&
+            |(lp_lq_wb_lr_i[pipe].pass_mask & sp_lq_viol_sm_i.second_mask)));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Marks
+  // --------------------------------------------------------------------------
+
+  idx_t            oldest_idx;
+  ptr_t            viol_offset;
+  sq_pos_t         oldest_sq_older;
+  logic            oldest_exempt;
+  logic [LQ_N-1:0] exempt;
+  logic [LQ_N-1:0] inv_mark;
+  logic [LQ_N-1:0] viol_mark;
+  logic [LQ_N-1:0] wb_mark;
+  logic [LQ_N-1:0] mark_q;
+
+  // The exemption goes to the oldest load left after this cycle's commits
+  assign oldest_idx = head_next_idx_i;
+  assign viol_offset = ptr_t'(sp_lq_viol_sm_i.lq_younger) - head_q_i;
+  assign oldest_sq_older = sq_older_i[oldest_idx];
+
+  assign oldest_exempt = !(sq_lq_order_i.valid && sq_older(sq_lq_order_i.sq, oldest_sq_older));
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      exempt[entry] = oldest_exempt && oldest_idx == idx_t'(entry);
+
+      // A lost way squashes every load of its set, since its line is unknown
+      inv_mark[entry] = exec_i[entry] && !exempt[entry] && (split_inv_i[entry] ||
+          (up_lq_inv_u4_i.valid && word_i[entry][WORD_ADDR_W-1:LINE_LO] == up_lq_inv_u4_i.line) ||
+          (up_lq_lost_u4_i.valid && word_i[entry][LINE_LO+:SET_W] == up_lq_lost_u4_i.set));
+
+      viol_mark[entry] = sp_lq_viol_sm_i.valid && exec_i[entry] &&
+          {1'b0, head_offset_i[entry]} >= viol_offset &&
+          ((word_i[entry] == sp_lq_viol_sm_i.pa && |(bytes_i[entry] & sp_lq_viol_sm_i.mask)) ||
+           split_viol_i[entry]);
+
+      wb_mark[entry] = wb_write_i[entry] && wb_done_i[entry] &&
+          (wb_viol_i[entry] || (wb_inv_i[entry] && !exempt[entry]));
+    end
+  end
+
+  assign lq_ssp_viol_o = viol_mark | (wb_write_i & wb_done_i & wb_viol_now_i);
+
+  // A commit in the same cycle frees the entry first, so a load that
+  // commits is never marked.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= (mark_q | inv_mark | viol_mark | wb_mark) & valid_i & ~free_i;
+    end
+  end
+
+  assign squash_mark_o = mark_q;
+
+  // --------------------------------------------------------------------------
+  // Squash request
+  // --------------------------------------------------------------------------
+
+  // The request is taken from the marks held at the start of the cycle less
+  // the entries freed in it, so the registered output never names a load
+  // that has committed. New marks are reported one cycle later.
+  idx_t            head_idx;
+  logic [LQ_N-1:0] squash_live;
+  logic [LQ_N-1:0] squash_upper;
+  idx_t            squash_low_idx;
+  idx_t            squash_upper_idx;
+  idx_t            squash_idx;
+  logic            squash_valid_q;
+  squash_t         squash_q;
+
+  assign head_idx = head_q_i[LQ_IDX_W-1:0];
+
+  always_comb begin
+    squash_live      = mark_q & ~free_i;
+    squash_low_idx   = '0;
+    squash_upper_idx = '0;
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      squash_upper[entry] = squash_live[entry] && idx_t'(entry) >= head_idx;
+    end
+    for (int entry = LQ_N - 1; entry >= 0; entry--) begin
+      if (squash_live[entry]) squash_low_idx = idx_t'(entry);
+      if (squash_upper[entry]) squash_upper_idx = idx_t'(entry);
+    end
+    squash_idx = |squash_upper ? squash_upper_idx : squash_low_idx;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_valid_q <= 1'b0;
+      squash_q       <= '0;
+    end else begin
+      squash_valid_q <= |squash_live;
+      if (|squash_live) begin
+        squash_q.rob_id <= rob_id_i[squash_idx];
+        squash_q.lq     <= lq_pos_t'({wrap_i[squash_idx], squash_idx});
+      end
+    end
+  end
+
+  assign lq_core_squash_valid_o = squash_valid_q;
+  assign lq_core_squash_o       = squash_q;
+
+  // Only the positions, addresses and masks of the writebacks are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{lp_lq_wb_lr_i, sp_lq_viol_sm_i.sq};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
