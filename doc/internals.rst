@@ -36,14 +36,17 @@ are performed. Dispatch is ignored in a flush cycle.
 1.3 Wake-up events in the parking cycle
 ---------------------------------------
 
-A load is parked by its LW writeback. Every wake-up event that occurs in the
-same cycle as that writeback is applied to the entry being written, so no
-event is lost between the grant of a wait tag and the park. A unit that grants
-a wait tag (a walker slot, an MSHR) guarantees that the event for that tag
-occurs at least one cycle after the grant. The untagged events (drain done,
-retirements, store data and address, ordering completion) of the two cycles
-before the park are also applied, because the condition that parked the load
-was sampled in its LT or LM cycle.
+A load is parked by its writeback, which the load pipe registers at the end
+of LW and the LQ writes into the entry in the following cycle (LE). Every
+wake-up event that occurs in the LE cycle is applied to the entry being
+written, and so is a walker response of the LW cycle, so no event is lost
+between the grant of a wait tag and the park. A unit that grants a wait tag (a
+walker slot in LM, an MSHR in LW) guarantees that the event for that tag
+occurs at least one cycle after the grant. A walker response of the LW cycle
+for the load's slot is its own and wins over one of the LE cycle. The
+untagged events (drain done, retirements, store data and address, ordering
+completion) of the three cycles before LE are also applied, because the
+condition that parked the load was sampled in its LT or LM cycle.
 
 ``lq_mshr_free_o`` is registered and pulses in the cycle after an entry is
 freed. The SB wakes a refused ownership request on an MSHR retirement or a
@@ -116,21 +119,31 @@ LM     Tag compare and way select. ``lp_fwd_lm_o`` carries the PA for the
        ``lp_dc_touch_lm_o`` updates the pseudo-LRU on a hit.
 LW     Byte merge (SQ over SB over fill buffer over cache), alignment, sign
        extension. On a miss ``lp_mshr_req_lw_o`` gives ``mshr_lp_rsp_lw_i``
-       *comb*. ``lp_lq_wb_lw_o`` is *comb*, and the result port is
-       registered at the end of LW.
+       *comb*, decoded from MSHR flops (section 8). The writeback and the
+       result port are registered at the end of LW.
+LE     ``lp_lq_wb_le_o`` presents the registered writeback to the LQ, the
+       store-set predictor and the prefetcher, while the core sees the
+       result. A flush that names the load clears its ``valid``.
 =====  ======================================================================
+
+The LE cycle adds no latency at the result port. A load that parks is
+written into the LQ one cycle later than the LW cycle, so its earliest
+replay is presented in LA four cycles after its LW.
 
 3.3 Outcomes
 ------------
 
-Every load that reaches LW writes ``lp_lq_wb_lw_o`` once, with one of three
-outcomes. ``LDO_DONE`` returns a value. It carries the PA, which the LQ keeps
-for the snoop and ordering checks, and two flags. ``inv_hit`` says that a line
-broadcast on ``up_lp_inv_u4_i`` matched the load while it was in LT, LM or LW
-(LT compares the broadcast of the cycle registered and checks it in LM against
-the PA). ``viol_hit`` says that a store in SM on ``sp_lp_viol_sm_i`` was older
-and overlapped the load while it was in LM or LW. ``LDO_FAULT`` returns a
-fault. ``LDO_PARK`` names a wake-up cause and tag.
+Every load that reaches LW writes ``lp_lq_wb_le_o`` once, in LE, with one of
+three outcomes. ``LDO_DONE`` returns a value. It carries the PA, which the LQ
+keeps for the snoop and ordering checks, and two flags. ``inv_hit`` says that
+a line broadcast on ``up_lp_inv_u4_i`` matched the load while it was in LT, LM
+or LW (LT compares the broadcast of the cycle registered and checks it in LM
+against the PA). ``viol_hit`` says that a store in SM on ``sp_lp_viol_sm_i``
+was older and overlapped the load while it was in LM or LW. The LQ compares
+the broadcasts of the LE cycle with the registered PA and adds them to both
+flags, and a first half of a split load that meets one there runs again, as in
+LW. ``LDO_FAULT`` returns a fault. ``LDO_PARK`` names a wake-up cause and
+tag.
 
 The wake-up causes and their tags are listed below.
 
@@ -154,7 +167,10 @@ WAKE_ORDER        none         Any ordering-operation completion
 
 ``lp_mshr_req_lw_o`` allocates or merges. ``accepted`` parks the load with
 ``WAKE_FILL`` on the returned MSHR. Otherwise the load parks with
-``WAKE_MSHR_FREE``. The MSHR file refuses a merge into an entry whose install
+``WAKE_MSHR_FREE``. Each pipe is answered from its own request and the MSHR
+file's flops, never from the other pipe's answer, so a request that could
+collide with the other pipe's allocation is refused and waits for a
+retirement. The MSHR file refuses a merge into an entry whose install
 has entered the update pipe. From the install on, the LQ treats every load
 merged on that MSHR as executed on the MSHR's line (rule 3 of the ordering
 rules), and the replay reads the fill buffer.
@@ -176,13 +192,23 @@ Source                Loads marked
                       6), except the exempt oldest load
 ``sp_viol_sm``        Every load at or after ``lq_younger`` with a half that
                       overlaps either half of the store
-LW writeback          A load written back as ``LDO_DONE`` with ``viol_hit``
-                      set, or with ``inv_hit`` set and not exempt
+LE writeback          A load written back as ``LDO_DONE`` with ``viol_hit``
+                      set, or with ``inv_hit`` set and not exempt, each flag
+                      including the broadcasts of the LE cycle
 ====================  =========================================================
 
 A mark is held until the entry is freed. The squash request names the oldest
 marked load and is registered, so a mark made in one cycle is reported in the
-next, and a load that commits in the cycle of its mark is never reported.
+next, and a load that commits in the cycle of its mark is never reported. A
+load that reads its value in LW can commit no earlier than LE, when the core
+first sees its result, and the LE broadcasts are checked in that cycle, so
+the squash check of a line is complete in the U4 cycle of its broadcast, as
+before. The snoop answer in U5 therefore still leaves after the check (rule 4
+of the ordering rules).
+
+The marks, the LE comparison and the squash request are kept in
+``lgh_lq_squash`` and the wake-up events in ``lgh_lq_wake``, apart from the
+entry storage and replay scheduling of ``lgh_lq``.
 
 4. Forwarding Search
 ====================
@@ -378,6 +404,20 @@ same line, could wait on the SC, which waits on the SB through a FENCE.
 ``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
 matching entry to retire before it allocates an MSHR for the line.
 
+The answers to the load pipes are decoded from flops. The free entries are
+chosen at the end of each cycle from the next cycle's busy vector and
+registered as the lowest, the highest and a third free entry, with the counts
+of one to four free entries. A load's answer compares its line with the entry
+lines and the writeback lines and selects a registered free entry, so it
+depends on no other requester of the cycle. Pipe 0 takes the lowest free
+entry and needs two free. Pipe 1 takes the highest when three are free, and
+the lowest when two are free and pipe 0 has no request. On pipe 0's line it
+merges into the entry that pipe 0 finds or opens, and it needs room for two
+merged loads when the entry exists. The store side takes the third entry, or
+the highest when fewer than three are free. An atomic, SB or prefetch request
+for a line that a load pipe asks for in the same cycle is refused, whatever
+the load's answer.
+
 9. Storage
 ==========
 
@@ -409,7 +449,7 @@ LQ word and byte mask     64 x 61          Compared with every U4             Se
                                            invalidation, lost set and
                                            store-pipe violation
 LQ replay fields          64 x 137         Two writes (one per load pipe at   Two writes, and a wake-up writes
-                                           LW), walk and fill wake-up writes  many entries at once
+                                           LE), walk and fill wake-up writes  many entries at once
                                            to many entries, one replay read
                                            per pipe over the 32 entries it
                                            serves

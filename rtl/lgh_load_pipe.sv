@@ -66,7 +66,7 @@ module lgh_load_pipe
     output scrub_req_t lp_up_scrub_o,
 
     // Writeback and result
-    output lp_lq_wb_t  lp_lq_wb_lr_o,
+    output lp_lq_wb_t  lp_lq_wb_le_o,
     output logic       lp_core_result_valid_o,
     output ld_result_t lp_core_result_o
 );
@@ -213,9 +213,9 @@ module lgh_load_pipe
 
     // Predicted store without an address, unless the load already has its line
     if (ssp_lp_wait_la_i.valid && !la_ctl.fill) begin
-      la_ctl.park       = 1'b1;
-      la_ctl.wake       = WAKE_STORE_ADDR;
-      la_ctl.wake_tag   = ssp_lp_wait_la_i.sq.idx;
+      la_ctl.park     = 1'b1;
+      la_ctl.wake     = WAKE_STORE_ADDR;
+      la_ctl.wake_tag = ssp_lp_wait_la_i.sq.idx;
     end
   end
 
@@ -499,7 +499,7 @@ module lgh_load_pipe
 
   // The LW outcome before its register is read by the bound checker alone
   /* verilator lint_off UNUSEDSIGNAL */
-  lp_lq_wb_t lw_wb;
+  lp_lq_wb_t  lw_wb;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lw_live = lw_valid_q && !(flush_valid && at_or_after(lw_q.lq, flush_lq));
@@ -507,10 +507,12 @@ module lgh_load_pipe
   // Bytes that forwarding did not supply must come from the array or a fill
   assign lw_uncovered = lw_q.mask & ~(lw_sq_q.mask | lw_sb_q.mask);
 
-  assign lw_inv_hit = lw_inv_hit_q ||
-      inv_match(up_lp_inv_u4_i, up_lp_lost_u4_i, lw_pa_q[PA_W-1:LINE_OFF_W]);
-  assign lw_viol_hit = lw_viol_hit_q ||
-      viol_match(sp_lp_viol_sm_i, lw_q.lq, lw_pa_q[PA_W-1:WORD_OFF_W], lw_q.mask);
+  assign lw_inv_hit = lw_inv_hit_q || inv_match(
+      up_lp_inv_u4_i, up_lp_lost_u4_i, lw_pa_q[PA_W-1:LINE_OFF_W]
+  );
+  assign lw_viol_hit = lw_viol_hit_q || viol_match(
+      sp_lp_viol_sm_i, lw_q.lq, lw_pa_q[PA_W-1:WORD_OFF_W], lw_q.mask
+  );
 
   lgh_load_pipe_lw u_lw (
       .clk_i                 (clk_i),
@@ -533,7 +535,7 @@ module lgh_load_pipe
       .lp_mshr_req_lw_o      (lp_mshr_req_lw_o),
       .mshr_lp_rsp_lw_i      (mshr_lp_rsp_lw_i),
       .lw_wb_o               (lw_wb),
-      .lp_lq_wb_lr_o         (lp_lq_wb_lr_o),
+      .lp_lq_wb_le_o         (lp_lq_wb_le_o),
       .lp_core_result_valid_o(lp_core_result_valid_o),
       .lp_core_result_o      (lp_core_result_o)
   );
@@ -570,11 +572,7 @@ module lgh_load_pipe
   // A DTLB miss is taken as neither hit nor fault
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{
-          tlb_lp_result_lt_i.miss,
-          sp_lp_viol_sm_i.sq,
-          ssp_lp_wait_la_i.sq.wrap
-      };
+  assign unused_inputs = ^{tlb_lp_result_lt_i.miss, sp_lp_viol_sm_i.sq, ssp_lp_wait_la_i.sq.wrap};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

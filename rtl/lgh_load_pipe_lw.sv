@@ -34,7 +34,7 @@ module lgh_load_pipe_lw
 
     // Writeback and result
     output lp_lq_wb_t  lw_wb_o,
-    output lp_lq_wb_t  lp_lq_wb_lr_o,
+    output lp_lq_wb_t  lp_lq_wb_le_o,
     output logic       lp_core_result_valid_o,
     output ld_result_t lp_core_result_o
 );
@@ -154,29 +154,29 @@ module lgh_load_pipe_lw
   // --------------------------------------------------------------------------
 
   // The LQ takes the outcome a cycle after LW, from this register alone
-  logic      lr_valid_q;
-  lp_lq_wb_t lr_wb_q;
+  logic      le_valid_q;
+  lp_lq_wb_t le_wb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lr_valid_q <= 1'b0;
+      le_valid_q <= 1'b0;
     end else begin
-      lr_valid_q <= lw_wb.valid;
+      le_valid_q <= lw_wb.valid;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lr_wb_q <= '0;
+      le_wb_q <= '0;
     end else if (lw_wb.valid) begin
-      lr_wb_q <= lw_wb;
+      le_wb_q <= lw_wb;
     end
   end
 
   always_comb begin
-    lp_lq_wb_lr_o = lr_wb_q;
-    lp_lq_wb_lr_o.valid = lr_valid_q &&
-        !(core_lp_flush_valid_i && !lq_older(lr_wb_q.lq, core_lp_flush_i.lq));
+    lp_lq_wb_le_o = le_wb_q;
+    lp_lq_wb_le_o.valid = le_valid_q &&
+        !(core_lp_flush_valid_i && !lq_older(le_wb_q.lq, core_lp_flush_i.lq));
   end
 
   // --------------------------------------------------------------------------

@@ -26,7 +26,7 @@ module lgh_lq
     output lq_info_t   [LP_N-1:0] lq_lp_info_la_o,
     output logic       [LP_N-1:0] lq_lp_replay_soon_o,
     output lq_replay_t [LP_N-1:0] lq_lp_replay_la_o,
-    input  lp_lq_wb_t  [LP_N-1:0] lp_lq_wb_lr_i,
+    input  lp_lq_wb_t  [LP_N-1:0] lp_lq_wb_le_i,
 
     // Squash sources
     input line_event_t up_lq_inv_u4_i,
@@ -65,46 +65,6 @@ module lgh_lq
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [LQ_IDX_W-1:0] idx_t;
   typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
-
-  // Events of this cycle that can wake a parked load
-  typedef struct packed {
-    logic      walk;
-    walk_idx_t walk_slot;
-    logic      fill;
-    mshr_idx_t fill_mshr;
-    logic      mshr_free;
-    logic      store_data;
-    sq_pos_t   store_data_sq;
-    logic      store_addr;
-    sq_pos_t   store_addr_sq;
-    logic      drain;
-    logic      order;
-    logic      scrub;
-  } wake_events_t;
-
-  function automatic logic wake_hit(wake_e wake, wake_tag_t tag, wake_events_t source);
-    case (wake)
-      WAKE_NEXT: return 1'b1;
-      WAKE_WALK:
-      return source.walk && (tag == WAKE_TAG_ANY || tag == wake_tag_t'(source.walk_slot));
-      WAKE_FILL: return source.fill && (tag == wake_tag_t'(source.fill_mshr));
-      WAKE_MSHR_FREE: return source.mshr_free;
-      WAKE_STORE_DATA: return source.store_data && (tag == wake_tag_t'(source.store_data_sq.idx));
-      WAKE_STORE_ADDR: return source.store_addr && (tag == wake_tag_t'(source.store_addr_sq.idx));
-      WAKE_DRAIN: return source.drain;
-      WAKE_SCRUB: return source.scrub;
-      default: return source.order;
-    endcase
-  endfunction
-
-  function automatic logic walk_match(wake_e wake, wake_tag_t tag, logic walk_valid,
-                                      walk_idx_t slot);
-    return wake == WAKE_WALK && walk_valid && tag == wake_tag_t'(slot);
-  endfunction
-
-  function automatic logic fill_hit(wake_e wake, wake_tag_t tag, logic fill_valid, mshr_idx_t mshr);
-    return wake == WAKE_FILL && fill_valid && tag == wake_tag_t'(mshr);
-  endfunction
 
   // --------------------------------------------------------------------------
   // State
@@ -218,12 +178,7 @@ module lgh_lq
   // The SQ side of the flush and commit belongs to the SQ
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^core_lq_commit_i.st_count ^ ^core_lq_flush_i.sq ^ ^sp_lq_viol_sm_i.sq ^
-      ^core_lq_std_i.data ^ ^mshr_lq_retire_i ^ ^up_lq_installed_u4_i ^ ^up_lq_drain_done_u4_i.idx ^
-      ^sp_lq_addr_sm_i.va ^ ^sp_lq_addr_sm_i.pa ^ ^sp_lq_addr_sm_i.size ^
-      ^sp_lq_addr_sm_i.mask ^ ^sp_lq_addr_sm_i.exc ^ sp_lq_addr_sm_i.hold ^ ^sp_lq_addr_sm_i.walk ^
-      sp_lq_addr_sm_i.split ^ sp_lq_addr_sm_i.second ^ sp_lq_addr_sm_i.second_pending ^
-      ^sp_lq_addr_sm_i.second_pa ^ ^sp_lq_addr_sm_i.second_mask;
+  assign unused_inputs = ^core_lq_commit_i.st_count ^ ^core_lq_flush_i.sq ^ ^sp_lq_viol_sm_i.sq;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -238,81 +193,6 @@ module lgh_lq
   end
 
   // --------------------------------------------------------------------------
-  // Wake-up events
-  // --------------------------------------------------------------------------
-
-  wake_events_t            events;
-  logic         [LQ_N-1:0] event_wake;
-  logic         [LQ_N-1:0] event_fill;
-  logic         [LQ_N-1:0] event_walk;
-
-  always_comb begin
-    events.walk          = tlb_lq_wake_i.valid;
-    events.walk_slot     = tlb_lq_wake_i.slot;
-    events.fill          = up_lq_installed_u4_i.valid;
-    events.fill_mshr     = up_lq_installed_u4_i.mshr;
-    events.mshr_free     = mshr_lq_retire_i.valid || coh_lq_wb_retire_i;
-    events.store_data    = core_lq_std_valid_i;
-    events.store_data_sq = core_lq_std_i.sq;
-    events.store_addr    = sp_lq_addr_sm_i.valid && !sp_lq_addr_sm_i.park;
-    events.store_addr_sq = sp_lq_addr_sm_i.sq;
-    events.drain         = up_lq_drain_done_u4_i.valid;
-    events.order         = sq_lq_ord_done_i;
-    events.scrub         = up_lq_scrub_done_u4_i;
-  end
-
-  // A parking load also counts the untagged events of the three previous
-  // cycles, because the SQ and SB choose its wake cause in LT or LM, two or
-  // three cycles before the LQ writes the entry. Walker and fill tags can be
-  // granted again at once, so their events are kept for the parking load
-  // only from the LW cycle, where a walker slot granted in LM may already
-  // answer. An MSHR granted in LW answers in the writeback cycle at the
-  // earliest.
-  wake_events_t [2:0] recent_q;
-  wake_events_t       recent_next;
-  logic               walk_last_q;
-  walk_idx_t          walk_last_slot_q;
-  xlat_t              walk_last_xlat_q;
-
-  always_comb begin
-    recent_next      = events;
-    recent_next.walk = 1'b0;
-    recent_next.fill = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recent_q <= '0;
-    end else begin
-      recent_q <= {recent_q[1:0], recent_next};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_last_q      <= 1'b0;
-      walk_last_slot_q <= '0;
-      walk_last_xlat_q <= '0;
-    end else begin
-      walk_last_q <= tlb_lq_wake_i.valid;
-      if (tlb_lq_wake_i.valid) begin
-        walk_last_slot_q <= tlb_lq_wake_i.slot;
-        walk_last_xlat_q <= tlb_lq_wake_i.xlat;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < LQ_N; entry++) begin
-      event_wake[entry] = wait_q[entry] && wake_hit(wake_q[entry], tag_q[entry], events);
-      event_fill[entry] = wait_q[entry] &&
-          fill_hit(wake_q[entry], tag_q[entry], events.fill, events.fill_mshr);
-      event_walk[entry] = wait_q[entry] &&
-          walk_match(wake_q[entry], tag_q[entry], events.walk, events.walk_slot);
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Writeback decode
   // --------------------------------------------------------------------------
 
@@ -320,24 +200,20 @@ module lgh_lq
   logic      [LP_N-1:0]             wb_inv_now;
   logic      [LP_N-1:0]             wb_viol_now;
   logic      [LP_N-1:0]             wb_live;
-  logic      [LP_N-1:0]             wb_woken;
-  logic      [LP_N-1:0]             wb_fill;
-  xlat_t     [LP_N-1:0]             wb_xlat;
   logic      [LQ_N-1:0][  LP_N-1:0] wb_hit;
   logic      [LQ_N-1:0]             wb_write;
   logic      [LQ_N-1:0][PIPE_W-1:0] wb_pipe;
   lp_lq_wb_t [LQ_N-1:0]             wb_entry;
   logic      [LQ_N-1:0]             wb_entry_viol_now;
-  wake_events_t                     walk_last;
 
   // Broadcasts of the register cycle count as if the load had met them in
   // LW. A first half that meets one runs again instead of handing its bytes.
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      wb_in[pipe] = lp_lq_wb_lr_i[pipe];
-      wb_in[pipe].inv_hit = lp_lq_wb_lr_i[pipe].inv_hit || wb_inv_now[pipe];
-      wb_in[pipe].viol_hit = lp_lq_wb_lr_i[pipe].viol_hit || wb_viol_now[pipe];
-      wb_in[pipe].half_done = lp_lq_wb_lr_i[pipe].half_done && !wb_inv_now[pipe] &&
+      wb_in[pipe] = lp_lq_wb_le_i[pipe];
+      wb_in[pipe].inv_hit = lp_lq_wb_le_i[pipe].inv_hit || wb_inv_now[pipe];
+      wb_in[pipe].viol_hit = lp_lq_wb_le_i[pipe].viol_hit || wb_viol_now[pipe];
+      wb_in[pipe].half_done = lp_lq_wb_le_i[pipe].half_done && !wb_inv_now[pipe] &&
           !wb_viol_now[pipe];
     end
   end
@@ -362,33 +238,41 @@ module lgh_lq
     end
   end
 
-  // A walker answer of the LW cycle is the parking load's own, so it wins
-  // over one of the register cycle for the same slot.
-  always_comb begin
-    walk_last           = '0;
-    walk_last.walk      = walk_last_q;
-    walk_last.walk_slot = walk_last_slot_q;
-  end
+  // --------------------------------------------------------------------------
+  // Wake-up events
+  // --------------------------------------------------------------------------
 
-  always_comb begin
-    for (int pipe = 0; pipe < LP_N; pipe++) begin
-      logic walk_now;
-      logic walk_before;
-      wb_woken[pipe] = wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, events) ||
-          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, walk_last) ||
-          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, recent_q[0]) ||
-          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, recent_q[1]) ||
-          wake_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, recent_q[2]);
-      wb_fill[pipe] = fill_hit(wb_in[pipe].wake, wb_in[pipe].wake_tag, events.fill,
-                               events.fill_mshr);
-      walk_now = walk_match(wb_in[pipe].wake, wb_in[pipe].wake_tag, events.walk,
-                            events.walk_slot);
-      walk_before = walk_match(wb_in[pipe].wake, wb_in[pipe].wake_tag, walk_last_q,
-                               walk_last_slot_q);
-      wb_xlat[pipe] = walk_before ? walk_last_xlat_q : walk_now ? tlb_lq_wake_i.xlat :
-          wb_in[pipe].xlat;
-    end
-  end
+  logic  [LQ_N-1:0] event_wake;
+  logic  [LQ_N-1:0] event_fill;
+  logic  [LQ_N-1:0] event_walk;
+  logic  [LP_N-1:0] wb_woken;
+  logic  [LP_N-1:0] wb_fill;
+  xlat_t [LP_N-1:0] wb_xlat;
+
+  lgh_lq_wake u_wake (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sp_lq_addr_sm_i      (sp_lq_addr_sm_i),
+      .core_lq_std_valid_i  (core_lq_std_valid_i),
+      .core_lq_std_i        (core_lq_std_i),
+      .tlb_lq_wake_i        (tlb_lq_wake_i),
+      .up_lq_installed_u4_i (up_lq_installed_u4_i),
+      .mshr_lq_retire_i     (mshr_lq_retire_i),
+      .coh_lq_wb_retire_i   (coh_lq_wb_retire_i),
+      .up_lq_drain_done_u4_i(up_lq_drain_done_u4_i),
+      .up_lq_scrub_done_u4_i(up_lq_scrub_done_u4_i),
+      .sq_lq_ord_done_i     (sq_lq_ord_done_i),
+      .wait_i               (wait_q),
+      .wake_i               (wake_q),
+      .tag_i                (tag_q),
+      .wb_i                 (wb_in),
+      .event_wake_o         (event_wake),
+      .event_fill_o         (event_fill),
+      .event_walk_o         (event_walk),
+      .wb_woken_o           (wb_woken),
+      .wb_fill_o            (wb_fill),
+      .wb_xlat_o            (wb_xlat)
+  );
 
   // A load that read its fill buffer releases its MSHR at once, whether it
   // finished or parked. Holding the entry until commit could leave an older
@@ -482,8 +366,20 @@ module lgh_lq
   logic [LP_N-1:0]            pick_free;
   logic [LQ_N-1:0]            picked;
 
+  // A load written back parked on WAKE_NEXT is picked in its LE cycle from
+  // the writeback itself, so that a bank conflict or the first half of a
+  // split load replays as early as when the LQ wrote it in LW.
+  logic [LQ_N-1:0]            wb_next;
+
   always_comb begin
-    pickable = woken_q & ~flight_q & valid_q;
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      wb_next[entry] = |wb_hit[entry] && wb_entry[entry].outcome == LDO_PARK &&
+          wb_entry[entry].wake == WAKE_NEXT;
+    end
+  end
+
+  always_comb begin
+    pickable = (woken_q & ~flight_q & valid_q) | wb_next;
     picked   = '0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       pick_start[pipe] = (head_q[LQ_IDX_W-1:0] + idx_t'(LP_N - 1 - pipe)) >> PIPE_W;
@@ -537,12 +433,37 @@ module lgh_lq
     end
   end
 
+  // The fields of an entry picked from its writeback come from the writeback
+  lq_replay_t [LP_N-1:0] replay_next;
+
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      logic [PIPE_W-1:0] source;
+      source = '0;
+      for (int other = 1; other < LP_N; other++) begin
+        if (wb_in[other].valid && wb_in[other].lq.idx == pick_idx[pipe]) source = PIPE_W'(other);
+      end
+      replay_next[pipe] = replay_entry[pipe][pick_sub[pipe]];
+      if (wb_next[pick_idx[pipe]]) begin
+        replay_next[pipe].va   = wb_in[source].va;
+        replay_next[pipe].size = wb_in[source].size;
+        replay_next[pipe].sign = wb_in[source].sign;
+        replay_next[pipe].xlat = wb_in[source].xlat;
+        replay_next[pipe].fill = 1'b0;
+        if (wb_in[source].half_done) begin
+          replay_next[pipe].second    = 1'b1;
+          replay_next[pipe].held_data = wb_in[source].held_data;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_q <= '0;
     end else begin
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        if (lq_lp_replay_soon_o[pipe]) replay_q[pipe] <= replay_entry[pipe][pick_sub[pipe]];
+        if (lq_lp_replay_soon_o[pipe]) replay_q[pipe] <= replay_next[pipe];
         else replay_q[pipe].valid <= 1'b0;
       end
     end
@@ -596,7 +517,8 @@ module lgh_lq
               fill_q[entry] <= !fill_q[entry] && wb_fill[wb_pipe[entry]] &&
                   !wb_entry[entry].half_done;
               wait_q[entry] <= !wb_woken[wb_pipe[entry]];
-              woken_q[entry] <= wb_woken[wb_pipe[entry]];
+              woken_q[entry] <= wb_woken[wb_pipe[entry]] && !picked[entry];
+              flight_q[entry] <= picked[entry];
             end
             default: begin
               exec_q[entry]  <= 1'b0;
@@ -689,7 +611,7 @@ module lgh_lq
       .rob_id_i              (rob_id_q),
       .split_inv_i           (split_inv),
       .split_viol_i          (split_viol),
-      .lp_lq_wb_lr_i         (lp_lq_wb_lr_i),
+      .lp_lq_wb_le_i         (lp_lq_wb_le_i),
       .squash_wb_inv_o       (wb_inv_now),
       .squash_wb_viol_o      (wb_viol_now),
       .wb_write_i            (wb_write),

@@ -10,22 +10,22 @@ module lgh_lq_squash
     input logic rst_ni,
 
     // Queue state
-    input logic       [LQ_IDX_W:0]               head_q_i,
-    input logic       [LQ_IDX_W-1:0]             head_next_idx_i,
-    input logic       [    LQ_N-1:0]             valid_i,
-    input logic       [    LQ_N-1:0]             wrap_i,
-    input logic       [    LQ_N-1:0]             exec_i,
-    input logic       [    LQ_N-1:0]             free_i,
+    input logic       [  LQ_IDX_W:0]               head_q_i,
+    input logic       [LQ_IDX_W-1:0]               head_next_idx_i,
+    input logic       [    LQ_N-1:0]               valid_i,
+    input logic       [    LQ_N-1:0]               wrap_i,
+    input logic       [    LQ_N-1:0]               exec_i,
+    input logic       [    LQ_N-1:0]               free_i,
     input logic       [    LQ_N-1:0][LQ_IDX_W-1:0] head_offset_i,
-    input word_addr_t [    LQ_N-1:0]             word_i,
-    input byte_mask_t [    LQ_N-1:0]             bytes_i,
-    input sq_pos_t    [    LQ_N-1:0]             sq_older_i,
-    input rob_id_t    [    LQ_N-1:0]             rob_id_i,
-    input logic       [    LQ_N-1:0]             split_inv_i,
-    input logic       [    LQ_N-1:0]             split_viol_i,
+    input word_addr_t [    LQ_N-1:0]               word_i,
+    input byte_mask_t [    LQ_N-1:0]               bytes_i,
+    input sq_pos_t    [    LQ_N-1:0]               sq_older_i,
+    input rob_id_t    [    LQ_N-1:0]               rob_id_i,
+    input logic       [    LQ_N-1:0]               split_inv_i,
+    input logic       [    LQ_N-1:0]               split_viol_i,
 
     // Registered writebacks, and each entry's writeback once selected
-    input  lp_lq_wb_t [LP_N-1:0] lp_lq_wb_lr_i,
+    input  lp_lq_wb_t [LP_N-1:0] lp_lq_wb_le_i,
     output logic      [LP_N-1:0] squash_wb_inv_o,
     output logic      [LP_N-1:0] squash_wb_viol_o,
     input  logic      [LQ_N-1:0] wb_write_i,
@@ -64,16 +64,16 @@ module lgh_lq_squash
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       squash_wb_inv_o[pipe] =
           (up_lq_inv_u4_i.valid &&
-           lp_lq_wb_lr_i[pipe].pa[PA_W-1:LINE_OFF_W] == up_lq_inv_u4_i.line) ||
+           lp_lq_wb_le_i[pipe].pa[PA_W-1:LINE_OFF_W] == up_lq_inv_u4_i.line) ||
           (up_lq_lost_u4_i.valid &&
-           lp_lq_wb_lr_i[pipe].pa[LINE_OFF_W+:SET_W] == up_lq_lost_u4_i.set);
+           lp_lq_wb_le_i[pipe].pa[LINE_OFF_W+:SET_W] == up_lq_lost_u4_i.set);
 
       squash_wb_viol_o[pipe] = sp_lq_viol_sm_i.valid &&
-          !lq_older(lp_lq_wb_lr_i[pipe].lq, sp_lq_viol_sm_i.lq_younger) &&
-          ((lp_lq_wb_lr_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.pa &&
-            |(lp_lq_wb_lr_i[pipe].pass_mask & sp_lq_viol_sm_i.mask)) ||
-           (lp_lq_wb_lr_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.second_pa &&
-            |(lp_lq_wb_lr_i[pipe].pass_mask & sp_lq_viol_sm_i.second_mask)));
+          !lq_older(lp_lq_wb_le_i[pipe].lq, sp_lq_viol_sm_i.lq_younger) &&
+          ((lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.pa &&
+            |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i.mask)) ||
+           (lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.second_pa &&
+            |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i.second_mask)));
     end
   end
 
@@ -81,15 +81,15 @@ module lgh_lq_squash
   // Marks
   // --------------------------------------------------------------------------
 
-  idx_t            oldest_idx;
-  ptr_t            viol_offset;
-  sq_pos_t         oldest_sq_older;
-  logic            oldest_exempt;
-  logic [LQ_N-1:0] exempt;
-  logic [LQ_N-1:0] inv_mark;
-  logic [LQ_N-1:0] viol_mark;
-  logic [LQ_N-1:0] wb_mark;
-  logic [LQ_N-1:0] mark_q;
+  idx_t               oldest_idx;
+  ptr_t               viol_offset;
+  sq_pos_t            oldest_sq_older;
+  logic               oldest_exempt;
+  logic    [LQ_N-1:0] exempt;
+  logic    [LQ_N-1:0] inv_mark;
+  logic    [LQ_N-1:0] viol_mark;
+  logic    [LQ_N-1:0] wb_mark;
+  logic    [LQ_N-1:0] mark_q;
 
   // The exemption goes to the oldest load left after this cycle's commits
   assign oldest_idx = head_next_idx_i;
@@ -138,14 +138,14 @@ module lgh_lq_squash
   // The request is taken from the marks held at the start of the cycle less
   // the entries freed in it, so the registered output never names a load
   // that has committed. New marks are reported one cycle later.
-  idx_t            head_idx;
-  logic [LQ_N-1:0] squash_live;
-  logic [LQ_N-1:0] squash_upper;
-  idx_t            squash_low_idx;
-  idx_t            squash_upper_idx;
-  idx_t            squash_idx;
-  logic            squash_valid_q;
-  squash_t         squash_q;
+  idx_t               head_idx;
+  logic    [LQ_N-1:0] squash_live;
+  logic    [LQ_N-1:0] squash_upper;
+  idx_t               squash_low_idx;
+  idx_t               squash_upper_idx;
+  idx_t               squash_idx;
+  logic               squash_valid_q;
+  squash_t            squash_q;
 
   assign head_idx = head_q_i[LQ_IDX_W-1:0];
 
@@ -182,7 +182,7 @@ module lgh_lq_squash
   // Only the positions, addresses and masks of the writebacks are compared
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{lp_lq_wb_lr_i, sp_lq_viol_sm_i.sq};
+  assign unused_inputs = ^{lp_lq_wb_le_i, sp_lq_viol_sm_i.sq};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

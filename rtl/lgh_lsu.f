@@ -11,6 +11,7 @@ rtl/lgh_load_pipe_lw.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
 rtl/lgh_lq_split.sv
+rtl/lgh_lq_wake.sv
 rtl/lgh_lq_squash.sv
 rtl/lgh_lq.sv
 rtl/lgh_ssp_ssit.sv

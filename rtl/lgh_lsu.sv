@@ -94,7 +94,7 @@ module lgh_lsu
   lq_replay_t   [LP_N-1:0] lq_lp_replay_la;
   lq_pos_t      [LP_N-1:0] lp_lq_info_idx_la;
   lq_info_t     [LP_N-1:0] lq_lp_info_la;
-  lp_lq_wb_t    [LP_N-1:0] lp_lq_wb_lr;
+  lp_lq_wb_t    [LP_N-1:0] lp_lq_wb_le;
   lp_dc_req_t   [LP_N-1:0] lp_dc_req_la;
   logic         [LP_N-1:0] dc_lp_gnt_la;
   dc_lp_rd_t    [LP_N-1:0] dc_lp_rd_lt;
@@ -263,7 +263,7 @@ module lgh_lsu
       .lq_lp_info_la_o       (lq_lp_info_la),
       .lq_lp_replay_soon_o   (lq_lp_replay_soon),
       .lq_lp_replay_la_o     (lq_lp_replay_la),
-      .lp_lq_wb_lr_i         (lp_lq_wb_lr),
+      .lp_lq_wb_le_i         (lp_lq_wb_le),
       .up_lq_inv_u4_i        (up_inv_u4),
       .up_lq_lost_u4_i       (up_lost_u4),
       .sp_lq_viol_sm_i       (sp_viol_sm),
@@ -345,7 +345,7 @@ module lgh_lsu
         .sp_ssp_addr_sm_i     (sp_sq_wr_sm),
         .sp_ssp_viol_sm_i     (sp_viol_sm),
         .lq_ssp_viol_i        (lq_ssp_viol),
-        .lp_ssp_wb_lw_i       (lp_lq_wb_lr),
+        .lp_ssp_wb_lw_i       (lp_lq_wb_le),
         .lp_ssp_idx_la_i      (lp_lq_info_idx_la),
         .ssp_lp_wait_la_o     (ssp_lp_wait_la),
         .sp_ssp_sq_st_i       (sp_ssp_sq_st),
@@ -451,7 +451,7 @@ module lgh_lsu
         .mshr_lp_fill_data_lm_i (mshr_lp_fill_data_lm[pipe]),
         .mshr_lp_fill_poison_lm_i(mshr_lp_fill_poison_lm[pipe]),
         .lp_up_scrub_o          (lp_up_scrub[pipe]),
-        .lp_lq_wb_lr_o          (lp_lq_wb_lr[pipe]),
+        .lp_lq_wb_le_o          (lp_lq_wb_le[pipe]),
         .lp_core_result_valid_o (lsu_core_ld_result_valid_o[pipe]),
         .lp_core_result_o       (lsu_core_ld_result_o[pipe])
     );
@@ -676,10 +676,10 @@ module lgh_lsu
 
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      lsu_pf_access[pipe].valid = lp_lq_wb_lr[pipe].valid && lp_lq_wb_lr[pipe].pa_valid &&
-          (lp_lq_wb_lr[pipe].outcome != LDO_FAULT);
+      lsu_pf_access[pipe].valid = lp_lq_wb_le[pipe].valid && lp_lq_wb_le[pipe].pa_valid &&
+          (lp_lq_wb_le[pipe].outcome != LDO_FAULT);
       lsu_pf_access[pipe].store = 1'b0;
-      lsu_pf_access[pipe].line  = lp_lq_wb_lr[pipe].pa[PA_W-1:LINE_OFF_W];
+      lsu_pf_access[pipe].line  = lp_lq_wb_le[pipe].pa[PA_W-1:LINE_OFF_W];
     end
     lsu_pf_access[LP_N].valid = sp_viol_sm.valid;
     lsu_pf_access[LP_N].store = 1'b1;

@@ -159,17 +159,13 @@ module lgh_mshr
   logic                  install_u1_valid_q;
   set_idx_t              install_u1_set_q;
 
-  entry_vec_t busy_next;
-
-  always_comb begin
-    for (int entry = 0; entry < MSHR_N; entry++) busy_next[entry] = state_d[entry] != MS_FREE;
-  end
+  entry_vec_t            retiring;
 
   lgh_mshr_alloc u_alloc (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .entry_busy_i         (busy),
-      .entry_busy_next_i    (busy_next),
+      .entry_retire_i       (retiring),
       .entry_line_i         (line_q),
       .entry_merge_open_i   (merge_open),
       .entry_merge_room_i   (merge_room),
@@ -379,6 +375,12 @@ module lgh_mshr
   mshr_idx_t retire_idx;
 
   assign retire_idx = lowest(retire_ready);
+
+  always_comb begin
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      retiring[entry] = retire_ready[entry] && (retire_idx == mshr_idx_t'(entry));
+    end
+  end
 
   always_comb begin
     mshr_retire_o.valid = |retire_ready;

@@ -11,7 +11,7 @@ module lgh_mshr_alloc
 
     // Entry summary
     input logic       [MSHR_N-1:0] entry_busy_i,
-    input logic       [MSHR_N-1:0] entry_busy_next_i,
+    input logic       [MSHR_N-1:0] entry_retire_i,
     input line_addr_t [MSHR_N-1:0] entry_line_i,
     input logic       [MSHR_N-1:0] entry_merge_open_i,
     input logic       [MSHR_N-1:0] entry_merge_room_i,
@@ -130,10 +130,12 @@ module lgh_mshr_alloc
   // Free entries
   // --------------------------------------------------------------------------
 
-  entry_vec_t free_next;
-  entry_vec_t free_next_first;
-  entry_vec_t free_next_last;
-  entry_vec_t free_next_middle;
+  entry_vec_t offered;
+  entry_vec_t candidates;
+  entry_vec_t cand_first;
+  entry_vec_t cand_last;
+  entry_vec_t cand_middle;
+  entry_vec_t free_q;
   entry_vec_t free_first_q;
   entry_vec_t free_last_q;
   entry_vec_t free_middle_q;
@@ -143,19 +145,32 @@ module lgh_mshr_alloc
   logic       free_two_q;
   logic       free_three_q;
   logic       free_four_q;
+  logic       lp_any_valid;
+  logic       store_any_valid;
   entry_vec_t store_pick;
 
-  // The free entries are chosen at the end of the previous cycle from the
-  // next busy vector, so every answer starts at a flop. The lowest and the
-  // highest free entry differ whenever two are free, and the store side
-  // takes a third entry that the loads never use.
-  assign free_next        = ~entry_busy_next_i;
-  assign free_next_first  = first_one(free_next);
-  assign free_next_last   = last_one(free_next);
-  assign free_next_middle = first_one(free_next & ~free_next_first & ~free_next_last);
+  // The free entries offered in the next cycle are chosen at the end of this
+  // one from flops and request valids alone. An entry offered to a requester
+  // that is present now may be taken now, so it is left out whether or not
+  // it is taken, and an entry that retires now is added. Every answer then
+  // starts at a flop. The lowest and the highest free entry differ whenever
+  // two are free, and the store side takes a third entry that the loads never
+  // use.
+  assign lp_any_valid = lp_mshr_req_lw_i[0].valid || lp_mshr_req_lw_i[1].valid;
+  assign store_any_valid = amo_mshr_req_valid_i || sb_mshr_req_valid_i ||
+      (up_mshr_pf_req_u2_i.valid && up_mshr_pf_req_u2_i.ask);
+
+  assign offered = (lp_any_valid ? free_first_q : '0) |
+      (lp_mshr_req_lw_i[1].valid ? free_last_q : '0) | (store_any_valid ? store_pick : '0);
+
+  assign candidates = (free_q & ~offered) | entry_retire_i;
+  assign cand_first = first_one(candidates);
+  assign cand_last = last_one(candidates);
+  assign cand_middle = first_one(candidates & ~cand_first & ~cand_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      free_q           <= '1;
       free_first_q     <= entry_vec_t'(1);
       free_last_q      <= entry_vec_t'(1) << (MSHR_N - 1);
       free_middle_q    <= entry_vec_t'(2);
@@ -166,15 +181,16 @@ module lgh_mshr_alloc
       free_three_q     <= 1'b1;
       free_four_q      <= 1'b1;
     end else begin
-      free_first_q     <= free_next_first;
-      free_last_q      <= free_next_last;
-      free_middle_q    <= free_next_middle;
-      free_first_idx_q <= encode(free_next_first);
-      free_last_idx_q  <= encode(free_next_last);
-      free_any_q       <= |free_next;
-      free_two_q       <= |(free_next & ~free_next_first);
-      free_three_q     <= |free_next_middle;
-      free_four_q      <= |(free_next & ~free_next_first & ~free_next_last & ~free_next_middle);
+      free_q           <= candidates;
+      free_first_q     <= cand_first;
+      free_last_q      <= cand_last;
+      free_middle_q    <= cand_middle;
+      free_first_idx_q <= encode(cand_first);
+      free_last_idx_q  <= encode(cand_last);
+      free_any_q       <= |candidates;
+      free_two_q       <= |(candidates & ~cand_first);
+      free_three_q     <= |cand_middle;
+      free_four_q      <= |(candidates & ~cand_first & ~cand_last & ~cand_middle);
     end
   end
 
@@ -218,11 +234,11 @@ module lgh_mshr_alloc
   always_comb begin
     lp_merge_o[1] = 1'b0;
     lp_alloc_o[1] = 1'b0;
-    lp_pick_o[1] = free_first_q;
+    lp_pick_o[1]  = free_first_q;
     lp_index_o[1] = free_first_idx_q;
     if (lp_mshr_req_lw_i[1].valid && !lp_wb[1]) begin
       if (lp_found[1]) begin
-        lp_pick_o[1] = lp_hits[1];
+        lp_pick_o[1]  = lp_hits[1];
         lp_index_o[1] = encode(lp_hits[1]);
         if (lp_same_line) begin
           lp_merge_o[1] = |(lp_hits[1] & entry_merge_open_i & entry_merge_pair_i);

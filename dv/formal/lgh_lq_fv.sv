@@ -70,7 +70,8 @@ module lgh_lq_fv
   // The core dispatches only while the LQ is ready, commits loads that it
   // holds, flushes no committed load, and commits no load at or after the
   // one a squash names. Load pipes never write back one entry from both
-  // pipes in a cycle.
+  // pipes in a cycle, and a first half that hands its bytes over parks with
+  // WAKE_NEXT, as the load pipe checker asserts.
   ptr_t              head_q;
   ptr_t              tail_q;
   ptr_t              used;
@@ -101,6 +102,10 @@ module lgh_lq_fv
               (flush_offset >= ptr_t'(commit_i.ld_count) && flush_offset <= used));
       assume (!squash_valid || ptr_t'(commit_i.ld_count) <= squash_offset);
       assume (!(wb_i[0].valid && wb_i[1].valid && wb_i[0].lq.idx == wb_i[1].lq.idx));
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        assume (!(wb_i[pipe].valid && wb_i[pipe].half_done) ||
+                (wb_i[pipe].outcome == LDO_PARK && wb_i[pipe].wake == WAKE_NEXT));
+      end
     end
   end
 
@@ -133,7 +138,7 @@ module lgh_lq_fv
       .lq_lp_info_la_o       (),
       .lq_lp_replay_soon_o   (),
       .lq_lp_replay_la_o     (),
-      .lp_lq_wb_lr_i         (wb_i),
+      .lp_lq_wb_le_i         (wb_i),
       .up_lq_inv_u4_i        (inv_i),
       .up_lq_lost_u4_i       (lost_i),
       .sp_lq_viol_sm_i       (viol_i),
@@ -179,6 +184,7 @@ module lgh_lq_fv
   logic       watch_oldest;
   logic       watch_exempt;
   logic       watch_hit;
+  logic       watch_wb_hit;
   logic       watch_wb;
   lp_lq_wb_t  watch_wb_data;
 
@@ -192,6 +198,12 @@ module lgh_lq_fv
 
   assign watch_hit = (inv_i.valid && inv_i.line == watch_line_q) ||
       (lost_i.valid && lost_i.set == watch_line_q[SET_W-1:0]);
+
+  // A load written back with its value in the cycle of a broadcast for its
+  // line is marked as if it had executed before
+  assign watch_wb_hit = watch_wb && watch_wb_data.outcome == LDO_DONE && (
+      (inv_i.valid && inv_i.line == watch_wb_data.pa[PA_W-1:LINE_OFF_W]) ||
+      (lost_i.valid && lost_i.set == watch_wb_data.pa[LINE_OFF_W+:SET_W]));
 
   always_comb begin
     watch_wb      = 1'b0;
@@ -233,8 +245,8 @@ module lgh_lq_fv
       watch_mark_q  <= 1'b0;
       watch_due_q   <= 1'b0;
     end else begin
-      watch_mark_q <= (watch_mark_q ||
-                       (watch_exec_q && !watch_exempt && watch_hit)) && watch_valid_q && !watch_free;
+      watch_mark_q <= (watch_mark_q || (watch_exec_q && !watch_exempt && watch_hit) ||
+                       (watch_wb_hit && !watch_exempt)) && watch_valid_q && !watch_free;
       watch_due_q <= watch_mark_q && watch_valid_q && !watch_free;
 
       if (watch_install) begin
@@ -332,10 +344,10 @@ module lgh_lq_fv
       i_pointers : assert (u_lq.head_q == head_q && u_lq.tail_q == tail_q && used <= ptr_t'(LQ_N));
       i_ready : assert (u_lq.ready_q == (used <= ptr_t'(LIMIT)));
       i_queue : assert (queue_match);
-      i_marks : assert ((u_lq.mark_q & ~u_lq.valid_q) == '0);
+      i_marks : assert ((u_lq.u_squash.mark_q & ~u_lq.valid_q) == '0);
       i_squash :
-      assert (!u_lq.squash_valid_q || (u_lq.valid_q[u_lq.squash_q.lq.idx] &&
-                                       u_lq.wrap_q[u_lq.squash_q.lq.idx] == u_lq.squash_q.lq.wrap));
+      assert (!u_lq.u_squash.squash_valid_q || (u_lq.valid_q[u_lq.u_squash.squash_q.lq.idx] &&
+                                       u_lq.wrap_q[u_lq.u_squash.squash_q.lq.idx] == u_lq.u_squash.squash_q.lq.wrap));
       i_watch_valid :
       assert (watch_valid_q == u_lq.valid_q[watch_q] &&
               (!watch_valid_q || (watch_pos_q == {u_lq.wrap_q[watch_q], watch_q} &&
@@ -349,8 +361,9 @@ module lgh_lq_fv
               (!watch_wait_q || u_lq.tag_q[watch_q] == watch_tag_q) &&
               (!watch_fill_q || watch_wait_q));
       i_watch_held : assert (watch_held_q == u_lq.fill_q[watch_q]);
-      i_watch_mark : assert (!watch_mark_q || u_lq.mark_q[watch_q]);
-      i_recent_fill : assert (!u_lq.recent_q[0].fill && !u_lq.recent_q[1].fill);
+      i_watch_mark : assert (!watch_mark_q || u_lq.u_squash.mark_q[watch_q]);
+      i_recent_fill :
+      assert (!u_lq.u_wake.recent_q[0].fill && !u_lq.u_wake.recent_q[1].fill && !u_lq.u_wake.recent_q[2].fill);
       i_watch_fill :
       assert (!watch_fill_q || (u_lq.wait_q[watch_q] && u_lq.wake_q[watch_q] == WAKE_FILL &&
                                 u_lq.tag_q[watch_q] == watch_tag_q &&

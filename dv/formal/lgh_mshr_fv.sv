@@ -395,18 +395,19 @@ module lgh_mshr_fv
     end
   end
 
-  // The allocator's registered picks name the free entries of this cycle
-  entry_vec_t              free;
-  entry_vec_t              free_first;
-  entry_vec_t              free_last;
-  entry_vec_t              free_middle;
-  mshr_idx_t               free_first_idx;
-  mshr_idx_t               free_last_idx;
+  // The allocator offers free entries only, and its registered picks are
+  // those of the offered vector
+  entry_vec_t                free;
+  entry_vec_t                free_first;
+  entry_vec_t                free_last;
+  entry_vec_t                free_middle;
+  mshr_idx_t                 free_first_idx;
+  mshr_idx_t                 free_last_idx;
   logic       [MSHR_IDX_W:0] free_count;
-  logic                    picks_match;
+  logic                      picks_match;
 
   always_comb begin
-    free           = ~u_mshr.busy;
+    free           = u_mshr.u_alloc.free_q;
     free_first     = '0;
     free_last      = '0;
     free_middle    = '0;
@@ -431,7 +432,7 @@ module lgh_mshr_fv
         free_middle = entry_vec_t'(1) << entry;
       end
     end
-    picks_match = u_mshr.u_alloc.free_first_q == free_first &&
+    picks_match = (free & u_mshr.busy) == '0 && u_mshr.u_alloc.free_first_q == free_first &&
         u_mshr.u_alloc.free_last_q == free_last &&
         u_mshr.u_alloc.free_middle_q == free_middle &&
         u_mshr.u_alloc.free_first_idx_q == free_first_idx &&

@@ -20,7 +20,7 @@ module lgh_load_pipe_chk
     input tlb_miss_t    lp_tlb_miss_lm_o,
     input lp_mshr_req_t lp_mshr_req_lw_o,
     input lp_lq_wb_t    lw_wb,
-    input lp_lq_wb_t    lp_lq_wb_lr_o,
+    input lp_lq_wb_t    lp_lq_wb_le_o,
     input logic         lp_core_result_valid_o,
     input ld_result_t   lp_core_result_o,
 
@@ -42,11 +42,11 @@ module lgh_load_pipe_chk
   assign flushed        = core_lp_flush_valid_i && !flush_distance[LQ_IDX_W];
   assign wb_park        = lw_wb.valid && (lw_wb.outcome == LDO_PARK);
 
-  logic [LQ_IDX_W:0] lr_flush_distance;
-  logic              lr_flushed;
+  logic [LQ_IDX_W:0] le_flush_distance;
+  logic              le_flushed;
 
-  assign lr_flush_distance = lp_lq_wb_lr_o.lq - core_lp_flush_i.lq;
-  assign lr_flushed        = core_lp_flush_valid_i && !lr_flush_distance[LQ_IDX_W];
+  assign le_flush_distance = lp_lq_wb_le_o.lq - core_lp_flush_i.lq;
+  assign le_flushed        = core_lp_flush_valid_i && !le_flush_distance[LQ_IDX_W];
 
   // --------------------------------------------------------------------------
   // Issue and replay
@@ -103,16 +103,16 @@ module lgh_load_pipe_chk
       lw_wb.valid && (lw_wb.outcome == LDO_DONE) |-> lw_wb.pa_valid);
 
   // The LQ sees the LW outcome one cycle later, unchanged, unless flushed
-  a_lr_from_lw :
+  a_le_from_lw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_lq_wb_lr_o.valid |-> $past(lw_wb.valid) && (lp_lq_wb_lr_o == $past(lw_wb)));
+      lp_lq_wb_le_o.valid |-> $past(lw_wb.valid) && (lp_lq_wb_le_o == $past(lw_wb)));
 
-  a_lr_for_every_lw :
+  a_le_for_every_lw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(lw_wb.valid) && !lr_flushed |-> lp_lq_wb_lr_o.valid);
+      $past(lw_wb.valid) && !le_flushed |-> lp_lq_wb_le_o.valid);
 
-  a_lr_flushed_silent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lr_flushed |-> !lp_lq_wb_lr_o.valid);
+  a_le_flushed_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) le_flushed |-> !lp_lq_wb_le_o.valid);
 
   // --------------------------------------------------------------------------
   // Split loads
@@ -189,7 +189,7 @@ bind lgh_load_pipe lgh_load_pipe_chk u_load_pipe_chk (
     .lp_tlb_miss_lm_o      (lp_tlb_miss_lm_o),
     .lp_mshr_req_lw_o      (lp_mshr_req_lw_o),
     .lw_wb                 (lw_wb),
-    .lp_lq_wb_lr_o         (lp_lq_wb_lr_o),
+    .lp_lq_wb_le_o         (lp_lq_wb_le_o),
     .lp_core_result_valid_o(lp_core_result_valid_o),
     .lp_core_result_o      (lp_core_result_o),
     .lm_valid_q            (lm_valid_q),

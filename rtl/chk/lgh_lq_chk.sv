@@ -21,6 +21,7 @@ module lgh_lq_chk
     input logic       [  LQ_N-1:0] flight_q,
     input logic       [  LQ_N-1:0] marks,
     input logic       [  LQ_N-1:0] picked,
+    input logic       [  LQ_N-1:0] wb_next,
     input rob_id_t    [  LQ_N-1:0] rob_id_q,
     input logic       [DISP_N-1:0] disp_load,
     input logic                    lq_disp_ready_o,
@@ -30,7 +31,7 @@ module lgh_lq_chk
     input logic                    core_lq_flush_valid_i,
     input flush_t                  core_lq_flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input lp_lq_wb_t  [  LP_N-1:0] lp_lq_wb_lr_i,
+    input lp_lq_wb_t  [  LP_N-1:0] lp_lq_wb_le_i,
     input logic       [  LP_N-1:0] wb_live,
     input lq_replay_t [  LP_N-1:0] lq_lp_replay_la_o,
     input logic                    lq_core_squash_valid_o,
@@ -98,12 +99,12 @@ module lgh_lq_chk
   for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_pipe
     a_wb_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (lp_lq_wb_lr_i[pipe].valid && !core_lq_flush_valid_i) |-> wb_live[pipe]);
+                     (lp_lq_wb_le_i[pipe].valid && !core_lq_flush_valid_i) |-> wb_live[pipe]);
 
     a_wb_not_parked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      wb_live[pipe] |->
-                     !wait_q[lp_lq_wb_lr_i[pipe].lq.idx] && !woken_q[lp_lq_wb_lr_i[pipe].lq.idx]);
+                     !wait_q[lp_lq_wb_le_i[pipe].lq.idx] && !woken_q[lp_lq_wb_le_i[pipe].lq.idx]);
 
     a_replay_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(picked & pipe_mask[pipe]));
@@ -118,10 +119,11 @@ module lgh_lq_chk
   a_wb_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (wb_live[0] && wb_live[LP_N-1]) |->
-                   lp_lq_wb_lr_i[0].lq.idx != lp_lq_wb_lr_i[LP_N-1].lq.idx);
+                   lp_lq_wb_le_i[0].lq.idx != lp_lq_wb_le_i[LP_N-1].lq.idx);
 
+  // A load parked on WAKE_NEXT may be picked from its writeback
   a_picked_woken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (picked & ~woken_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (picked & ~(woken_q | wb_next)) == '0);
 
   a_wait_states :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

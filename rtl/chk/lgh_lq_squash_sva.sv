@@ -18,7 +18,7 @@ module lgh_lq_squash_sva
     input commit_t                  core_lq_commit_i,
     input logic                     core_lq_flush_valid_i,
     input flush_t                   core_lq_flush_i,
-    input lp_lq_wb_t   [  LP_N-1:0] lp_lq_wb_lr_i,
+    input lp_lq_wb_t   [  LP_N-1:0] lp_lq_wb_le_i,
     input mshr_event_t              up_lq_installed_u4_i,
     input line_event_t              up_lq_inv_u4_i,
     input set_event_t               up_lq_lost_u4_i,
@@ -98,6 +98,7 @@ module lgh_lq_squash_sva
   logic       [LQ_N-1:0] free;
   logic       [LQ_N-1:0] exempt;
   logic       [LQ_N-1:0] hit;
+  logic       [LQ_N-1:0] wb_hit;
   logic       [LQ_N-1:0] wb_seen;
   lp_lq_wb_t  [LQ_N-1:0] wb_data;
   logic                  due_missed;
@@ -117,11 +118,18 @@ module lgh_lq_squash_sva
       wb_seen[entry] = 1'b0;
       wb_data[entry] = '0;
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        if (lp_lq_wb_lr_i[pipe].valid && lp_lq_wb_lr_i[pipe].lq == pos_q[entry]) begin
+        if (lp_lq_wb_le_i[pipe].valid && lp_lq_wb_le_i[pipe].lq == pos_q[entry]) begin
           wb_seen[entry] = valid_q[entry] && !free[entry];
-          wb_data[entry] = lp_lq_wb_lr_i[pipe];
+          wb_data[entry] = lp_lq_wb_le_i[pipe];
         end
       end
+
+      // A load written back with its value in the cycle of a broadcast for
+      // its line is marked as if it had executed before
+      wb_hit[entry] = wb_seen[entry] && wb_data[entry].outcome == LDO_DONE && (
+          (up_lq_inv_u4_i.valid && up_lq_inv_u4_i.line == wb_data[entry].pa[PA_W-1:LINE_OFF_W]) ||
+          (up_lq_lost_u4_i.valid &&
+           up_lq_lost_u4_i.set == wb_data[entry].pa[LINE_OFF_W+:SET_W]));
 
       install[entry] = wait_q[entry] && up_lq_installed_u4_i.valid &&
           tag_q[entry] == wake_tag_t'(up_lq_installed_u4_i.mshr);
@@ -150,8 +158,8 @@ module lgh_lq_squash_sva
       due_q   <= '0;
     end else begin
       for (int entry = 0; entry < LQ_N; entry++) begin
-        mark_q[entry] <= (mark_q[entry] || (exec_q[entry] && !exempt[entry] && hit[entry])) &&
-            valid_q[entry] && !free[entry];
+        mark_q[entry] <= (mark_q[entry] || (exec_q[entry] && !exempt[entry] && hit[entry]) ||
+                          (wb_hit[entry] && !exempt[entry])) && valid_q[entry] && !free[entry];
         due_q[entry] <= mark_q[entry] && valid_q[entry] && !free[entry];
 
         if (install[entry]) begin
@@ -238,7 +246,7 @@ bind lgh_lq lgh_lq_squash_sva u_lgh_lq_squash_sva (
     .core_lq_commit_i      (core_lq_commit_i),
     .core_lq_flush_valid_i (core_lq_flush_valid_i),
     .core_lq_flush_i       (core_lq_flush_i),
-    .lp_lq_wb_lr_i         (lp_lq_wb_lr_i),
+    .lp_lq_wb_le_i         (lp_lq_wb_le_i),
     .up_lq_installed_u4_i  (up_lq_installed_u4_i),
     .up_lq_inv_u4_i        (up_lq_inv_u4_i),
     .up_lq_lost_u4_i       (up_lq_lost_u4_i),

@@ -9,36 +9,37 @@
 module lgh_mshr_alloc_chk
   import lgh_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic     [MSHR_N-1:0] entry_busy_i,
-    input logic     [MSHR_N-1:0] free_first_q,
-    input logic     [MSHR_N-1:0] free_last_q,
-    input logic     [MSHR_N-1:0] free_middle_q,
-    input mshr_idx_t             free_first_idx_q,
-    input mshr_idx_t             free_last_idx_q,
-    input logic                  free_any_q,
-    input logic                  free_two_q,
-    input logic                  free_three_q,
-    input logic                  free_four_q
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic      [MSHR_N-1:0] entry_busy_i,
+    input logic      [MSHR_N-1:0] free_q,
+    input logic      [MSHR_N-1:0] free_first_q,
+    input logic      [MSHR_N-1:0] free_last_q,
+    input logic      [MSHR_N-1:0] free_middle_q,
+    input mshr_idx_t              free_first_idx_q,
+    input mshr_idx_t              free_last_idx_q,
+    input logic                   free_any_q,
+    input logic                   free_two_q,
+    input logic                   free_three_q,
+    input logic                   free_four_q
 );
 
   typedef logic [MSHR_N-1:0] entry_vec_t;
 
   // --------------------------------------------------------------------------
-  // Free entries of this cycle
+  // Entries offered in this cycle
   // --------------------------------------------------------------------------
 
-  entry_vec_t          free;
-  entry_vec_t          first;
-  entry_vec_t          last;
-  entry_vec_t          middle;
-  mshr_idx_t           first_idx;
-  mshr_idx_t           last_idx;
+  entry_vec_t                free;
+  entry_vec_t                first;
+  entry_vec_t                last;
+  entry_vec_t                middle;
+  mshr_idx_t                 first_idx;
+  mshr_idx_t                 last_idx;
   logic       [MSHR_IDX_W:0] free_count;
 
   always_comb begin
-    free       = ~entry_busy_i;
+    free       = free_q;
     first      = '0;
     last       = '0;
     first_idx  = '0;
@@ -67,7 +68,11 @@ module lgh_mshr_alloc_chk
   // Registered picks
   // --------------------------------------------------------------------------
 
-  // The picks registered in the previous cycle name this cycle's free entries
+  // The entries offered in this cycle are free, and the registered picks are
+  // those of the offered vector
+  a_offered_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & entry_busy_i) == '0);
+
   a_free_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    free_first_q == first && free_first_idx_q == first_idx);

@@ -556,7 +556,7 @@ void Bench::Step() {
       packer.Put(1, w.half_done);
       packer.Put(64, w.held);
     }
-    lgh::Drive(&dut_->lp_lq_wb_lr_i, bits);
+    lgh::Drive(&dut_->lp_lq_wb_le_i, bits);
   }
 
   dut_->up_lq_inv_u4_i  = (static_cast<uint64_t>(inv_valid) << 50) | inv_line;
@@ -646,6 +646,14 @@ void Bench::Step() {
     std::vector<bool> candidates(kEntries, false);
     for (int idx = pipe; idx < kEntries; idx += kPipes) {
       candidates[idx] = entries_[idx].valid && entries_[idx].state == kWoken;
+    }
+    // A writeback parked on WAKE_NEXT is picked in its own cycle
+    for (int source = 0; source < kPipes; source++) {
+      const Writeback& w = wb[source];
+      if (w.valid && w.outcome == kPark && w.wake == kWakeNext && (w.lq.idx % kPipes) == pipe &&
+          entries_[w.lq.idx].valid && entries_[w.lq.idx].wrap == w.lq.wrap) {
+        candidates[w.lq.idx] = true;
+      }
     }
     pick[pipe] = OldestFrom(candidates);
     if (pick[pipe] >= 0 && freed[pick[pipe]]) pick[pipe] = -1;

@@ -9,6 +9,7 @@ LQ_SEEDS     ?= 1 2 3 4
 LQ_CFLAGS    := -O1 -std=c++17 -I$(abspath dv/tb)
 LQ_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/lgh_lq_split.sv \
+                rtl/lgh_lq_wake.sv \
                 rtl/lgh_lq_squash.sv \
                 rtl/lgh_lq.sv \
                 rtl/chk/lgh_lq_chk.sv
