@@ -127,8 +127,11 @@ LE     ``lp_lq_wb_le_o`` presents the registered writeback to the LQ, the
 =====  ======================================================================
 
 The LE cycle adds no latency at the result port. A load that parks is
-written into the LQ one cycle later than the LW cycle, so its earliest
-replay is presented in LA four cycles after its LW.
+written into the LQ in LE. A load parked with ``WAKE_NEXT`` (a denied bank,
+the first half of a split load) is picked for replay from the registered
+writeback in that cycle and is presented in LA two cycles after its LW, as
+before. A load woken by an event is picked no earlier than the cycle after
+LE.
 
 3.3 Outcomes
 ------------
@@ -404,19 +407,23 @@ same line, could wait on the SC, which waits on the SB through a FENCE.
 ``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
 matching entry to retire before it allocates an MSHR for the line.
 
-The answers to the load pipes are decoded from flops. The free entries are
-chosen at the end of each cycle from the next cycle's busy vector and
-registered as the lowest, the highest and a third free entry, with the counts
-of one to four free entries. A load's answer compares its line with the entry
-lines and the writeback lines and selects a registered free entry, so it
-depends on no other requester of the cycle. Pipe 0 takes the lowest free
-entry and needs two free. Pipe 1 takes the highest when three are free, and
-the lowest when two are free and pipe 0 has no request. On pipe 0's line it
-merges into the entry that pipe 0 finds or opens, and it needs room for two
-merged loads when the entry exists. The store side takes the third entry, or
-the highest when fewer than three are free. An atomic, SB or prefetch request
-for a line that a load pipe asks for in the same cycle is refused, whatever
-the load's answer.
+The answers to the load pipes are decoded from flops. The entries offered
+in a cycle are chosen at the end of the previous one and registered as the
+lowest, the highest and a third offered entry, with the counts of one to four
+offered entries. An entry offered to a requester that is present may be taken
+in that cycle, so it is not offered in the next, whether or not it was taken,
+and an entry that retires is offered in the next cycle. The choice therefore
+reads flops and request valids only. A load's answer compares its line with
+the entry lines and the writeback lines and selects a registered entry. It
+reads no other requester's answer, and pipe 1 reads only the valid and the
+line of pipe 0's request. Pipe 0 takes the lowest offered entry and needs two
+offered. Pipe 1 takes the highest when three are offered, and the lowest when
+two are offered and pipe 0 has no request. On pipe 0's line it merges into
+the entry that pipe 0 finds or opens, and it needs room for two merged loads
+when the entry exists. The store side takes the third entry, or the highest
+when fewer than three are offered. An atomic, SB or prefetch request for a
+line that a load pipe asks for in the same cycle is refused, whatever the
+load's answer.
 
 9. Storage
 ==========
