@@ -149,13 +149,13 @@ module lgh_mshr_alloc
   logic       store_any_valid;
   entry_vec_t store_pick;
 
-  // The free entries offered in the next cycle are chosen at the end of this
-  // one from flops and request valids alone. An entry offered to a requester
-  // that is present now may be taken now, so it is left out whether or not
-  // it is taken, and an entry that retires now is added. Every answer then
-  // starts at a flop. The lowest and the highest free entry differ whenever
-  // two are free, and the store side takes a third entry that the loads never
-  // use.
+  // The entries offered in the next cycle are chosen at the end of this one
+  // from the free entries and the request valids. An entry offered to a
+  // requester that is present now may be taken now, so it is left out
+  // whether or not it is taken, and an entry that retires now is added.
+  // Every answer then starts at a flop. The lowest and the highest offered
+  // entry differ whenever two are offered, and the store side takes a third
+  // entry that the loads never use.
   assign lp_any_valid = lp_mshr_req_lw_i[0].valid || lp_mshr_req_lw_i[1].valid;
   assign store_any_valid = amo_mshr_req_valid_i || sb_mshr_req_valid_i ||
       (up_mshr_pf_req_u2_i.valid && up_mshr_pf_req_u2_i.ask);
@@ -163,7 +163,7 @@ module lgh_mshr_alloc
   assign offered = (lp_any_valid ? free_first_q : '0) |
       (lp_mshr_req_lw_i[1].valid ? free_last_q : '0) | (store_any_valid ? store_pick : '0);
 
-  assign candidates = (free_q & ~offered) | entry_retire_i;
+  assign candidates = (~entry_busy_i & ~offered) | entry_retire_i;
   assign cand_first = first_one(candidates);
   assign cand_last = last_one(candidates);
   assign cand_middle = first_one(candidates & ~cand_first & ~cand_last);
