@@ -2,6 +2,7 @@ rtl/chk/lgh_dtlb_chk.sv
 rtl/chk/lgh_store_pipe_chk.sv
 rtl/chk/lgh_load_pipe_chk.sv
 rtl/chk/lgh_sq_chk.sv
+rtl/chk/lgh_sq_head_chk.sv
 rtl/chk/lgh_lq_chk.sv
 rtl/chk/lgh_ssp_chk.sv
 rtl/chk/lgh_sb_chk.sv

@@ -750,6 +750,28 @@ package lgh_pkg;
     xlen_t   data;
   } sq_amo_t;
 
+  // Registered copy of the SQ head entry
+  typedef struct packed {
+    logic        valid;
+    mem_op_e     op;
+    amo_op_e     amo;
+    logic        sfence_va;
+    logic        sfence_asid;
+    rob_id_t     rob_id;
+    logic        addr_valid;
+    logic        data_valid;
+    logic        faulted;
+    logic        split;
+    size_e       size;
+    paddr_t      pa;
+    vword_addr_t va;
+    vword_addr_t next_va;
+    byte_mask_t  mask;
+    word_addr_t  second_pa;
+    byte_mask_t  second_mask;
+    xlen_t       data;
+  } sq_head_t;
+
   typedef struct packed {
     sq_pos_t sq;
     xlen_t   data;

@@ -79,12 +79,6 @@ module lgh_sq
     lq_pos_t lq_younger;
   } sq_ctrl_t;
 
-  typedef enum logic [1:0] {
-    HEAD_IDLE        = 2'd0,
-    HEAD_AMO_WAIT    = 2'd1,
-    HEAD_SFENCE_WAIT = 2'd2
-  } head_state_e;
-
   function automatic sq_pos_t pos_add(sq_pos_t pos, logic [DISP_CNT_W-1:0] count);
     sq_pos_t              result;
     logic    [SQ_IDX_W:0] sum;
@@ -111,14 +105,15 @@ module lgh_sq
     return (wrap == limit.wrap) ? (idx < limit.idx) : (idx >= limit.idx);
   endfunction
 
-  // Lowest set index at or after the head, else the lowest overall
-  function automatic sq_idx_t oldest_set(logic [SQ_N-1:0] vector, sq_idx_t head);
+  // Lowest set index at or after the head, else the lowest overall. The
+  // entries at or after the head are given as a mask.
+  function automatic sq_idx_t oldest_set(logic [SQ_N-1:0] vector, logic [SQ_N-1:0] after_head);
     sq_idx_t index;
     logic    found;
     index = '0;
     found = 1'b0;
     for (int entry = SQ_N - 1; entry >= 0; entry--) begin
-      if (vector[entry] && sq_idx_t'(entry) >= head) begin
+      if (vector[entry] && after_head[entry]) begin
         index = sq_idx_t'(entry);
         found = 1'b1;
       end
@@ -136,9 +131,16 @@ module lgh_sq
   // --------------------------------------------------------------------------
 
   sq_pos_t                      head_q;
+  logic       [      SQ_N-1:0] head_onehot_q;
+  logic       [      SQ_N-1:0] head_after_q;
+  sq_pos_t    [    DISP_N-1:0] tail_pos_q;
   sq_pos_t                      tail_q;
   sq_pos_t                      commit_q;
+  logic                         head_committed_q;
+  sq_count_t                    free_q;
   logic                         disp_ready_q;
+  sq_head_t                     head_entry_q;
+  sq_order_t                    order_q;
 
   logic        [      SQ_N-1:0] valid_q;
   logic        [      SQ_N-1:0] wrap_q;
@@ -161,19 +163,17 @@ module lgh_sq
   logic        [      SQ_N-1:0] second_q;
   word_addr_t  [      SQ_N-1:0] second_pa_q;
   byte_mask_t  [      SQ_N-1:0] second_mask_q;
-  logic                         head_half_q;
 
   sq_replay_t                   replay_q;
   sq_idx_t                      replay_idx;
   sq_pos_t                      replay_pos;
-  head_state_e                  head_state_q;
-  logic                         ord_done_valid_q;
-  ord_done_t                    ord_done_q;
 
   // --------------------------------------------------------------------------
   // Dispatch positions
   // --------------------------------------------------------------------------
 
+  // The tail and the three positions after it are kept in flops, so each
+  // slot only selects one of them by the count of SQ operations below it.
   logic        [    DISP_N-1:0] disp_sq_op;
   logic        [DISP_CNT_W-1:0] disp_count;
   sq_pos_t     [    DISP_N-1:0] disp_pos;
@@ -182,11 +182,12 @@ module lgh_sq
     disp_count = '0;
     for (int unsigned slot = 0; slot < DISP_N; slot++) begin
       disp_sq_op[slot] = core_sq_disp_valid_i[slot] && (core_sq_disp_i[slot].op != MOP_LOAD);
-      disp_pos[slot]   = pos_add(tail_q, disp_count);
+      disp_pos[slot]   = tail_pos_q[disp_count[DISP_CNT_W-2:0]];
       disp_count       = disp_count + DISP_CNT_W'(disp_sq_op[slot]);
     end
   end
 
+  assign tail_q        = tail_pos_q[0];
   assign sq_disp_pos_o = disp_pos;
 
   // --------------------------------------------------------------------------
@@ -202,7 +203,6 @@ module lgh_sq
   logic [SQ_N-1:0] alloc_wrap;
   logic [SQ_N-1:0] store_op;
   logic [SQ_N-1:0] atomic_op;
-  logic [SQ_N-1:0] order_op;
   logic wr_walk;
   logic wr_wake_now;
 
@@ -219,7 +219,6 @@ module lgh_sq
           (walk_q[entry] == tlb_sq_wake_i.slot);
       store_op[entry] = ctrl_q[entry].op == MOP_STORE;
       atomic_op[entry] = ctrl_q[entry].op inside {MOP_AMO, MOP_LR, MOP_SC};
-      order_op[entry] = ctrl_q[entry].op inside {MOP_AMO, MOP_LR, MOP_SC, MOP_FENCE};
       alloc_en[entry] = 1'b0;
       alloc_ctrl[entry] = '0;
       alloc_wrap[entry] = 1'b0;
@@ -242,180 +241,121 @@ module lgh_sq
   end
 
   // --------------------------------------------------------------------------
-  // Head operations
+  // Pointers and free count
   // --------------------------------------------------------------------------
 
-  sq_idx_t     head_idx;
-  logic        head_live;
-  logic        head_committed;
-  mem_op_e     head_op;
-  logic        head_store_ready;
-  logic        head_order_ready;
-  logic        head_operands;
-  logic        store_depart;
-  logic        order_complete;
-  logic        head_depart;
-  ord_done_t   ord_done_next;
-  head_state_e head_state_next;
-
-  assign head_idx       = head_q.idx;
-  assign head_live      = valid_q[head_idx];
-  assign head_committed = head_q != commit_q;
-  assign head_op        = ctrl_q[head_idx].op;
-
-  always_comb begin
-    case (head_op)
-      MOP_LR: head_operands = addr_valid_q[head_idx];
-      MOP_AMO, MOP_SC: head_operands = addr_valid_q[head_idx] && data_valid_q[head_idx];
-      MOP_SFENCE:
-      head_operands = (!ctrl_q[head_idx].sfence_va || addr_valid_q[head_idx]) &&
-          (!ctrl_q[head_idx].sfence_asid || data_valid_q[head_idx]);
-      default: head_operands = 1'b1;
-    endcase
-  end
-
-  logic head_handoff;
-  logic head_second;
-
-  assign head_store_ready = head_live && head_committed && (head_op == MOP_STORE) &&
-      addr_valid_q[head_idx] && data_valid_q[head_idx] && !faulted_q[head_idx];
-  assign head_order_ready = head_live && head_committed && (head_op != MOP_STORE) &&
-      sb_sq_empty_i && head_operands && !faulted_q[head_idx];
-  assign head_handoff = head_store_ready && sb_sq_ready_i;
-  assign head_second = split_q[head_idx] && head_half_q;
-  assign store_depart = head_handoff && (!split_q[head_idx] || head_half_q);
-
-  // Store buffer hand-off, a split store in two cycles
-  assign sq_sb_valid_o = head_store_ready;
-  assign sq_sb_o = '{
-          pa: head_second ? second_pa_q[head_idx] : pa_q[head_idx][PA_W-1:WORD_OFF_W],
-          va: va_q[head_idx][XLEN-1:WORD_OFF_W] + VWORD_ADDR_W'(head_second),
-          mask: head_second ? second_mask_q[head_idx] : mask_q[head_idx],
-          data: data_q[head_idx]
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_half_q <= 1'b0;
-    end else if (head_handoff) begin
-      head_half_q <= split_q[head_idx] && !head_half_q;
-    end
-  end
-
-  // Atomic and SFENCE.VMA requests
-  assign sq_amo_valid_o = (head_state_q == HEAD_IDLE) && head_order_ready &&
-      (head_op inside {MOP_AMO, MOP_LR, MOP_SC});
-  assign sq_amo_o = '{
-          sq: head_q,
-          rob_id: ctrl_q[head_idx].rob_id,
-          op: head_op,
-          amo: ctrl_q[head_idx].amo,
-          size: size_q[head_idx],
-          pa: pa_q[head_idx],
-          data: data_q[head_idx]
-      };
-
-  assign sq_tlb_sfence_o = '{
-          valid: (head_state_q == HEAD_IDLE) && head_order_ready && (head_op == MOP_SFENCE),
-          all_va: !ctrl_q[head_idx].sfence_va,
-          all_asid: !ctrl_q[head_idx].sfence_asid,
-          vpn: va_q[head_idx][VA_W-1:PAGE_OFF_W],
-          asid: data_q[head_idx][ASID_W-1:0]
-      };
-
-  // Completion
-  always_comb begin
-    head_state_next = head_state_q;
-    order_complete = 1'b0;
-    ord_done_next = '{
-        rob_id: ctrl_q[head_idx].rob_id,
-        sq: head_q,
-        data: '0,
-        exc: '0,
-        refetch: 1'b0
-    };
-    case (head_state_q)
-      HEAD_AMO_WAIT: begin
-        if (amo_sq_done_valid_i) begin
-          order_complete     = 1'b1;
-          head_state_next    = HEAD_IDLE;
-          ord_done_next.data = amo_sq_done_i.data;
-          ord_done_next.exc  = amo_sq_done_i.exc;
-        end
-      end
-      HEAD_SFENCE_WAIT: begin
-        if (tlb_sq_sfence_done_i) begin
-          order_complete        = 1'b1;
-          head_state_next       = HEAD_IDLE;
-          ord_done_next.refetch = 1'b1;
-        end
-      end
-      default: begin
-        if (head_order_ready) begin
-          case (head_op)
-            MOP_FENCE:  order_complete = 1'b1;
-            MOP_SFENCE: head_state_next = HEAD_SFENCE_WAIT;
-            default:    if (amo_sq_ready_i) head_state_next = HEAD_AMO_WAIT;
-          endcase
-        end
-      end
-    endcase
-  end
-
-  assign head_depart = store_depart || order_complete;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_state_q     <= HEAD_IDLE;
-      ord_done_valid_q <= 1'b0;
-    end else begin
-      head_state_q     <= head_state_next;
-      ord_done_valid_q <= order_complete;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ord_done_q <= '0;
-    end else if (order_complete) begin
-      ord_done_q <= ord_done_next;
-    end
-  end
-
-  assign sq_core_ord_done_valid_o = ord_done_valid_q;
-  assign sq_core_ord_done_o       = ord_done_q;
-
-  // --------------------------------------------------------------------------
-  // Pointers
-  // --------------------------------------------------------------------------
-
-  sq_pos_t head_next;
-  sq_pos_t tail_next;
-  sq_pos_t commit_next;
+  logic      head_depart;
+  sq_pos_t   head_next;
+  sq_pos_t   tail_next;
+  sq_pos_t   commit_next;
+  sq_count_t flush_freed;
+  sq_count_t free_next;
 
   assign head_next   = pos_add(head_q, DISP_CNT_W'(head_depart));
   assign commit_next = pos_add(commit_q, core_sq_commit_i.st_count);
   assign tail_next   = core_sq_flush_valid_i ? core_sq_flush_i.sq : pos_add(tail_q, disp_count);
 
-  // A departing entry is only read, never rewritten, in the cycle after it
-  // leaves, so counting its slot as free at once is safe.
+  // A flush frees the entries from its position to the tail, and dispatch is
+  // ignored in its cycle. A departing entry is only read, never rewritten, in
+  // the cycle after it leaves, so counting its slot as free at once is safe.
+  assign flush_freed = core_sq_flush_valid_i ? pos_diff(tail_q, core_sq_flush_i.sq) : '0;
+  assign free_next = free_q + flush_freed + sq_count_t'(head_depart) -
+      (core_sq_flush_valid_i ? '0 : sq_count_t'(disp_count));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q       <= '0;
-      tail_q       <= '0;
-      commit_q     <= '0;
-      disp_ready_q <= 1'b1;
+      head_q           <= '0;
+      commit_q         <= '0;
+      head_committed_q <= 1'b0;
+      free_q           <= sq_count_t'(SQ_N);
+      disp_ready_q     <= 1'b1;
     end else begin
-      head_q       <= head_next;
-      tail_q       <= tail_next;
-      commit_q     <= commit_next;
-      disp_ready_q <= pos_diff(tail_next, head_next) <= sq_count_t'(SQ_N - DISP_N);
+      head_q           <= head_next;
+      commit_q         <= commit_next;
+      head_committed_q <= head_next != commit_next;
+      free_q           <= free_next;
+      disp_ready_q     <= free_next >= sq_count_t'(DISP_N);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < DISP_N; slot++) begin
+        tail_pos_q[slot] <= '{wrap: 1'b0, idx: sq_idx_t'(slot)};
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < DISP_N; slot++) begin
+        tail_pos_q[slot] <= pos_add(tail_next, DISP_CNT_W'(slot));
+      end
     end
   end
 
   // Ready is a flop that comes out of reset set, so it is masked while reset
   // is asserted to keep every ready low in reset.
   assign sq_disp_ready_o = disp_ready_q && rst_ni;
+
+  // The head as one-hot and as a mask of the entries at or after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_onehot_q <= SQ_N'(1);
+      head_after_q  <= '1;
+    end else if (head_depart) begin
+      head_onehot_q <= {head_onehot_q[SQ_N-2:0], head_onehot_q[SQ_N-1]};
+      head_after_q  <= head_onehot_q[SQ_N-1] ? '1 : head_after_q & ~head_onehot_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head entry
+  // --------------------------------------------------------------------------
+
+  // The head entry is copied into flops from the next state of the entry
+  // that will be the head, so the hand-off and the ordering requests leave
+  // from flops rather than from a read of the queue.
+  sq_head_t [SQ_N-1:0] entry_next;
+  logic     [SQ_N-1:0] head_select;
+  sq_head_t            head_entry_next;
+
+  always_comb begin
+    head_entry_next = '0;
+    for (int unsigned entry = 0; entry < SQ_N; entry++) begin
+      head_select[entry] = head_depart ? head_onehot_q[(entry+SQ_N-1)%SQ_N] :
+          head_onehot_q[entry];
+      head_entry_next = head_entry_next | ({$bits(sq_head_t){head_select[entry]}} &
+          entry_next[entry]);
+    end
+    head_entry_next.next_va = head_entry_next.va + VWORD_ADDR_W'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_entry_q <= '0;
+    end else begin
+      head_entry_q <= head_entry_next;
+    end
+  end
+
+  lgh_sq_head u_head (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .head_pos_i              (head_q),
+      .head_entry_i            (head_entry_q),
+      .head_committed_i        (head_committed_q),
+      .head_depart_o           (head_depart),
+      .sq_sb_valid_o           (sq_sb_valid_o),
+      .sq_sb_o                 (sq_sb_o),
+      .sb_sq_ready_i           (sb_sq_ready_i),
+      .sb_sq_empty_i           (sb_sq_empty_i),
+      .sq_amo_valid_o          (sq_amo_valid_o),
+      .sq_amo_o                (sq_amo_o),
+      .amo_sq_ready_i          (amo_sq_ready_i),
+      .amo_sq_done_valid_i     (amo_sq_done_valid_i),
+      .amo_sq_done_i           (amo_sq_done_i),
+      .sq_tlb_sfence_o         (sq_tlb_sfence_o),
+      .tlb_sq_sfence_done_i    (tlb_sq_sfence_done_i),
+      .sq_core_ord_done_valid_o(sq_core_ord_done_valid_o),
+      .sq_core_ord_done_o      (sq_core_ord_done_o)
+  );
 
   // --------------------------------------------------------------------------
   // Store data lanes
@@ -449,17 +389,58 @@ module lgh_sq
   // --------------------------------------------------------------------------
 
   for (genvar entry = 0; entry < SQ_N; entry++) begin : g_entry
-    logic departing;
-    logic replay_take;
+    logic     departing;
+    logic     replay_take;
+    logic     valid_en;
+    logic     addr_state_en;
+    logic     addr_valid_new;
+    logic     faulted_new;
+    logic     data_en;
+    xlen_t    data_new;
+    sq_ctrl_t ctrl_next;
 
-    assign departing   = head_depart && (head_idx == sq_idx_t'(entry));
+    assign departing   = head_depart && head_onehot_q[entry];
     assign replay_take = sq_sp_replay_soon_o && (replay_idx == sq_idx_t'(entry));
+
+    // Next state
+    assign valid_en = alloc_en[entry] || departing || flush_kill[entry];
+    assign addr_state_en = alloc_en[entry] || addr_wr_en[entry];
+    assign addr_valid_new = !alloc_en[entry] && !sp_sq_wr_sm_i.park &&
+        !sp_sq_wr_sm_i.exc.valid && !sp_sq_wr_sm_i.second_pending;
+    assign faulted_new = !alloc_en[entry] && !sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.exc.valid;
+    assign data_en = data_wr_en[entry] || (addr_wr_en[entry] && store_op[entry] &&
+        data_valid_q[entry] && !size_known_q[entry]);
+    assign data_new = data_wr_en[entry] ? std_lanes : wr_lanes;
+    assign ctrl_next = alloc_en[entry] ? alloc_ctrl[entry] : ctrl_q[entry];
+
+    assign entry_next[entry] = '{
+            valid: valid_en ? alloc_en[entry] : valid_q[entry],
+            op: ctrl_next.op,
+            amo: ctrl_next.amo,
+            sfence_va: ctrl_next.sfence_va,
+            sfence_asid: ctrl_next.sfence_asid,
+            rob_id: ctrl_next.rob_id,
+            addr_valid: addr_state_en ? addr_valid_new : addr_valid_q[entry],
+            data_valid: (alloc_en[entry] || data_wr_en[entry]) ? !alloc_en[entry] :
+                data_valid_q[entry],
+            faulted: addr_state_en ? faulted_new : faulted_q[entry],
+            split: addr_wr_en[entry] ? sp_sq_wr_sm_i.split : split_q[entry],
+            size: addr_wr_en[entry] ? sp_sq_wr_sm_i.size : size_q[entry],
+            pa: addr_wr_en[entry] ? sp_sq_wr_sm_i.pa : pa_q[entry],
+            va: addr_wr_en[entry] ? sp_sq_wr_sm_i.va[XLEN-1:WORD_OFF_W] :
+                va_q[entry][XLEN-1:WORD_OFF_W],
+            next_va: '0,
+            mask: addr_wr_en[entry] ? sp_sq_wr_sm_i.mask : mask_q[entry],
+            second_pa: addr_wr_en[entry] ? sp_sq_wr_sm_i.second_pa : second_pa_q[entry],
+            second_mask: addr_wr_en[entry] ? sp_sq_wr_sm_i.second_mask : second_mask_q[entry],
+            data: data_en ? data_new : data_q[entry]
+        };
 
     // Valid
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[entry] <= 1'b0;
-      end else if (alloc_en[entry] || departing || flush_kill[entry]) begin
+      end else if (valid_en) begin
         valid_q[entry] <= alloc_en[entry];
       end
     end
@@ -471,7 +452,7 @@ module lgh_sq
         ctrl_q[entry] <= '0;
       end else if (alloc_en[entry]) begin
         wrap_q[entry] <= alloc_wrap[entry];
-        ctrl_q[entry] <= alloc_ctrl[entry];
+        ctrl_q[entry] <= ctrl_next;
       end
     end
 
@@ -481,15 +462,10 @@ module lgh_sq
         addr_valid_q[entry] <= 1'b0;
         size_known_q[entry] <= 1'b0;
         faulted_q[entry]    <= 1'b0;
-      end else if (alloc_en[entry]) begin
-        addr_valid_q[entry] <= 1'b0;
-        size_known_q[entry] <= 1'b0;
-        faulted_q[entry]    <= 1'b0;
-      end else if (addr_wr_en[entry]) begin
-        addr_valid_q[entry] <= !sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.exc.valid &&
-            !sp_sq_wr_sm_i.second_pending;
-        size_known_q[entry] <= 1'b1;
-        faulted_q[entry] <= !sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.exc.valid;
+      end else if (addr_state_en) begin
+        addr_valid_q[entry] <= addr_valid_new;
+        size_known_q[entry] <= !alloc_en[entry];
+        faulted_q[entry]    <= faulted_new;
       end
     end
 
@@ -526,11 +502,8 @@ module lgh_sq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         data_q[entry] <= '0;
-      end else if (data_wr_en[entry]) begin
-        data_q[entry] <= std_lanes;
-      end else if (addr_wr_en[entry] && store_op[entry] && data_valid_q[entry] &&
-                   !size_known_q[entry]) begin
-        data_q[entry] <= wr_lanes;
+      end else if (data_en) begin
+        data_q[entry] <= data_new;
       end
     end
 
@@ -577,7 +550,7 @@ module lgh_sq
   // Store pipe replay
   // --------------------------------------------------------------------------
 
-  assign replay_idx          = oldest_set(replay_pend_q, head_idx);
+  assign replay_idx          = oldest_set(replay_pend_q, head_after_q);
   assign replay_pos          = '{wrap: wrap_q[replay_idx], idx: replay_idx};
   assign sq_sp_replay_soon_o = |replay_pend_q;
 
@@ -609,12 +582,31 @@ module lgh_sq
           op: ctrl_q[sp_sq_info_idx_sa_i.idx].op
       };
 
-  logic    [SQ_N-1:0] order_live;
+  // The oldest ordering operation is searched in the next state, so the LQ
+  // takes it from a flop with the timing of a search of the current state.
+  logic    [SQ_N-1:0] order_next;
+  logic    [SQ_N-1:0] wrap_next;
   sq_idx_t            order_idx;
 
-  assign order_live    = valid_q & order_op;
-  assign order_idx     = oldest_set(order_live, head_idx);
-  assign sq_lq_order_o = '{valid: |order_live, sq: '{wrap: wrap_q[order_idx], idx: order_idx}};
+  always_comb begin
+    for (int unsigned entry = 0; entry < SQ_N; entry++) begin
+      order_next[entry] = entry_next[entry].valid &&
+          (entry_next[entry].op inside {MOP_AMO, MOP_LR, MOP_SC, MOP_FENCE});
+      wrap_next[entry] = alloc_en[entry] ? alloc_wrap[entry] : wrap_q[entry];
+    end
+  end
+
+  assign order_idx = oldest_set(order_next, head_after_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '0;
+    end else begin
+      order_q <= '{valid: |order_next, sq: '{wrap: wrap_next[order_idx], idx: order_idx}};
+    end
+  end
+
+  assign sq_lq_order_o = order_q;
 
   // --------------------------------------------------------------------------
   // Forwarding search
@@ -654,16 +646,9 @@ module lgh_sq
     );
   end
 
-  // The atomic unit answers only for the head, so its echoed position is
-  // left to the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{
-          core_sq_commit_i.ld_count,
-          core_sq_flush_i.lq,
-          sp_sq_info_idx_sa_i.wrap,
-          amo_sq_done_i.sq
-      };
+  assign unused_inputs = ^{core_sq_commit_i.ld_count, core_sq_flush_i.lq, sp_sq_info_idx_sa_i.wrap};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -39,13 +39,25 @@ module lgh_sq_chk
     input logic    [SQ_N-1:0] faulted_q,
     input logic    [SQ_N-1:0] store_op,
     input logic               head_depart,
-    input logic    [     1:0] head_state_q,
     input logic    [SQ_N-1:0] split_q,
-    input logic               head_half_q,
     input logic    [SQ_N-1:0] hold_q,
     input logic    [SQ_N-1:0] addr_valid_q,
     input logic    [SQ_N-1:0] parked_q,
-    input logic    [SQ_N-1:0] replay_pend_q
+    input logic    [SQ_N-1:0] replay_pend_q,
+    input logic    [SQ_N-1:0] data_valid_q,
+
+    input logic                     [SQ_IDX_W:0] free_q,
+    input logic                                  head_committed_q,
+    input logic                     [  SQ_N-1:0] head_onehot_q,
+    input sq_head_t                              head_entry_q,
+    input mem_op_e                               head_op,
+    input rob_id_t                               head_rob_id,
+    input vaddr_t                                head_va,
+    input paddr_t                                head_pa,
+    input byte_mask_t                            head_mask,
+    input word_addr_t                            head_second_pa,
+    input byte_mask_t                            head_second_mask,
+    input xlen_t                                 head_data
 );
 
   localparam int unsigned COUNT_W = SQ_IDX_W + 2;
@@ -92,6 +104,9 @@ module lgh_sq_chk
   a_count_matches_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == int'(in_use));
 
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) COUNT_W'(free_q) + in_use == COUNT_W'(SQ_N));
+
   a_commit_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed <= in_use);
 
@@ -134,6 +149,26 @@ module lgh_sq_chk
   // Hand-off order
   // --------------------------------------------------------------------------
 
+  a_head_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_onehot_q == SQ_N'(1) << head_q.idx);
+
+  a_head_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_committed_q == (head_q != commit_q));
+
+  a_head_copy_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_entry_q.valid == valid_q[head_q.idx]);
+
+  a_head_copy_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[head_q.idx] |-> head_entry_q.op == head_op && head_entry_q.rob_id == head_rob_id &&
+      head_entry_q.addr_valid == addr_valid_q[head_q.idx] &&
+      head_entry_q.data_valid == data_valid_q[head_q.idx] &&
+      head_entry_q.faulted == faulted_q[head_q.idx] && head_entry_q.split == split_q[head_q.idx] &&
+      head_entry_q.va == head_va[XLEN-1:WORD_OFF_W] && head_entry_q.next_va == head_entry_q.va + 1'b1 &&
+      head_entry_q.pa == head_pa && head_entry_q.mask == head_mask &&
+      head_entry_q.second_pa == head_second_pa && head_entry_q.second_mask == head_second_mask &&
+      head_entry_q.data == head_data);
+
   sq_pos_t depart_expect_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,14 +205,6 @@ module lgh_sq_chk
       sq_amo_o
   ));
 
-  a_amo_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      amo_sq_done_valid_i |-> (head_state_q == 2'd1) && (amo_sq_done_i.sq == head_q));
-
-  a_sfence_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tlb_sq_sfence_done_i |-> head_state_q == 2'd2);
-
   a_sfence_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sq_tlb_sfence_o.valid |=> !sq_tlb_sfence_o.valid);
@@ -186,27 +213,6 @@ module lgh_sq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_core_ord_done_valid_o |-> $past(
       head_depart && !sq_sb_valid_o
   ));
-
-  // --------------------------------------------------------------------------
-  // Split stores
-  // --------------------------------------------------------------------------
-
-  a_second_half_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_half_q |-> sq_sb_valid_o && split_q[head_q.idx]);
-
-  a_split_departs_after_second :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_depart && sq_sb_valid_o && split_q[head_q.idx] |-> head_half_q);
-
-  // The second half may wait for the store buffer, so only its first cycle
-  // is compared with the first half
-  a_second_half_follows_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      head_half_q
-  ) |-> sq_sb_o.va == $past(
-      sq_sb_o.va
-  ) + 1'b1);
 
   // --------------------------------------------------------------------------
   // Store pipe replay
@@ -255,11 +261,22 @@ bind lgh_sq lgh_sq_chk u_sq_chk (
     .faulted_q               (faulted_q),
     .store_op                (store_op),
     .head_depart             (head_depart),
-    .head_state_q            (head_state_q),
     .split_q                 (split_q),
-    .head_half_q             (head_half_q),
     .hold_q                  (hold_q),
     .addr_valid_q            (addr_valid_q),
     .parked_q                (parked_q),
-    .replay_pend_q           (replay_pend_q)
+    .replay_pend_q           (replay_pend_q),
+    .data_valid_q            (data_valid_q),
+    .free_q                  (free_q),
+    .head_committed_q        (head_committed_q),
+    .head_onehot_q           (head_onehot_q),
+    .head_entry_q            (head_entry_q),
+    .head_op                 (ctrl_q[head_q.idx].op),
+    .head_rob_id             (ctrl_q[head_q.idx].rob_id),
+    .head_va                 (va_q[head_q.idx]),
+    .head_pa                 (pa_q[head_q.idx]),
+    .head_mask               (mask_q[head_q.idx]),
+    .head_second_pa          (second_pa_q[head_q.idx]),
+    .head_second_mask        (second_mask_q[head_q.idx]),
+    .head_data               (data_q[head_q.idx])
 );

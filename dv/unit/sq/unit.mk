@@ -8,8 +8,10 @@ SQ_BUILD_DIR  := build/unit-sq
 SQ_SEEDS      ?= 1 2 3
 SQ_SOURCES    := rtl/lgh_pkg.sv \
                  rtl/lgh_sq_fwd.sv \
+                 rtl/lgh_sq_head.sv \
                  rtl/lgh_sq.sv \
                  rtl/chk/lgh_sq_chk.sv \
+                 rtl/chk/lgh_sq_head_chk.sv \
                  $(SQ_UNIT_DIR)/lgh_sq_tb.sv
 
 .PHONY: unit-sq
