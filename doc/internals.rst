@@ -63,9 +63,14 @@ lq_disp_pos_o           LQ out     Per slot, the LQ position a load in that
                                    in lower slots); *comb* from flops
 sq_disp_pos_o           SQ out     Per slot, the SQ position an SQ operation
                                    in that slot receives (STORE, AMO, LR, SC,
-                                   FENCE, SFENCE)
+                                   FENCE, SFENCE), selected from the tail and
+                                   the three positions after it, which are
+                                   kept in flops; *comb* from flops
 lq_disp_ready_o         LQ out     Registered; at least four entries free
-sq_disp_ready_o         SQ out     Registered; at least four entries free
+sq_disp_ready_o         SQ out     Registered from a count of free entries
+                                   that is kept up to date by allocations,
+                                   departures and flushes; at least four
+                                   entries free
 ======================  =========  ==========================================
 
 A load in slot k records ``sq_older = sq_disp_pos[k]``, and a store in slot k
@@ -281,6 +286,41 @@ once. SFENCE.VMA sends ``sq_tlb_sfence_o`` and completes, with ``refetch``
 set, on ``tlb_sq_sfence_done_i``. AMO, LR and SC are handed to ``lgh_amo`` on
 ``sq_amo_*`` and complete on ``amo_sq_done_*``. ``sq_lq_order_o`` names the
 oldest FENCE, AMO, LR or SC that has not completed.
+
+The SQ keeps a copy of its head entry in flops. The copy is loaded in every
+cycle from the next state of the entry that will be the head, so it always
+equals the head entry, and the hand-off and the ordering requests leave in the
+same cycle as a direct read of the head would. ``sq_lq_order_o`` is searched in
+the next state of the queue and registered, with the same cycle timing. The
+sources of the SQ's signals to other units are given in the following table.
+
+=========================  ============  ====================================
+Signal                     Destination   Source
+=========================  ============  ====================================
+sq_disp_pos_o              LQ, SSP,      Tail positions in flops, selected by
+                           core          the dispatch vector
+sq_disp_ready_o            Core          Flop
+sq_sb_valid_o, sq_sb_o     SB            Head copy, with the valid decoded
+                                         from its flags and a registered
+                                         commit compare
+sq_amo_valid_o, sq_amo_o   Atomics       Head copy, with the valid also gated
+                                         by ``sb_sq_empty_i``
+sq_tlb_sfence_o            DTLB          Head copy, as ``sq_amo_valid_o``
+sq_core_ord_done_*         Core, LQ      Flops
+sq_lq_order_o              LQ            Flops
+sq_sp_replay_sa_o          Store pipe    Flops
+sq_sp_replay_soon_o        Store pipe    OR of the replay-pending flops
+sq_sp_info_sa_o            Store pipe    *comb* read of the entry named by
+                                         ``sp_sq_info_idx_sa_i``
+sq_lp_fwd_lm_o             Load pipes    *comb* PA confirm and data select of
+                                         the forwarding search
+=========================  ============  ====================================
+
+Two of these cross the boundary combinationally. The store pipe reads
+``sq_sp_info_sa_o`` in SA because the operation of an issued store is known
+only in the SQ, and the AGU in SA needs it. The read is a 48-to-1 selection of
+18 bits from flops and is given 400 ps. The forwarding confirm is part of the
+LT and LM forwarding search of section 4.
 
 An entry written with ``hold`` keeps its address invalid and waits for its bit
 of ``ssp_sq_wait_i`` to be clear. It then becomes pending for replay, as an
