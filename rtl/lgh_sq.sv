@@ -130,43 +130,43 @@ module lgh_sq
   // State
   // --------------------------------------------------------------------------
 
-  sq_pos_t                      head_q;
+  sq_pos_t                     head_q;
   logic       [      SQ_N-1:0] head_onehot_q;
   logic       [      SQ_N-1:0] head_after_q;
   sq_pos_t    [    DISP_N-1:0] tail_pos_q;
-  sq_pos_t                      tail_q;
-  sq_pos_t                      commit_q;
-  logic                         head_committed_q;
-  sq_count_t                    free_q;
-  logic                         disp_ready_q;
-  sq_head_t                     head_entry_q;
-  sq_order_t                    order_q;
+  sq_pos_t                     tail_q;
+  sq_pos_t                     commit_q;
+  logic                        head_committed_q;
+  sq_count_t                   free_q;
+  logic                        disp_ready_q;
+  sq_head_t                    head_entry_q;
+  sq_order_t                   order_q;
 
-  logic        [      SQ_N-1:0] valid_q;
-  logic        [      SQ_N-1:0] wrap_q;
-  sq_ctrl_t    [      SQ_N-1:0] ctrl_q;
-  logic        [      SQ_N-1:0] addr_valid_q;
-  logic        [      SQ_N-1:0] size_known_q;
-  logic        [      SQ_N-1:0] faulted_q;
-  vaddr_t      [      SQ_N-1:0] va_q;
-  paddr_t      [      SQ_N-1:0] pa_q;
-  size_e       [      SQ_N-1:0] size_q;
-  byte_mask_t  [      SQ_N-1:0] mask_q;
-  logic        [      SQ_N-1:0] data_valid_q;
-  xlen_t       [      SQ_N-1:0] data_q;
-  logic        [      SQ_N-1:0] parked_q;
-  logic        [      SQ_N-1:0] hold_q;
-  walk_idx_t   [      SQ_N-1:0] walk_q;
-  logic        [      SQ_N-1:0] replay_pend_q;
-  xlat_t       [      SQ_N-1:0] xlat_q;
-  logic        [      SQ_N-1:0] split_q;
-  logic        [      SQ_N-1:0] second_q;
-  word_addr_t  [      SQ_N-1:0] second_pa_q;
-  byte_mask_t  [      SQ_N-1:0] second_mask_q;
+  logic       [      SQ_N-1:0] valid_q;
+  logic       [      SQ_N-1:0] wrap_q;
+  sq_ctrl_t   [      SQ_N-1:0] ctrl_q;
+  logic       [      SQ_N-1:0] addr_valid_q;
+  logic       [      SQ_N-1:0] size_known_q;
+  logic       [      SQ_N-1:0] faulted_q;
+  vaddr_t     [      SQ_N-1:0] va_q;
+  paddr_t     [      SQ_N-1:0] pa_q;
+  size_e      [      SQ_N-1:0] size_q;
+  byte_mask_t [      SQ_N-1:0] mask_q;
+  logic       [      SQ_N-1:0] data_valid_q;
+  xlen_t      [      SQ_N-1:0] data_q;
+  logic       [      SQ_N-1:0] parked_q;
+  logic       [      SQ_N-1:0] hold_q;
+  walk_idx_t  [      SQ_N-1:0] walk_q;
+  logic       [      SQ_N-1:0] replay_pend_q;
+  xlat_t      [      SQ_N-1:0] xlat_q;
+  logic       [      SQ_N-1:0] split_q;
+  logic       [      SQ_N-1:0] second_q;
+  word_addr_t [      SQ_N-1:0] second_pa_q;
+  byte_mask_t [      SQ_N-1:0] second_mask_q;
 
-  sq_replay_t                   replay_q;
-  sq_idx_t                      replay_idx;
-  sq_pos_t                      replay_pos;
+  sq_replay_t                  replay_q;
+  sq_idx_t                     replay_idx;
+  sq_pos_t                     replay_pos;
 
   // --------------------------------------------------------------------------
   // Dispatch positions
@@ -174,9 +174,9 @@ module lgh_sq
 
   // The tail and the three positions after it are kept in flops, so each
   // slot only selects one of them by the count of SQ operations below it.
-  logic        [    DISP_N-1:0] disp_sq_op;
-  logic        [DISP_CNT_W-1:0] disp_count;
-  sq_pos_t     [    DISP_N-1:0] disp_pos;
+  logic       [    DISP_N-1:0] disp_sq_op;
+  logic       [DISP_CNT_W-1:0] disp_count;
+  sq_pos_t    [    DISP_N-1:0] disp_pos;
 
   always_comb begin
     disp_count = '0;
@@ -251,9 +251,9 @@ module lgh_sq
   sq_count_t flush_freed;
   sq_count_t free_next;
 
-  assign head_next   = pos_add(head_q, DISP_CNT_W'(head_depart));
+  assign head_next = pos_add(head_q, DISP_CNT_W'(head_depart));
   assign commit_next = pos_add(commit_q, core_sq_commit_i.st_count);
-  assign tail_next   = core_sq_flush_valid_i ? core_sq_flush_i.sq : pos_add(tail_q, disp_count);
+  assign tail_next = core_sq_flush_valid_i ? core_sq_flush_i.sq : pos_add(tail_q, disp_count);
 
   // A flush frees the entries from its position to the tail, and dispatch is
   // ignored in its cycle. A departing entry is only read, never rewritten, in
@@ -319,10 +319,9 @@ module lgh_sq
   always_comb begin
     head_entry_next = '0;
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
-      head_select[entry] = head_depart ? head_onehot_q[(entry+SQ_N-1)%SQ_N] :
-          head_onehot_q[entry];
-      head_entry_next = head_entry_next | ({$bits(sq_head_t){head_select[entry]}} &
-          entry_next[entry]);
+      head_select[entry] = head_depart ? head_onehot_q[(entry+SQ_N-1)%SQ_N] : head_onehot_q[entry];
+      head_entry_next = head_entry_next |
+          ({$bits(sq_head_t) {head_select[entry]}} & entry_next[entry]);
     end
     head_entry_next.next_va = head_entry_next.va + VWORD_ADDR_W'(1);
   end
@@ -389,17 +388,19 @@ module lgh_sq
   // --------------------------------------------------------------------------
 
   for (genvar entry = 0; entry < SQ_N; entry++) begin : g_entry
-    logic     departing;
-    logic     replay_take;
-    logic     valid_en;
-    logic     addr_state_en;
-    logic     addr_valid_new;
-    logic     faulted_new;
-    logic     data_en;
-    xlen_t    data_new;
-    sq_ctrl_t ctrl_next;
+    logic        departing;
+    logic        replay_take;
+    logic        valid_en;
+    logic        addr_state_en;
+    logic        addr_valid_new;
+    logic        faulted_new;
+    logic        data_en;
+    xlen_t       data_new;
+    sq_ctrl_t    ctrl_next;
+    logic        data_valid_next;
+    vword_addr_t va_next;
 
-    assign departing   = head_depart && head_onehot_q[entry];
+    assign departing = head_depart && head_onehot_q[entry];
     assign replay_take = sq_sp_replay_soon_o && (replay_idx == sq_idx_t'(entry));
 
     // Next state
@@ -412,6 +413,10 @@ module lgh_sq
         data_valid_q[entry] && !size_known_q[entry]);
     assign data_new = data_wr_en[entry] ? std_lanes : wr_lanes;
     assign ctrl_next = alloc_en[entry] ? alloc_ctrl[entry] : ctrl_q[entry];
+    assign data_valid_next = (alloc_en[entry] || data_wr_en[entry]) ? !alloc_en[entry] :
+        data_valid_q[entry];
+    assign va_next = addr_wr_en[entry] ? sp_sq_wr_sm_i.va[XLEN-1:WORD_OFF_W] :
+        va_q[entry][XLEN-1:WORD_OFF_W];
 
     assign entry_next[entry] = '{
             valid: valid_en ? alloc_en[entry] : valid_q[entry],
@@ -421,14 +426,12 @@ module lgh_sq
             sfence_asid: ctrl_next.sfence_asid,
             rob_id: ctrl_next.rob_id,
             addr_valid: addr_state_en ? addr_valid_new : addr_valid_q[entry],
-            data_valid: (alloc_en[entry] || data_wr_en[entry]) ? !alloc_en[entry] :
-                data_valid_q[entry],
+            data_valid: data_valid_next,
             faulted: addr_state_en ? faulted_new : faulted_q[entry],
             split: addr_wr_en[entry] ? sp_sq_wr_sm_i.split : split_q[entry],
             size: addr_wr_en[entry] ? sp_sq_wr_sm_i.size : size_q[entry],
             pa: addr_wr_en[entry] ? sp_sq_wr_sm_i.pa : pa_q[entry],
-            va: addr_wr_en[entry] ? sp_sq_wr_sm_i.va[XLEN-1:WORD_OFF_W] :
-                va_q[entry][XLEN-1:WORD_OFF_W],
+            va: va_next,
             next_va: '0,
             mask: addr_wr_en[entry] ? sp_sq_wr_sm_i.mask : mask_q[entry],
             second_pa: addr_wr_en[entry] ? sp_sq_wr_sm_i.second_pa : second_pa_q[entry],

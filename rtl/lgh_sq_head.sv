@@ -50,13 +50,14 @@ module lgh_sq_head
   // Readiness
   // --------------------------------------------------------------------------
 
-  logic head_operands;
-  logic head_store_ready;
-  logic head_order_ready;
-  logic head_handoff;
-  logic head_second;
-  logic store_depart;
-  logic order_complete;
+  logic        head_operands;
+  logic        head_store_ready;
+  logic        head_order_ready;
+  logic        head_handoff;
+  logic        head_second;
+  logic        store_depart;
+  logic        order_complete;
+  logic        sfence_valid;
 
   always_comb begin
     case (head_entry_i.op)
@@ -115,9 +116,10 @@ module lgh_sq_head
           data: head_entry_i.data
       };
 
+  assign sfence_valid = (head_state_q == HEAD_IDLE) && head_order_ready &&
+      (head_entry_i.op == MOP_SFENCE);
   assign sq_tlb_sfence_o = '{
-          valid: (head_state_q == HEAD_IDLE) && head_order_ready &&
-              (head_entry_i.op == MOP_SFENCE),
+          valid: sfence_valid,
           all_va: !head_entry_i.sfence_va,
           all_asid: !head_entry_i.sfence_asid,
           vpn: head_entry_i.va[VPN_LO+:VPN_W],

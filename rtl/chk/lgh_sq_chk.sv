@@ -46,18 +46,18 @@ module lgh_sq_chk
     input logic    [SQ_N-1:0] replay_pend_q,
     input logic    [SQ_N-1:0] data_valid_q,
 
-    input logic                     [SQ_IDX_W:0] free_q,
-    input logic                                  head_committed_q,
-    input logic                     [  SQ_N-1:0] head_onehot_q,
-    input sq_head_t                              head_entry_q,
-    input mem_op_e                               head_op,
-    input rob_id_t                               head_rob_id,
-    input vaddr_t                                head_va,
-    input paddr_t                                head_pa,
-    input byte_mask_t                            head_mask,
-    input word_addr_t                            head_second_pa,
-    input byte_mask_t                            head_second_mask,
-    input xlen_t                                 head_data
+    input logic       [SQ_IDX_W:0] free_q,
+    input logic                    head_committed_q,
+    input logic       [  SQ_N-1:0] head_onehot_q,
+    input sq_head_t                head_entry_q,
+    input mem_op_e                 head_op,
+    input rob_id_t                 head_rob_id,
+    input vaddr_t                  head_va,
+    input paddr_t                  head_pa,
+    input byte_mask_t              head_mask,
+    input word_addr_t              head_second_pa,
+    input byte_mask_t              head_second_mask,
+    input xlen_t                   head_data
 );
 
   localparam int unsigned COUNT_W = SQ_IDX_W + 2;

@@ -11,16 +11,16 @@ module lgh_sq_head_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input sq_pos_t      head_pos_i,
-    input sq_head_t     head_entry_i,
-    input logic         head_depart_o,
-    input logic         sq_sb_valid_o,
-    input sq_sb_t       sq_sb_o,
-    input logic         amo_sq_done_valid_i,
-    input amo_sq_done_t amo_sq_done_i,
-    input logic         tlb_sq_sfence_done_i,
-    input logic [1:0]   head_state_q,
-    input logic         head_half_q
+    input sq_pos_t            head_pos_i,
+    input sq_head_t           head_entry_i,
+    input logic               head_depart_o,
+    input logic               sq_sb_valid_o,
+    input sq_sb_t             sq_sb_o,
+    input logic               amo_sq_done_valid_i,
+    input amo_sq_done_t       amo_sq_done_i,
+    input logic               tlb_sq_sfence_done_i,
+    input logic         [1:0] head_state_q,
+    input logic               head_half_q
 );
 
   // --------------------------------------------------------------------------
