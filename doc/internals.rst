@@ -290,9 +290,11 @@ oldest FENCE, AMO, LR or SC that has not completed.
 The SQ keeps a copy of its head entry in flops. The copy is loaded in every
 cycle from the next state of the entry that will be the head, so it always
 equals the head entry, and the hand-off and the ordering requests leave in the
-same cycle as a direct read of the head would. ``sq_lq_order_o`` is searched in
-the next state of the queue and registered, with the same cycle timing. The
-sources of the SQ's signals to other units are given in the following table.
+same cycle as a direct read of the head would. ``sq_lq_order_o`` is also
+registered. The SQ searches the entries of the current cycle for it, and the
+departure, a flush and the dispatch only select the value of the next cycle,
+so it changes in the same cycle as a search of the queue would. The sources of
+the SQ's signals to other units are given in the following table.
 
 =========================  ============  ====================================
 Signal                     Destination   Source

@@ -205,9 +205,27 @@ module lgh_sq
   logic [SQ_N-1:0] atomic_op;
   logic wr_walk;
   logic wr_wake_now;
+  logic addr_valid_written;
+  logic faulted_written;
 
   assign wr_walk = sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.hold;
   assign wr_wake_now = tlb_sq_wake_i.valid && (tlb_sq_wake_i.slot == sp_sq_wr_sm_i.walk);
+  assign addr_valid_written = !sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.exc.valid &&
+      !sp_sq_wr_sm_i.second_pending;
+  assign faulted_written = !sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.exc.valid;
+
+  function automatic sq_ctrl_t alloc_ctrl_of(int slot);
+    return
+    '{
+        op: core_sq_disp_i[slot].op,
+        amo: core_sq_disp_i[slot].amo,
+        sfence_va: core_sq_disp_i[slot].sfence_va,
+        sfence_asid: core_sq_disp_i[slot].sfence_asid,
+        rob_id: core_sq_disp_i[slot].rob_id,
+        lq_younger: lq_sq_disp_pos_i[slot]
+    }
+    ;
+  endfunction
 
   always_comb begin
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
@@ -225,16 +243,9 @@ module lgh_sq
       for (int unsigned slot = 0; slot < DISP_N; slot++) begin
         if (disp_sq_op[slot] && !core_sq_flush_valid_i &&
             (disp_pos[slot].idx == sq_idx_t'(entry))) begin
-          alloc_en[entry] = 1'b1;
+          alloc_en[entry]   = 1'b1;
           alloc_wrap[entry] = disp_pos[slot].wrap;
-          alloc_ctrl[entry] = '{
-              op: core_sq_disp_i[slot].op,
-              amo: core_sq_disp_i[slot].amo,
-              sfence_va: core_sq_disp_i[slot].sfence_va,
-              sfence_asid: core_sq_disp_i[slot].sfence_asid,
-              rob_id: core_sq_disp_i[slot].rob_id,
-              lq_younger: lq_sq_disp_pos_i[slot]
-          };
+          alloc_ctrl[entry] = alloc_ctrl_of(slot);
         end
       end
     end
@@ -311,19 +322,57 @@ module lgh_sq
 
   // The head entry is copied into flops from the next state of the entry
   // that will be the head, so the hand-off and the ordering requests leave
-  // from flops rather than from a read of the queue.
+  // from flops rather than from a read of the queue. Both candidates are
+  // read before the departure is known, and an allocation into an empty
+  // queue is applied from the first dispatch slot to keep the dispatch decode
+  // off this path.
   sq_head_t [SQ_N-1:0] entry_next;
-  logic     [SQ_N-1:0] head_select;
+  sq_head_t            head_stay;
+  sq_head_t            head_advance;
   sq_head_t            head_entry_next;
+  logic                head_alloc;
+  sq_ctrl_t            first_ctrl;
+  logic                first_valid;
 
   always_comb begin
-    head_entry_next = '0;
+    head_stay    = '0;
+    head_advance = '0;
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
-      head_select[entry] = head_depart ? head_onehot_q[(entry+SQ_N-1)%SQ_N] : head_onehot_q[entry];
-      head_entry_next = head_entry_next |
-          ({$bits(sq_head_t) {head_select[entry]}} & entry_next[entry]);
+      head_stay = head_stay | ({$bits(sq_head_t) {head_onehot_q[entry]}} & entry_next[entry]);
+      head_advance = head_advance |
+          ({$bits(sq_head_t) {head_onehot_q[(entry+SQ_N-1)%SQ_N]}} & entry_next[entry]);
     end
-    head_entry_next.next_va = head_entry_next.va + VWORD_ADDR_W'(1);
+    head_stay.next_va    = head_stay.va + VWORD_ADDR_W'(1);
+    head_advance.next_va = head_advance.va + VWORD_ADDR_W'(1);
+  end
+
+  always_comb begin
+    first_valid = 1'b0;
+    first_ctrl  = '0;
+    for (int slot = DISP_N - 1; slot >= 0; slot--) begin
+      if (disp_sq_op[slot]) begin
+        first_valid = 1'b1;
+        first_ctrl  = alloc_ctrl_of(slot);
+      end
+    end
+  end
+
+  assign head_alloc = first_valid && !core_sq_flush_valid_i &&
+      (head_depart ? free_q == sq_count_t'(SQ_N - 1) : free_q == sq_count_t'(SQ_N));
+
+  always_comb begin
+    head_entry_next = head_depart ? head_advance : head_stay;
+    if (head_alloc) begin
+      head_entry_next.valid       = 1'b1;
+      head_entry_next.op          = first_ctrl.op;
+      head_entry_next.amo         = first_ctrl.amo;
+      head_entry_next.sfence_va   = first_ctrl.sfence_va;
+      head_entry_next.sfence_asid = first_ctrl.sfence_asid;
+      head_entry_next.rob_id      = first_ctrl.rob_id;
+      head_entry_next.addr_valid  = 1'b0;
+      head_entry_next.data_valid  = 1'b0;
+      head_entry_next.faulted     = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,8 +445,6 @@ module lgh_sq
     logic        faulted_new;
     logic        data_en;
     xlen_t       data_new;
-    sq_ctrl_t    ctrl_next;
-    logic        data_valid_next;
     vword_addr_t va_next;
 
     assign departing = head_depart && head_onehot_q[entry];
@@ -406,28 +453,26 @@ module lgh_sq
     // Next state
     assign valid_en = alloc_en[entry] || departing || flush_kill[entry];
     assign addr_state_en = alloc_en[entry] || addr_wr_en[entry];
-    assign addr_valid_new = !alloc_en[entry] && !sp_sq_wr_sm_i.park &&
-        !sp_sq_wr_sm_i.exc.valid && !sp_sq_wr_sm_i.second_pending;
-    assign faulted_new = !alloc_en[entry] && !sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.exc.valid;
+    assign addr_valid_new = !alloc_en[entry] && addr_valid_written;
+    assign faulted_new = !alloc_en[entry] && faulted_written;
     assign data_en = data_wr_en[entry] || (addr_wr_en[entry] && store_op[entry] &&
         data_valid_q[entry] && !size_known_q[entry]);
     assign data_new = data_wr_en[entry] ? std_lanes : wr_lanes;
-    assign ctrl_next = alloc_en[entry] ? alloc_ctrl[entry] : ctrl_q[entry];
-    assign data_valid_next = (alloc_en[entry] || data_wr_en[entry]) ? !alloc_en[entry] :
-        data_valid_q[entry];
     assign va_next = addr_wr_en[entry] ? sp_sq_wr_sm_i.va[XLEN-1:WORD_OFF_W] :
         va_q[entry][XLEN-1:WORD_OFF_W];
 
+    // Next state for the head copy, which applies allocation itself and never
+    // reads a departing entry
     assign entry_next[entry] = '{
-            valid: valid_en ? alloc_en[entry] : valid_q[entry],
-            op: ctrl_next.op,
-            amo: ctrl_next.amo,
-            sfence_va: ctrl_next.sfence_va,
-            sfence_asid: ctrl_next.sfence_asid,
-            rob_id: ctrl_next.rob_id,
-            addr_valid: addr_state_en ? addr_valid_new : addr_valid_q[entry],
-            data_valid: data_valid_next,
-            faulted: addr_state_en ? faulted_new : faulted_q[entry],
+            valid: valid_q[entry] && !flush_kill[entry],
+            op: ctrl_q[entry].op,
+            amo: ctrl_q[entry].amo,
+            sfence_va: ctrl_q[entry].sfence_va,
+            sfence_asid: ctrl_q[entry].sfence_asid,
+            rob_id: ctrl_q[entry].rob_id,
+            addr_valid: addr_wr_en[entry] ? addr_valid_written : addr_valid_q[entry],
+            data_valid: data_wr_en[entry] || data_valid_q[entry],
+            faulted: addr_wr_en[entry] ? faulted_written : faulted_q[entry],
             split: addr_wr_en[entry] ? sp_sq_wr_sm_i.split : split_q[entry],
             size: addr_wr_en[entry] ? sp_sq_wr_sm_i.size : size_q[entry],
             pa: addr_wr_en[entry] ? sp_sq_wr_sm_i.pa : pa_q[entry],
@@ -455,7 +500,7 @@ module lgh_sq
         ctrl_q[entry] <= '0;
       end else if (alloc_en[entry]) begin
         wrap_q[entry] <= alloc_wrap[entry];
-        ctrl_q[entry] <= ctrl_next;
+        ctrl_q[entry] <= alloc_ctrl[entry];
       end
     end
 
@@ -585,27 +630,58 @@ module lgh_sq
           op: ctrl_q[sp_sq_info_idx_sa_i.idx].op
       };
 
-  // The oldest ordering operation is searched in the next state, so the LQ
-  // takes it from a flop with the timing of a search of the current state.
-  logic    [SQ_N-1:0] order_next;
-  logic    [SQ_N-1:0] wrap_next;
-  sq_idx_t            order_idx;
+  // The oldest ordering operation of the next cycle is registered. It is
+  // searched among the entries of this cycle, with and without the head, and
+  // the departure, the flush and the dispatch only select the result. A flush
+  // kills a tail of the queue, so the oldest survives it or none does, and a
+  // dispatched operation is younger than every entry.
+  logic      [SQ_N-1:0] order_live;
+  sq_idx_t              order_idx;
+  sq_idx_t              order_rest_idx;
+  sq_pos_t              order_pos;
+  logic                 order_found;
+  logic                 order_killed;
+  sq_order_t            order_disp;
+  sq_order_t            order_next;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
-      order_next[entry] = entry_next[entry].valid &&
-          (entry_next[entry].op inside {MOP_AMO, MOP_LR, MOP_SC, MOP_FENCE});
-      wrap_next[entry] = alloc_en[entry] ? alloc_wrap[entry] : wrap_q[entry];
+      order_live[entry] = valid_q[entry] &&
+          (ctrl_q[entry].op inside {MOP_AMO, MOP_LR, MOP_SC, MOP_FENCE});
     end
   end
 
-  assign order_idx = oldest_set(order_next, head_after_q);
+  assign order_idx = oldest_set(order_live, head_after_q);
+  assign order_rest_idx = oldest_set(order_live & ~head_onehot_q, head_after_q);
+
+  always_comb begin
+    order_found = |order_live;
+    order_pos   = '{wrap: wrap_q[order_idx], idx: order_idx};
+    if (head_depart && head_onehot_q[order_idx]) begin
+      order_found = |(order_live & ~head_onehot_q);
+      order_pos   = '{wrap: wrap_q[order_rest_idx], idx: order_rest_idx};
+    end
+  end
+
+  assign order_killed = core_sq_flush_valid_i && !entry_before(
+      order_pos.wrap, order_pos.idx, core_sq_flush_i.sq
+  );
+
+  always_comb begin
+    order_disp = '0;
+    for (int slot = DISP_N - 1; slot >= 0; slot--) begin
+      if (disp_sq_op[slot] && (core_sq_disp_i[slot].op inside {MOP_AMO, MOP_LR, MOP_SC, MOP_FENCE})) begin
+        order_disp = '{valid: !core_sq_flush_valid_i, sq: disp_pos[slot]};
+      end
+    end
+    order_next = (order_found && !order_killed) ? '{valid: 1'b1, sq: order_pos} : order_disp;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_q <= '0;
     end else begin
-      order_q <= '{valid: |order_next, sq: '{wrap: wrap_next[order_idx], idx: order_idx}};
+      order_q <= order_next;
     end
   end
 
@@ -651,7 +727,12 @@ module lgh_sq
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{core_sq_commit_i.ld_count, core_sq_flush_i.lq, sp_sq_info_idx_sa_i.wrap};
+  assign unused_inputs = ^{
+          core_sq_commit_i.ld_count,
+          core_sq_flush_i.lq,
+          sp_sq_info_idx_sa_i.wrap,
+          first_ctrl.lq_younger
+      };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
