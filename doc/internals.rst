@@ -321,7 +321,7 @@ sq_lp_fwd_lm_o             Load pipes    *comb* PA confirm and data select of
 Two of these cross the boundary combinationally. The store pipe reads
 ``sq_sp_info_sa_o`` in SA because the operation of an issued store is known
 only in the SQ, and the AGU in SA needs it. The read is a 48-to-1 selection of
-18 bits from flops and is given 400 ps. The forwarding confirm is part of the
+18 bits from flops and is given 500 ps. The forwarding confirm is part of the
 LT and LM forwarding search of section 4.
 
 An entry written with ``hold`` keeps its address invalid and waits for its bit
