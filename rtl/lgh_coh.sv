@@ -37,12 +37,12 @@ module lgh_coh
     input  up_snp_rsp_t  up_coh_snp_rsp_u5_i,
     input  up_reserve_t  up_coh_reserve_u0_i,
     output coh_reserve_t coh_up_reserve_u0_o,
-    input  wb_release_t  up_coh_wb_release_i,
+    input  wb_release_t  up_coh_wb_release_u3_i,
     input  up_evict_t    up_coh_evict_u4_i,
     input  mshr_event_t  up_coh_compack_u5_i,
     input  line_event_t  up_coh_wb_lookup_u2_i,
     input  line_event_t  up_coh_victim_u2_i,
-    output wb_match_t    coh_up_wb_match_u2_o,
+    output wb_match_t    coh_up_wb_match_u3_o,
 
     // Requesters
     output wb_lines_t coh_wb_lines_o,
@@ -140,10 +140,10 @@ module lgh_coh
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       put_credit_q <= '0;
-    end else if (home_coh_req_credit_i[REQ_CLS_PUT] || up_coh_wb_release_i.valid || reserve_put)
+    end else if (home_coh_req_credit_i[REQ_CLS_PUT] || up_coh_wb_release_u3_i.valid || reserve_put)
     begin
       put_credit_q <= put_credit_q + CREDIT_W'(home_coh_req_credit_i[REQ_CLS_PUT]) +
-          CREDIT_W'(up_coh_wb_release_i.valid) - CREDIT_W'(reserve_put);
+          CREDIT_W'(up_coh_wb_release_u3_i.valid) - CREDIT_W'(reserve_put);
     end
   end
 
@@ -242,33 +242,33 @@ module lgh_coh
   assign wb_snoop_answer = up_coh_snp_rsp_u5_i.valid && up_coh_snp_rsp_u5_i.from_wb;
 
   lgh_coh_wb u_wb (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .reserve_take_i       (reserve_wb),
-      .free_valid_o         (wb_free_valid),
-      .free_idx_o           (wb_free_idx),
-      .up_coh_wb_release_i  (up_coh_wb_release_i),
-      .up_coh_victim_u2_i   (up_coh_victim_u2_i),
-      .up_coh_evict_u4_i    (up_coh_evict_u4_i),
-      .up_coh_wb_lookup_u2_i(up_coh_wb_lookup_u2_i),
-      .coh_up_wb_match_u2_o (coh_up_wb_match_u2_o),
-      .snoop_answer_valid_i (wb_snoop_answer),
-      .snoop_answer_wb_i    (up_coh_snp_rsp_u5_i.wb),
-      .snoop_owner_o        (wb_owner),
-      .snoop_dirty_o        (wb_dirty),
-      .snoop_poison_o       (wb_poison),
-      .snoop_data_o         (wb_data),
-      .coh_wb_lines_o       (coh_wb_lines_o),
-      .coh_wb_retire_o      (coh_wb_retire_o),
-      .put_valid_o          (put_valid),
-      .put_o                (put_req),
-      .put_taken_i          (put_send),
-      .put_ack_valid_i      (put_ack_valid),
-      .put_ack_wb_i         (put_ack_wb),
-      .credit_i             (home_coh_rspo_credit_i[RSPO_CLS_WB]),
-      .beat_valid_o         (wb_beat_valid),
-      .beat_o               (wb_beat),
-      .beat_taken_i         (wb_beat_taken)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .reserve_take_i        (reserve_wb),
+      .free_valid_o          (wb_free_valid),
+      .free_idx_o            (wb_free_idx),
+      .up_coh_wb_release_u3_i(up_coh_wb_release_u3_i),
+      .up_coh_victim_u2_i    (up_coh_victim_u2_i),
+      .up_coh_evict_u4_i     (up_coh_evict_u4_i),
+      .up_coh_wb_lookup_u2_i (up_coh_wb_lookup_u2_i),
+      .coh_up_wb_match_u3_o  (coh_up_wb_match_u3_o),
+      .snoop_answer_valid_i  (wb_snoop_answer),
+      .snoop_answer_wb_i     (up_coh_snp_rsp_u5_i.wb),
+      .snoop_owner_o         (wb_owner),
+      .snoop_dirty_o         (wb_dirty),
+      .snoop_poison_o        (wb_poison),
+      .snoop_data_o          (wb_data),
+      .coh_wb_lines_o        (coh_wb_lines_o),
+      .coh_wb_retire_o       (coh_wb_retire_o),
+      .put_valid_o           (put_valid),
+      .put_o                 (put_req),
+      .put_taken_i           (put_send),
+      .put_ack_valid_i       (put_ack_valid),
+      .put_ack_wb_i          (put_ack_wb),
+      .credit_i              (home_coh_rspo_credit_i[RSPO_CLS_WB]),
+      .beat_valid_o          (wb_beat_valid),
+      .beat_o                (wb_beat),
+      .beat_taken_i          (wb_beat_taken)
   );
 
   // --------------------------------------------------------------------------

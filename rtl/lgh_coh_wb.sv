@@ -15,11 +15,11 @@ module lgh_coh_wb
     output wb_idx_t free_idx_o,
 
     // Update pipe
-    input  wb_release_t up_coh_wb_release_i,
+    input  wb_release_t up_coh_wb_release_u3_i,
     input  line_event_t up_coh_victim_u2_i,
     input  up_evict_t   up_coh_evict_u4_i,
     input  line_event_t up_coh_wb_lookup_u2_i,
-    output wb_match_t   coh_up_wb_match_u2_o,
+    output wb_match_t   coh_up_wb_match_u3_o,
     input  logic        snoop_answer_valid_i,
     input  wb_idx_t     snoop_answer_wb_i,
 
@@ -78,11 +78,13 @@ module lgh_coh_wb
   logic       [    WB_N-1:0] snoop_busy;
   logic       [    WB_N-1:0] retire;
   logic                      retire_q;
+  logic                      victim_released;
 
   // Reservations travelling from U0 to U2, and snoop hits from U2 to U5
   wb_ref_t                   reserve_u1_q;
   wb_ref_t                   reserve_u2_q;
   logic                      victim_take;
+  wb_ref_t                   lookup_match;
   wb_ref_t                   snoop_u3_q;
   wb_ref_t                   snoop_u4_q;
   wb_ref_t                   snoop_u5_q;
@@ -143,17 +145,22 @@ module lgh_coh_wb
   // Snoop lookup
   // --------------------------------------------------------------------------
 
+  // The search result goes to the update pipe from snoop_u3_q, so only a
+  // register crosses into its U3
   always_comb begin
-    coh_up_wb_match_u2_o = '0;
+    lookup_match = '0;
     for (int entry = 0; entry < WB_N; entry++) begin
       lookup_hit[entry] = up_coh_wb_lookup_u2_i.valid && entry_filled[entry] &&
           !acked_q[entry] && (line_q[entry] == up_coh_wb_lookup_u2_i.line);
       if (lookup_hit[entry]) begin
-        coh_up_wb_match_u2_o.hit = 1'b1;
-        coh_up_wb_match_u2_o.wb  = wb_idx_t'(entry);
+        lookup_match.valid = 1'b1;
+        lookup_match.wb    = wb_idx_t'(entry);
       end
     end
   end
+
+  assign coh_up_wb_match_u3_o.hit = snoop_u3_q.valid;
+  assign coh_up_wb_match_u3_o.wb  = snoop_u3_q.wb;
 
   // An entry found by a snoop stays until the answer has read it in U5
   always_comb begin
@@ -182,8 +189,7 @@ module lgh_coh_wb
       reserve_u1_q.valid <= reserve_take_i;
       reserve_u1_q.wb    <= free_idx_o;
       reserve_u2_q       <= reserve_u1_q;
-      snoop_u3_q.valid   <= coh_up_wb_match_u2_o.hit;
-      snoop_u3_q.wb      <= coh_up_wb_match_u2_o.wb;
+      snoop_u3_q         <= lookup_match;
       snoop_u4_q         <= snoop_u3_q;
       snoop_u5_q         <= snoop_u4_q;
     end
@@ -264,11 +270,16 @@ module lgh_coh_wb
 
   assign retire = entry_filled & acked_q & ~data_left_q & ~snoop_busy;
 
+  // A scrub victim that U3 gives back leaves the line list, so requesters
+  // waiting on it are woken as for a retirement
+  assign victim_released = up_coh_wb_release_u3_i.valid &&
+      (state_q[up_coh_wb_release_u3_i.wb] == WB_VICTIM);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_q <= 1'b0;
     end else begin
-      retire_q <= |retire;
+      retire_q <= (|retire) || victim_released;
     end
   end
 
@@ -295,7 +306,7 @@ module lgh_coh_wb
           state_q[entry] <= WB_RESERVED;
         end
 
-        if (up_coh_wb_release_i.valid && (up_coh_wb_release_i.wb == wb_idx_t'(entry))) begin
+        if (up_coh_wb_release_u3_i.valid && (up_coh_wb_release_u3_i.wb == wb_idx_t'(entry))) begin
           state_q[entry] <= WB_FREE;
         end
 

@@ -18,7 +18,11 @@ rtl/lgh_sq_fwd.sv
 rtl/lgh_sq.sv
 rtl/lgh_sb.sv
 rtl/lgh_dcache.sv
+rtl/lgh_update_pipe_arb.sv
 rtl/lgh_update_pipe_lookup.sv
+rtl/lgh_update_pipe_check.sv
+rtl/lgh_update_pipe_exec.sv
+rtl/lgh_update_pipe_resp.sv
 rtl/lgh_update_pipe.sv
 rtl/lgh_amo_alu.sv
 rtl/lgh_amo.sv

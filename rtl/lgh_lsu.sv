@@ -203,11 +203,11 @@ module lgh_lsu
   up_snp_rsp_t  up_coh_snp_rsp_u5;
   up_reserve_t  up_coh_reserve_u0;
   coh_reserve_t coh_up_reserve_u0;
-  wb_release_t  up_coh_wb_release;
+  wb_release_t  up_coh_wb_release_u3;
   up_evict_t    up_coh_evict_u4;
   line_event_t  up_coh_wb_lookup_u2;
   line_event_t  up_coh_victim_u2;
-  wb_match_t    coh_up_wb_match_u2;
+  wb_match_t    coh_up_wb_match_u3;
   wb_lines_t    coh_wb_lines;
   logic         coh_wb_retire;
   logic         mshr_coh_req_valid;
@@ -581,11 +581,11 @@ module lgh_lsu
       .up_mshr_pf_req_u2_o    (up_mshr_pf_req_u2),
       .up_coh_reserve_u0_o    (up_coh_reserve_u0),
       .coh_up_reserve_u0_i    (coh_up_reserve_u0),
-      .up_coh_wb_release_o    (up_coh_wb_release),
+      .up_coh_wb_release_u3_o (up_coh_wb_release_u3),
       .up_coh_evict_u4_o      (up_coh_evict_u4),
       .up_coh_wb_lookup_u2_o  (up_coh_wb_lookup_u2),
       .up_coh_victim_u2_o     (up_coh_victim_u2),
-      .coh_up_wb_match_u2_i   (coh_up_wb_match_u2),
+      .coh_up_wb_match_u3_i   (coh_up_wb_match_u3),
       .up_inv_u4_o            (up_inv_u4),
       .up_lost_u4_o           (up_lost_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
@@ -743,12 +743,12 @@ module lgh_lsu
       .up_coh_snp_rsp_u5_i    (up_coh_snp_rsp_u5),
       .up_coh_reserve_u0_i    (up_coh_reserve_u0),
       .coh_up_reserve_u0_o    (coh_up_reserve_u0),
-      .up_coh_wb_release_i    (up_coh_wb_release),
+      .up_coh_wb_release_u3_i (up_coh_wb_release_u3),
       .up_coh_evict_u4_i      (up_coh_evict_u4),
       .up_coh_compack_u5_i    (up_coh_compack_u5),
       .up_coh_wb_lookup_u2_i  (up_coh_wb_lookup_u2),
       .up_coh_victim_u2_i     (up_coh_victim_u2),
-      .coh_up_wb_match_u2_o   (coh_up_wb_match_u2),
+      .coh_up_wb_match_u3_o   (coh_up_wb_match_u3),
       .coh_wb_lines_o         (coh_wb_lines),
       .coh_wb_retire_o        (coh_wb_retire),
       .amo_coh_hold_i         (amo_coh_hold),

@@ -1044,6 +1044,119 @@ package lgh_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Internal: update-pipe stages
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    KIND_SNOOP    = 3'd0,
+    KIND_ATOM     = 3'd1,
+    KIND_INSTALL  = 3'd2,
+    KIND_DRAIN    = 3'd3,
+    KIND_SCRUB    = 3'd4,
+    KIND_PREFETCH = 3'd5
+  } up_kind_e;
+
+  // Operation carried from U1 to U3
+  typedef struct packed {
+    logic        valid;
+    up_kind_e    kind;
+    line_addr_t  line;
+    snp_idx_t    snp_idx;
+    snp_msg_e    snp_msg;
+    mshr_idx_t   mshr;
+    coh_state_e  grant;
+    logic        upgrade;
+    logic        poison;
+    logic        wb_held;
+    wb_idx_t     wb;
+    logic        head_store;
+    logic        atom;
+    logic        atom_answer;
+    logic        pf_probe;
+    logic        pf_write;
+    amo_up_req_t req;
+    sb_idx_t     sb_idx;
+    line_mask_t  store_mask;
+    line_data_t  data;
+    bank_mask_t  rd_banks;
+    scrub_req_t  scrub;
+  } up_op_t;
+
+  // U1 decision carried to U3
+  typedef struct packed {
+    logic            hit;
+    way_idx_t        way;
+    coh_state_e      state;
+    logic            evict;
+    tag_t            victim_tag;
+    coh_state_e      victim_state;
+    logic            perform;
+    tag_t            tag;
+    logic            poison;
+    logic            tag_error;
+    logic            tag_bad;
+    ecc_syn_t        tag_syndrome;
+    logic            other_error;
+    way_idx_t        other_way;
+    logic [WAYS-1:0] lost;
+    way_idx_t        lost_way;
+    tag_t            lost_tag;
+    ecc_syn_t        lost_syndrome;
+  } up_look_t;
+
+  // Data check of U2, registered for U3
+  typedef struct packed {
+    line_data_t       rdata;
+    xlen_t            word;
+    logic [BANKS-1:0] fix;
+    logic [BANKS-1:0] bad;
+    bank_syn_t        syndrome;
+  } up_check_t;
+
+  // U4 controls built in U3
+  typedef struct packed {
+    logic       valid;
+    wb_idx_t    wb;
+    line_addr_t line;
+    coh_state_e state;
+    logic       poison;
+  } up_evict_ctl_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    line_mask_t mask;
+  } up_fill_ctl_t;
+
+  typedef struct packed {
+    logic      valid;
+    snp_idx_t  idx;
+    rspo_msg_e msg;
+    logic      dirty;
+    logic      from_wb;
+    wb_idx_t   wb;
+    logic      poison;
+  } up_snp_ctl_t;
+
+  typedef struct packed {
+    logic          valid;
+    set_idx_t      set;
+    up_dc_wr_t     wr;
+    up_evict_ctl_t evict;
+    line_event_t   inv;
+    set_event_t    lost;
+    mshr_event_t   installed;
+    up_sb_done_t   sb_done;
+    up_fill_ctl_t  fill;
+    plru_touch_t   touch;
+    up_snp_ctl_t   snp;
+    up_amo_rsp_t   amo;
+    ecc_event_t    ecc;
+    scrub_req_t    scrub_req;
+    logic          scrub_done;
+  } up_u4_t;
+
+  // --------------------------------------------------------------------------
   // Internal: misaligned split
   // --------------------------------------------------------------------------
 

@@ -34,11 +34,11 @@ module lgh_coh_chk
     input up_snp_rsp_t                   up_coh_snp_rsp_u5_i,
     input up_reserve_t                   up_coh_reserve_u0_i,
     input coh_reserve_t                  coh_up_reserve_u0_o,
-    input wb_release_t                   up_coh_wb_release_i,
+    input wb_release_t                   up_coh_wb_release_u3_i,
     input up_evict_t                     up_coh_evict_u4_i,
     input mshr_event_t                   up_coh_compack_u5_i,
     input line_event_t                   up_coh_victim_u2_i,
-    input wb_match_t                     coh_up_wb_match_u2_o,
+    input wb_match_t                     coh_up_wb_match_u3_o,
     input wb_lines_t                     coh_wb_lines_o,
     input logic                          coh_wb_retire_o,
     input amo_hold_t                     amo_coh_hold_i,
@@ -188,7 +188,7 @@ module lgh_coh_chk
 
   a_put_counter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (home_coh_req_credit_i[REQ_CLS_PUT] || up_coh_wb_release_i.valid) &&
+                   (home_coh_req_credit_i[REQ_CLS_PUT] || up_coh_wb_release_u3_i.valid) &&
                    !reserve_put |-> put_credit_q != CREDIT_W'(CREDIT_MAX));
 
   a_put_credit_bound :
@@ -242,10 +242,12 @@ module lgh_coh_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      get_send && get_open_q[mshr] |-> mshr_coh_req_i.line != get_line_q[mshr]);
 
+    // A scrub names its line in U2 before the barred check is known, so the
+    // check is made on the eviction itself
     a_victim_not_requested :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     up_coh_victim_u2_i.valid && get_open_q[mshr] |->
-                     up_coh_victim_u2_i.line != get_line_q[mshr]);
+                     up_coh_evict_u4_i.valid && get_open_q[mshr] |->
+                     up_coh_evict_u4_i.line != get_line_q[mshr]);
   end
 
   for (genvar wb = 0; wb < WB_N; wb++) begin : g_wb
@@ -289,9 +291,8 @@ module lgh_coh_chk
 
   a_release_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   up_coh_wb_release_i.valid |->
-                   wb_reserve_u2_valid && (up_coh_wb_release_i.wb == wb_reserve_u2) &&
-                   !up_coh_victim_u2_i.valid);
+                   up_coh_wb_release_u3_i.valid |->
+                   $past(wb_reserve_u2_valid) && (up_coh_wb_release_u3_i.wb == $past(wb_reserve_u2)));
 
   a_evict_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

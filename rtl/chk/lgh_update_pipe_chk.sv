@@ -34,7 +34,7 @@ module lgh_update_pipe_chk
     input sb_drain_t     sb_up_head_i,
     input up_reserve_t   up_coh_reserve_u0_o,
     input coh_reserve_t  coh_up_reserve_u0_i,
-    input wb_release_t   up_coh_wb_release_o,
+    input wb_release_t   up_coh_wb_release_u3_o,
     input up_evict_t     up_coh_evict_u4_o,
     input line_event_t   up_inv_u4_o,
     input dc_up_tag_t    dc_up_tag_u1_i,
@@ -227,8 +227,8 @@ module lgh_update_pipe_chk
 
   a_evict_no_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   up_coh_evict_u4_o.valid |-> !up_coh_wb_release_o.valid ||
-                   up_coh_wb_release_o.wb != up_coh_evict_u4_o.wb);
+                   up_coh_evict_u4_o.valid |-> !up_coh_wb_release_u3_o.valid ||
+                   up_coh_wb_release_u3_o.wb != up_coh_evict_u4_o.wb);
 
   // --------------------------------------------------------------------------
   // Store order
