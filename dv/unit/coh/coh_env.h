@@ -236,6 +236,9 @@ struct RspoProgress {
 
 enum class OpKind { kSnoop, kInstall, kDrain, kAmo };
 
+// What the U2 writeback search must return, checked from its U3 register
+enum class WbLookup { kNone, kMiss, kEntry, kAcked };
+
 struct PipeOp {
   OpKind kind = OpKind::kSnoop;
   uint64_t accept = 0;
@@ -269,6 +272,9 @@ struct PipeOp {
   bool from_wb = false;
   int rsp_wb = 0;
   Line rsp_data{};
+  WbLookup wb_lookup = WbLookup::kNone;
+  int wb_expect = -1;
+  bool wb_acked = false;
 };
 
 struct Store {
@@ -427,6 +433,7 @@ class Env {
   // Update pipe
   void pipe_late();
   void pipe_u2();
+  void pipe_snoop_u3(PipeOp& op);
   void pipe_u0();
   void pipe_snoop_u2(PipeOp& op);
   void pipe_install_u2(PipeOp& op);

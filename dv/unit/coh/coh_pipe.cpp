@@ -73,7 +73,14 @@ void Env::pipe_late() {
   Vlgh_coh_tb& t = *top_;
   for (PipeOp& op : pipe_) {
     uint64_t stage = now_ - op.accept;
-    if (stage == 4) {
+    if (stage == 3) {
+      if (op.kind == OpKind::kSnoop) pipe_snoop_u3(op);
+      if (op.release) {
+        t.wb_release_valid_i = 1;
+        t.wb_release_wb_i = static_cast<uint8_t>(op.wb);
+        wb_[op.wb].state = WbState::kFree;
+      }
+    } else if (stage == 4) {
       if (op.kind == OpKind::kInstall) {
         t.installed_valid_i = 1;
         t.installed_mshr_i = static_cast<uint8_t>(op.mshr);
@@ -183,9 +190,6 @@ void Env::pipe_snoop_u2(PipeOp& op) {
   Vlgh_coh_tb& t = *top_;
   t.wb_lookup_valid_i = 1;
   t.wb_lookup_line_i = op.line;
-  eval();
-  bool hit = t.wb_match_hit_o;
-  int hit_wb = t.wb_match_wb_o;
 
   int mine = -1;
   for (int index = 0; index < kWbEntries; index++) {
@@ -205,11 +209,7 @@ void Env::pipe_snoop_u2(PipeOp& op) {
   auto found = array_.find(op.line);
   if (found != array_.end() && found->second.state != kStateI) {
     CacheLine& cached = found->second;
-    if (hit) {
-      fail("writeback lookup hits entry %d for line %llx held in the array", hit_wb,
-           static_cast<unsigned long long>(op.line));
-      return;
-    }
+    op.wb_lookup = WbLookup::kMiss;
     op.rsp_data = cached.data;
     op.rsp_poison = cached.poison;
     int state = cached.state;
@@ -235,11 +235,8 @@ void Env::pipe_snoop_u2(PipeOp& op) {
   } else if (mine >= 0) {
     WbEntry& entry = wb_[mine];
     stats_.snoops_from_wb++;
-    if (!hit || hit_wb != mine) {
-      fail("writeback lookup of line %llx gave hit=%d entry %d, expected entry %d",
-           static_cast<unsigned long long>(op.line), hit, hit_wb, mine);
-      return;
-    }
+    op.wb_lookup = WbLookup::kEntry;
+    op.wb_expect = mine;
     op.from_wb = true;
     op.rsp_wb = mine;
     op.rsp_msg = op.snp_msg == kInv ? kInvAck : kSnoopData;
@@ -256,26 +253,47 @@ void Env::pipe_snoop_u2(PipeOp& op) {
       snoop.expect_msg = kSnoopAck;
     }
   } else {
-    if (hit) {
-      bool acked = false;
-      for (const WbEntry& entry : wb_)
-        if (entry.line == op.line && entry.acked && entry.state != WbState::kFree) acked = true;
-      if (!acked) {
-        fail("writeback lookup hits entry %d for line %llx, which has no writeback", hit_wb,
-             static_cast<unsigned long long>(op.line));
-        return;
-      }
-      op.from_wb = true;
-      op.rsp_wb = hit_wb;
-      op.rsp_msg = op.snp_msg == kInv ? kInvAck : kSnoopData;
-    } else {
-      op.rsp_msg = op.snp_msg == kInv ? kInvAck : kSnoopAck;
-    }
+    op.wb_lookup = WbLookup::kAcked;
+    for (const WbEntry& entry : wb_)
+      if (entry.line == op.line && entry.acked && entry.state != WbState::kFree) op.wb_acked = true;
+    op.rsp_msg = op.snp_msg == kInv ? kInvAck : kSnoopAck;
     snoop.expect_msg = op.snp_msg == kInv ? kInvAck : kSnoopAck;
   }
   snoop.expected = true;
   trace("U2 snoop tag=%d msg=%d line=%llx -> %d%s", snoop.tag, op.snp_msg,
         static_cast<unsigned long long>(op.line), snoop.expect_msg, op.from_wb ? " wb" : "");
+}
+
+// The search result of U2 arrives from the controller's U3 register
+void Env::pipe_snoop_u3(PipeOp& op) {
+  const Vlgh_coh_tb& t = *top_;
+  bool hit = t.wb_match_hit_o;
+  int hit_wb = t.wb_match_wb_o;
+  switch (op.wb_lookup) {
+    case WbLookup::kMiss:
+      if (hit)
+        fail("writeback lookup hits entry %d for line %llx held in the array", hit_wb,
+             static_cast<unsigned long long>(op.line));
+      break;
+    case WbLookup::kEntry:
+      if (!hit || hit_wb != op.wb_expect)
+        fail("writeback lookup of line %llx gave hit=%d entry %d, expected entry %d",
+             static_cast<unsigned long long>(op.line), hit, hit_wb, op.wb_expect);
+      break;
+    case WbLookup::kAcked:
+      if (!hit) break;
+      if (!op.wb_acked) {
+        fail("writeback lookup hits entry %d for line %llx, which has no writeback", hit_wb,
+             static_cast<unsigned long long>(op.line));
+        break;
+      }
+      op.from_wb = true;
+      op.rsp_wb = hit_wb;
+      op.rsp_msg = op.snp_msg == kInv ? kInvAck : kSnoopData;
+      break;
+    case WbLookup::kNone:
+      break;
+  }
 }
 
 bool Env::evictable(uint64_t candidate, bool use_head) const {
@@ -311,9 +329,6 @@ void Env::pipe_install_u2(PipeOp& op) {
       if (set_of(item.first) == set_of(op.line)) residents.push_back(item.first);
     if (residents.size() < static_cast<size_t>(kWays)) {
       op.release = true;
-      t.wb_release_valid_i = 1;
-      t.wb_release_wb_i = static_cast<uint8_t>(op.wb);
-      wb_[op.wb].state = WbState::kFree;
     } else {
       std::vector<uint64_t> candidates;
       for (uint64_t line : residents)

@@ -185,12 +185,12 @@ module lgh_coh_tb
   up_snp_rsp_t              up_coh_snp_rsp_u5;
   up_reserve_t              up_coh_reserve_u0;
   coh_reserve_t             coh_up_reserve_u0;
-  wb_release_t              up_coh_wb_release;
+  wb_release_t              up_coh_wb_release_u3;
   up_evict_t                up_coh_evict_u4;
   mshr_event_t              up_coh_compack_u5;
   line_event_t              up_coh_wb_lookup_u2;
   line_event_t              up_coh_victim_u2;
-  wb_match_t                coh_up_wb_match_u2;
+  wb_match_t                coh_up_wb_match_u3;
 
   // --------------------------------------------------------------------------
   // Home side
@@ -304,7 +304,7 @@ module lgh_coh_tb
   assign up_coh_reserve_u0 = '{wb: reserve_wb_i, put: reserve_put_i, compack: reserve_compack_i};
   assign reserve_granted_o = coh_up_reserve_u0.granted;
   assign reserve_wb_o = coh_up_reserve_u0.wb;
-  assign up_coh_wb_release = '{valid: wb_release_valid_i, wb: wb_release_wb_i};
+  assign up_coh_wb_release_u3 = '{valid: wb_release_valid_i, wb: wb_release_wb_i};
   assign up_coh_evict_u4 = '{
           valid: evict_valid_i,
           wb: evict_wb_i,
@@ -320,8 +320,8 @@ module lgh_coh_tb
       };
   assign up_coh_wb_lookup_u2 = '{valid: wb_lookup_valid_i, line: wb_lookup_line_i};
   assign up_coh_victim_u2 = '{valid: victim_valid_i, line: victim_line_i};
-  assign wb_match_hit_o = coh_up_wb_match_u2.hit;
-  assign wb_match_wb_o = coh_up_wb_match_u2.wb;
+  assign wb_match_hit_o = coh_up_wb_match_u3.hit;
+  assign wb_match_wb_o = coh_up_wb_match_u3.wb;
   assign wb_lines_valid_o = coh_wb_lines.valid;
   assign wb_lines_line_o = coh_wb_lines.line;
 
@@ -400,12 +400,12 @@ module lgh_coh_tb
       .up_coh_snp_rsp_u5_i   (up_coh_snp_rsp_u5),
       .up_coh_reserve_u0_i   (up_coh_reserve_u0),
       .coh_up_reserve_u0_o   (coh_up_reserve_u0),
-      .up_coh_wb_release_i   (up_coh_wb_release),
+      .up_coh_wb_release_u3_i(up_coh_wb_release_u3),
       .up_coh_evict_u4_i     (up_coh_evict_u4),
       .up_coh_compack_u5_i   (up_coh_compack_u5),
       .up_coh_wb_lookup_u2_i (up_coh_wb_lookup_u2),
       .up_coh_victim_u2_i    (up_coh_victim_u2),
-      .coh_up_wb_match_u2_o  (coh_up_wb_match_u2),
+      .coh_up_wb_match_u3_o  (coh_up_wb_match_u3),
       .coh_wb_lines_o        (coh_wb_lines),
       .coh_wb_retire_o       (wb_retire_o),
       .amo_coh_hold_i        (amo_coh_hold),

@@ -148,6 +148,12 @@ struct Seen {
   uint64_t rsp_cycle = 0;
   bool fail = false;
   bool fail_shared = false;
+  bool victim = false;
+  uint64_t victim_line = 0;
+  uint64_t victim_cycle = 0;
+  bool release = false;
+  int release_wb = 0;
+  uint64_t release_cycle = 0;
 };
 
 class Bench {
@@ -177,6 +183,7 @@ class Bench {
         {"lost_fwdgetm", &Bench::LostFwdGetM},
         {"lost_drain_install", &Bench::LostDrainInstall},
         {"victim_order", &Bench::VictimOrder},
+        {"scrub_clean_kept", &Bench::ScrubCleanKept},
     };
     for (const Case& test : cases) {
       const int before = errors_;
@@ -255,6 +262,16 @@ class Bench {
     if (dut_.fail_valid_o) {
       seen_.fail = true;
       seen_.fail_shared = dut_.fail_shared_o;
+    }
+    if (dut_.victim_valid_o) {
+      seen_.victim = true;
+      seen_.victim_line = dut_.victim_line_o;
+      seen_.victim_cycle = cycle_;
+    }
+    if (dut_.release_valid_o) {
+      seen_.release = true;
+      seen_.release_wb = dut_.release_wb_o;
+      seen_.release_cycle = cycle_;
     }
     if (dut_.inj_used_o) seen_.inj_used = true;
     if (dut_.done_valid_o) seen_.done = true;
@@ -469,6 +486,7 @@ class Bench {
     Check(seen_.way == bad.way, "way logged");
     Check(seen_.syndrome == expect, "syndrome logged");
     Check(seen_.addr == (line << 6), "word address logged");
+    Check(!seen_.victim && seen_.release && !seen_.evict, "M line kept and its entry released");
 
     Read good = Load(line, 0);
     Check(good.word == data[0] && Syndrome(good.word, good.check, 64) == 0, "word clean after scrub");
@@ -561,9 +579,33 @@ class Bench {
     Idle(10);
     Check(seen_.uncorrectable && !seen_.poisoned, "uncorrectable logged");
     Check(seen_.evict && seen_.evict_state == kStateE && seen_.evict_line == line, "PutE eviction");
+    Check(seen_.victim && seen_.victim_line == line, "victim named to the writeback buffer");
+    Check(!seen_.release, "writeback entry kept for the eviction");
     Check(seen_.inv && seen_.inv_line == line, "invalidation broadcast");
     Read read = Load(line, 0);
     Check(!read.hit, "line dropped");
+  }
+
+  // A scrub of a clean line names it as a victim in U2 and gives the entry
+  // back in U3 when every word corrects
+  void ScrubCleanKept() {
+    const uint64_t line = LineOf(0x3579bd, 35);
+    const Line data = MakeLine(9);
+    Arm(kArrayData, 1ull << 40, 0);
+    Install(line, kStateE, data);
+    const int way = WayOf(line);
+
+    seen_ = Seen{};
+    dut_.reserve_wb_i = 6;
+    ScrubRequest(35, way);
+    Idle(10);
+    Check(seen_.corrected && !seen_.uncorrectable, "corrected event");
+    Check(seen_.victim && seen_.victim_line == line, "line named in U2");
+    Check(seen_.release && seen_.release_wb == 6, "entry released");
+    Check(seen_.release_cycle == seen_.victim_cycle + 1, "release in the cycle after the naming");
+    Check(!seen_.evict && !seen_.inv, "no eviction");
+    Read read = Load(line, 0);
+    Check(read.hit && read.state == kStateE && read.word == data[0], "line kept in E and corrected");
   }
 
   // One flipped bit in the update pipe's tag of an M line: FwdGetM still hits

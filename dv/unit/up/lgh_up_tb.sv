@@ -116,6 +116,8 @@ module lgh_up_tb
     input  logic [   WB_IDX_W-1:0] reserve_wb_i,
     output logic                   release_valid_o,
     output logic [   WB_IDX_W-1:0] release_wb_o,
+    output logic                   victim_valid_o,
+    output logic [     LINE_W-1:0] victim_line_o,
     output logic                   evict_valid_o,
     output logic [   WB_IDX_W-1:0] evict_wb_o,
     output logic [     LINE_W-1:0] evict_line_o,
@@ -207,11 +209,11 @@ module lgh_up_tb
   pf_mshr_req_t                  up_mshr_pf_req_u2;
   up_reserve_t                   up_coh_reserve_u0;
   coh_reserve_t                  coh_up_reserve_u0;
-  wb_release_t                   up_coh_wb_release;
+  wb_release_t                   up_coh_wb_release_u3;
   up_evict_t                     up_coh_evict_u4;
   line_event_t                   up_coh_wb_lookup_u2;
   line_event_t                   up_coh_victim_u2;
-  wb_match_t                     coh_up_wb_match_u2;
+  wb_match_t                     coh_up_wb_match_u3;
   line_event_t                   up_inv_u4;
   set_event_t                    up_lost_u4;
   up_tag_rd_t                    up_dc_tag_rd_u0;
@@ -287,8 +289,6 @@ module lgh_up_tb
 
     coh_up_reserve_u0.granted = reserve_granted_i;
     coh_up_reserve_u0.wb      = reserve_wb_i;
-    coh_up_wb_match_u2.hit    = wb_hit_i;
-    coh_up_wb_match_u2.wb     = wb_idx_i;
 
     inject.arm                = inj_arm_i;
     inject.array              = ecc_array_e'(inj_array_i);
@@ -311,6 +311,16 @@ module lgh_up_tb
       lp_dc_req_la[pipe].set   = ld_line[pipe][SET_W-1:0];
       lp_dc_req_la[pipe].bank  = ld_bank[pipe];
       lp_dc_req_la[pipe].lq    = ld_lq[pipe];
+    end
+  end
+
+  // The coherence controller registers its writeback search for U3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_up_wb_match_u3 <= '0;
+    end else begin
+      coh_up_wb_match_u3.hit <= up_coh_wb_lookup_u2.valid && wb_hit_i;
+      coh_up_wb_match_u3.wb  <= wb_idx_i;
     end
   end
 
@@ -353,11 +363,11 @@ module lgh_up_tb
       .up_mshr_pf_req_u2_o    (up_mshr_pf_req_u2),
       .up_coh_reserve_u0_o    (up_coh_reserve_u0),
       .coh_up_reserve_u0_i    (coh_up_reserve_u0),
-      .up_coh_wb_release_o    (up_coh_wb_release),
+      .up_coh_wb_release_u3_o (up_coh_wb_release_u3),
       .up_coh_evict_u4_o      (up_coh_evict_u4),
       .up_coh_wb_lookup_u2_o  (up_coh_wb_lookup_u2),
       .up_coh_victim_u2_o     (up_coh_victim_u2),
-      .coh_up_wb_match_u2_i   (coh_up_wb_match_u2),
+      .coh_up_wb_match_u3_i   (coh_up_wb_match_u3),
       .up_inv_u4_o            (up_inv_u4),
       .up_lost_u4_o           (up_lost_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
@@ -462,8 +472,10 @@ module lgh_up_tb
 
     reserve_wb_o          = up_coh_reserve_u0.wb && up_coh_reserve_u0.put;
     reserve_compack_o     = up_coh_reserve_u0.compack;
-    release_valid_o       = up_coh_wb_release.valid;
-    release_wb_o          = up_coh_wb_release.wb;
+    release_valid_o       = up_coh_wb_release_u3.valid;
+    release_wb_o          = up_coh_wb_release_u3.wb;
+    victim_valid_o        = up_coh_victim_u2.valid;
+    victim_line_o         = up_coh_victim_u2.line;
     evict_valid_o         = up_coh_evict_u4.valid;
     evict_wb_o            = up_coh_evict_u4.wb;
     evict_line_o          = up_coh_evict_u4.line;

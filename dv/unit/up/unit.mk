@@ -14,7 +14,11 @@ UP_SOURCES       := rtl/lgh_pkg.sv \
                     rtl/lgh_ram_1r1w.sv \
                     rtl/lgh_dcache.sv \
                     rtl/lgh_amo_alu.sv \
+                    rtl/lgh_update_pipe_arb.sv \
                     rtl/lgh_update_pipe_lookup.sv \
+                    rtl/lgh_update_pipe_check.sv \
+                    rtl/lgh_update_pipe_exec.sv \
+                    rtl/lgh_update_pipe_resp.sv \
                     rtl/lgh_update_pipe.sv \
                     rtl/lgh_amo.sv \
                     rtl/chk/lgh_dcache_chk.sv \

@@ -758,6 +758,7 @@ class Test {
   void observe() {
     check_hold();
     check_u2(cycle_ >= 2 ? op_at(cycle_ - 2) : nullptr);
+    check_u3(cycle_ >= 3 ? op_at(cycle_ - 3) : nullptr);
     check_u4(cycle_ >= 4 ? op_at(cycle_ - 4) : nullptr);
     check_u5(cycle_ >= 5 ? op_at(cycle_ - 5) : nullptr);
     check_loads();
@@ -812,9 +813,12 @@ class Test {
         else count_pf_getm_++;
       }
     }
+  }
 
+  void check_u3(Op* op) {
+    bool live = op != nullptr && !op->cancelled;
     bool release = live && op->kind == kKindInstall && op->wb_held && !op->evict;
-    check(dut_.release_valid_o == release, "writeback release at U2");
+    check(dut_.release_valid_o == release, "writeback release at U3");
     if (release && dut_.release_valid_o) {
       check(dut_.release_wb_o == op->wb, "writeback release entry");
       wb_[op->wb].status = 0;
