@@ -323,7 +323,7 @@ granted *comb*. Every install reserves a CompAck credit, and a data install
 also reserves a writeback entry and a Put credit. Snoops, atomics and drains
 reserve nothing. A CompAck reservation holds one of 8 CompAck queue slots in
 the coherence controller until the CompAck leaves. A writeback entry reserved and not
-used is returned in U2 on ``up_coh_wb_release_o``, together with its Put
+used is returned in U3 on ``up_coh_wb_release_u3_o``, together with its Put
 credit. An operation is admitted to U1 only when no operation on its set is in
 U1 to U4 in the admission cycle, because the U0 tag read would otherwise meet
 a U4 write of the same row.
@@ -339,9 +339,15 @@ does, so it does not wait for the tag correction. The scrub requests of the
 load pipes are registered before the scrub queue merges them, so a scrub asked
 for by a load enters U0 at the earliest two cycles after the request.
 U2 looks up the snooped line in the writeback buffer
-(``up_coh_wb_lookup_u2_o``, answered *comb*) and names the victim of an
+(``up_coh_wb_lookup_u2_o``). The coherence controller registers the result
+and returns it in U3 on ``coh_up_wb_match_u3_i``. U2 names the victim of an
 install on ``up_coh_victim_u2_o``, exactly two cycles after the U0
-reservation of its writeback entry. U4 writes the arrays, sends
+reservation of its writeback entry. A scrub of a line in S or E names its
+line there too, before the words are checked, so that no request for the
+line starts while the scrub decides. The scrub decides the drop from the
+registered data check and the barred lines of U2, and U3 releases the
+entry of a line that stays. The writeback buffer then pulses
+``coh_wb_retire_o``, so a requester that waited on the line retries. U4 writes the arrays, sends
 ``up_coh_evict_u4_o`` for a victim, ``up_installed_u4_o`` for an install,
 ``up_mshr_fill_upd_u4_o`` for every store it writes, and ``up_inv_u4_o`` for
 every line it invalidates or evicts. A downgrade to S is not broadcast. U5
@@ -377,6 +383,27 @@ Otherwise the entry, and with it an ownership request of the SB head for the
 same line, could wait on the SC, which waits on the SB through a FENCE.
 ``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
 matching entry to retire before it allocates an MSHR for the line.
+
+The update pipe is built from ``lgh_update_pipe_arb`` (U0 and the scrub
+queue), ``lgh_update_pipe_lookup`` (U1), ``lgh_update_pipe_check`` (U2),
+``lgh_update_pipe_exec`` (U3) and ``lgh_update_pipe_resp`` (U4 and U5).
+Every signal it sends to another unit leaves a register or a short decode of
+the U1 to U4 registers, except the paths in the following table, which cross
+combinationally. An arrival is given from the clock edge at the unit's port,
+as the unit synthesis times it with 706 ps of input delay.
+
+==============================  ===========  ==================================
+Signal                          Arrival      Reason
+==============================  ===========  ==================================
+``up_*_ready_o``,               1,250 ps     A ready answers a request in the
+``up_coh_reserve_u0_o``                      cycle it is made, and each source
+                                             pops its own registers on it
+``up_dc_tag_rd_u0_o``           1,250 ps     The tag row of U1 is addressed by
+                                             the U0 choice
+``up_dc_wr_u3_o``               1,220 ps     The cache keeps its own copies of
+                                             the U4 write register, one per
+                                             bank and tag copy
+==============================  ===========  ==================================
 
 9. Storage
 ==========

@@ -106,8 +106,12 @@ module lgh_update_pipe
   up_look_t              u2_look_q;
   logic                  drain_fail_u2;
 
-  // U3 and U4
+  // Stages seen by U0
+  logic       [     3:0] stage_busy;
+  set_idx_t   [     3:0] stage_set;
   scrub_req_t [     2:0] stage_scrub;
+
+  // U3 and U4
   up_op_t                u3_q;
   up_look_t              u3_look_q;
   up_check_t             u3_check_q;
@@ -127,6 +131,9 @@ module lgh_update_pipe
     stage.valid = valid && (kind == KIND_SCRUB);
     return stage;
   endfunction
+
+  assign stage_busy = {u4_busy_q, u3_q.valid, u2_q.valid, u1_q.valid};
+  assign stage_set = {u4_set_q, u3_q.line[SET_W-1:0], u2_q.line[SET_W-1:0], u1_q.line[SET_W-1:0]};
 
   assign stage_scrub = {
     scrub_stage(u3_q.valid, u3_q.kind, u3_q.scrub),
@@ -165,9 +172,8 @@ module lgh_update_pipe
       .lp_up_scrub_i          (lp_up_scrub_i),
       .stage_scrub_i          (stage_scrub),
       .u4_scrub_req_i         (u4_scrub_req_q),
-      .stage_busy_i           ({u4_busy_q, u3_q.valid, u2_q.valid, u1_q.valid}),
-      .stage_set_i            ({u4_set_q, u3_q.line[SET_W-1:0], u2_q.line[SET_W-1:0],
-                                u1_q.line[SET_W-1:0]}),
+      .stage_busy_i           (stage_busy),
+      .stage_set_i            (stage_set),
       .drain_fail_u2_i        (drain_fail_u2),
       .u1_o                   (u1_q)
   );

@@ -24,49 +24,49 @@ module lgh_update_pipe_exec
     output up_u4_t      u4_o
 );
 
-  logic                        atom_bad;
-  logic                        atom_fault;
-  logic                        line_stays;
-  logic                        scrub_ok;
-  logic                        tag_rewritten;
-  logic                        lost_way;
-  logic          [ WAYS-1:0]   own_state_way;
-  logic                        poison_set;
-  line_mask_t                  word_mask;
-  logic                        atom_word_size;
-  logic                        atom_perform;
-  logic                        atom_store;
-  logic          [     31:0]   atom_half;
-  xlen_t                       atom_mem;
-  xlen_t                       atom_result;
-  xlen_t                       atom_new;
-  xlen_t                       atom_old;
-  line_mask_t                  atom_mask;
-  line_mask_t                  base_mask;
-  line_data_t                  write_data;
-  line_mask_t                  write_mask;
-  logic                        snoop_owner;
-  logic                        snoop_kill;
-  ecc_event_t                  u4_event_d;
-  scrub_req_t                  u4_scrub_req_d;
-  up_dc_wr_t                   u4_wr_d;
-  up_evict_ctl_t               u4_evict_d;
-  line_event_t                 u4_inv_d;
-  mshr_event_t                 u4_installed_d;
-  up_sb_done_t                 u4_sb_done_d;
-  up_fill_ctl_t                u4_fill_d;
-  plru_touch_t                 u4_touch_d;
-  up_snp_ctl_t                 u4_snp_d;
-  up_amo_rsp_t                 u4_amo_d;
+  logic                     atom_bad;
+  logic                     atom_fault;
+  logic                     line_stays;
+  logic                     scrub_ok;
+  logic                     tag_rewritten;
+  logic                     lost_way;
+  logic          [WAYS-1:0] own_state_way;
+  logic                     poison_set;
+  line_mask_t               word_mask;
+  logic                     atom_word_size;
+  logic                     atom_perform;
+  logic                     atom_store;
+  logic          [    31:0] atom_half;
+  xlen_t                    atom_mem;
+  xlen_t                    atom_result;
+  xlen_t                    atom_new;
+  xlen_t                    atom_old;
+  line_mask_t               atom_mask;
+  line_mask_t               base_mask;
+  line_data_t               write_data;
+  line_mask_t               write_mask;
+  logic                     snoop_owner;
+  logic                     snoop_kill;
+  ecc_event_t               u4_event_d;
+  scrub_req_t               u4_scrub_req_d;
+  up_dc_wr_t                u4_wr_d;
+  up_evict_ctl_t            u4_evict_d;
+  line_event_t              u4_inv_d;
+  mshr_event_t              u4_installed_d;
+  up_sb_done_t              u4_sb_done_d;
+  up_fill_ctl_t             u4_fill_d;
+  plru_touch_t              u4_touch_d;
+  up_snp_ctl_t              u4_snp_d;
+  up_amo_rsp_t              u4_amo_d;
 
   // --------------------------------------------------------------------------
   // U3 atomic
   // --------------------------------------------------------------------------
 
   assign atom_word_size = (u3_i.req.size == SIZE_W);
-  assign atom_half      = u3_i.req.pa[WORD_OFF_W-1] ? u3_check_i.word[63:32] : u3_check_i.word[31:0];
-  assign atom_mem       = atom_word_size ? {{32{atom_half[31]}}, atom_half} : u3_check_i.word;
-  assign atom_perform   = u3_i.atom && u3_look_i.perform;
+  assign atom_half = u3_i.req.pa[WORD_OFF_W-1] ? u3_check_i.word[63:32] : u3_check_i.word[31:0];
+  assign atom_mem = atom_word_size ? {{32{atom_half[31]}}, atom_half} : u3_check_i.word;
+  assign atom_perform = u3_i.atom && u3_look_i.perform;
 
   // An atomic on poisoned data faults and writes nothing
   always_comb begin
@@ -163,12 +163,13 @@ module lgh_update_pipe_exec
     // Uncorrectable data that the line keeps
     poison_set = 1'b0;
     case (u3_i.kind)
-      KIND_SNOOP:   poison_set = line_stays && (|u3_check_i.bad);
-      KIND_ATOM:    poison_set = atom_store && (|u3_check_i.bad);
-      KIND_DRAIN:   poison_set = u3_look_i.perform && (|u3_check_i.bad);
-      KIND_INSTALL: poison_set = u3_i.upgrade && u3_look_i.perform && (|write_mask) && (|u3_check_i.bad);
-      KIND_SCRUB:   poison_set = line_stays && (u3_look_i.state == COH_M) && (|u3_check_i.bad);
-      default:      poison_set = 1'b0;
+      KIND_SNOOP: poison_set = line_stays && (|u3_check_i.bad);
+      KIND_ATOM: poison_set = atom_store && (|u3_check_i.bad);
+      KIND_DRAIN: poison_set = u3_look_i.perform && (|u3_check_i.bad);
+      KIND_INSTALL:
+      poison_set = u3_i.upgrade && u3_look_i.perform && (|write_mask) && (|u3_check_i.bad);
+      KIND_SCRUB: poison_set = line_stays && (u3_look_i.state == COH_M) && (|u3_check_i.bad);
+      default: poison_set = 1'b0;
     endcase
 
     lost_way = ECC_EN && u3_i.valid && (|u3_look_i.lost);
@@ -222,7 +223,8 @@ module lgh_update_pipe_exec
           end
         end
         // Victim words belong to the victim's line
-        if ((u3_i.kind == KIND_INSTALL) && u3_look_i.evict && (|(u3_check_i.fix | u3_check_i.bad))) begin
+        if ((u3_i.kind == KIND_INSTALL) && u3_look_i.evict &&
+            (|(u3_check_i.fix | u3_check_i.bad))) begin
           u4_event_d.addr[PA_W-1:PAGE_OFF_W] = u3_look_i.tag;
         end
       end

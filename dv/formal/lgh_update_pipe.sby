@@ -11,7 +11,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --top lgh_update_pipe_fv lgh_pkg.sv lgh_ecc_enc.sv lgh_ecc_dec.sv lgh_ecc_scrub.sv lgh_amo_alu.sv lgh_update_pipe_lookup.sv lgh_update_pipe.sv lgh_update_pipe_fv.sv
+read_slang --top lgh_update_pipe_fv lgh_pkg.sv lgh_ecc_enc.sv lgh_ecc_dec.sv lgh_ecc_scrub.sv lgh_amo_alu.sv lgh_update_pipe_arb.sv lgh_update_pipe_lookup.sv lgh_update_pipe_check.sv lgh_update_pipe_exec.sv lgh_update_pipe_resp.sv lgh_update_pipe.sv lgh_update_pipe_fv.sv
 prep -top lgh_update_pipe_fv
 
 [files]
@@ -20,6 +20,10 @@ prep -top lgh_update_pipe_fv
 ../../rtl/lgh_ecc_dec.sv
 ../../rtl/lgh_ecc_scrub.sv
 ../../rtl/lgh_amo_alu.sv
+../../rtl/lgh_update_pipe_arb.sv
 ../../rtl/lgh_update_pipe_lookup.sv
+../../rtl/lgh_update_pipe_check.sv
+../../rtl/lgh_update_pipe_exec.sv
+../../rtl/lgh_update_pipe_resp.sv
 ../../rtl/lgh_update_pipe.sv
 lgh_update_pipe_fv.sv

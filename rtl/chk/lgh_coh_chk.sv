@@ -290,9 +290,11 @@ module lgh_coh_chk
                    up_coh_victim_u2_i.valid |-> wb_reserve_u2_valid);
 
   a_release_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   up_coh_wb_release_u3_i.valid |->
-                   $past(wb_reserve_u2_valid) && (up_coh_wb_release_u3_i.wb == $past(wb_reserve_u2)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_coh_wb_release_u3_i.valid |-> $past(
+      wb_reserve_u2_valid
+  ) && (up_coh_wb_release_u3_i.wb == $past(
+      wb_reserve_u2
+  )));
 
   a_evict_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -35,6 +35,7 @@ module lgh_update_pipe_chk
     input up_reserve_t   up_coh_reserve_u0_o,
     input coh_reserve_t  coh_up_reserve_u0_i,
     input wb_release_t   up_coh_wb_release_u3_o,
+    input line_event_t   up_coh_victim_u2_o,
     input up_evict_t     up_coh_evict_u4_o,
     input line_event_t   up_inv_u4_o,
     input dc_up_tag_t    dc_up_tag_u1_i,
@@ -229,6 +230,18 @@ module lgh_update_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    up_coh_evict_u4_o.valid |-> !up_coh_wb_release_u3_o.valid ||
                    up_coh_wb_release_u3_o.wb != up_coh_evict_u4_o.wb);
+
+  // A line named in U2 is either given back in U3 or evicted in U4
+  a_victim_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      up_coh_victim_u2_o.valid, 2
+  ) |-> $past(
+      up_coh_wb_release_u3_o.valid
+  ) != up_coh_evict_u4_o.valid);
+
+  c_victim_released :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  up_coh_victim_u2_o.valid ##1 up_coh_wb_release_u3_o.valid);
 
   // --------------------------------------------------------------------------
   // Store order
