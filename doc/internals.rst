@@ -347,7 +347,8 @@ line there too, before the words are checked, so that no request for the
 line starts while the scrub decides. The scrub decides the drop from the
 registered data check and the barred lines of U2, and U3 releases the
 entry of a line that stays. The writeback buffer then pulses
-``coh_wb_retire_o``, so a requester that waited on the line retries. U4 writes the arrays, sends
+``coh_wb_retire_o``, so a requester that waited on the line retries.
+U4 writes the arrays, sends
 ``up_coh_evict_u4_o`` for a victim, ``up_installed_u4_o`` for an install,
 ``up_mshr_fill_upd_u4_o`` for every store it writes, and ``up_inv_u4_o`` for
 every line it invalidates or evicts. A downgrade to S is not broadcast. U5
@@ -395,9 +396,11 @@ as the unit synthesis times it with 706 ps of input delay.
 ==============================  ===========  ==================================
 Signal                          Arrival      Reason
 ==============================  ===========  ==================================
-``up_*_ready_o``,               1,250 ps     A ready answers a request in the
-``up_coh_reserve_u0_o``                      cycle it is made, and each source
+``up_*_ready_o``                1,250 ps     A ready answers a request in the
+                                             cycle it is made, and each source
                                              pops its own registers on it
+``up_coh_reserve_u0_o``         1,170 ps     The resources are granted in the
+                                             cycle of the U0 choice
 ``up_dc_tag_rd_u0_o``           1,250 ps     The tag row of U1 is addressed by
                                              the U0 choice
 ``up_dc_wr_u3_o``               1,220 ps     The cache keeps its own copies of

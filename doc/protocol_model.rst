@@ -150,6 +150,15 @@ SB head's store in the same operation. U4 writes the array and broadcasts an
 invalidated or evicted line to the load queue, and U5 answers the snoop or
 sends CompAck.
 
+A scrub of set 1 may start below the SB drains while B is held in S, the SB
+waits for ownership of B with no request for B outstanding, and no other
+scrub is in the pipe. When it finds its line in S or E at U2, it names the
+line as a writeback in flight, so no request for the line starts, and
+decides there whether to drop it. The line is dropped when the scrub found an uncorrectable
+word and no request for the line is outstanding. Only a scrub that drops its
+line keeps it named after U3, and U4 invalidates it, sends its Put and
+broadcasts the invalidation.
+
 Two lines share each set and each set has one way. The modeled hart holds a
 store buffer of two committed stores (A then B) and a load queue of two
 loads (D then C), which read the array in LT and are squashed by the
@@ -184,6 +193,8 @@ Single writer            A line in E or M at this hart is recorded as owned
 Data value               A present line not owned here equals memory
 Store order              A drain or install performs only the SB head, and
                          the other hart never loads B=1 and then A=0
+Scrub drop               A scrub drops only a line held in S or E with no
+                         request outstanding
 Load order               This hart never commits D=1 and then C=0
 Row conflict             A load never commits a value read from a tag row
                          that U4 wrote in the same cycle
@@ -195,8 +206,12 @@ Deadlock and progress    rumur stuttering detection, and every run finishes
 
 The model leaves out the following.
 
-- AMO, LR and SC, the starvation counter, scrubs and prefetches other than
-  a GetS of B. Holds are checked in the message model.
+- AMO, LR and SC, the starvation counter, and prefetches other than a GetS
+  of B. Holds are checked in the message model.
+- Scrubs other than those of B in S while the SB waits for ownership of B,
+  and the writeback entry a scrub reserves. With scrubs allowed at any time
+  the search did not finish within the five-minute limit. A scrub of a line in M poisons the line
+  and keeps it, which changes no state that the model holds.
 - The writeback buffer. A victim's data reaches memory at U4.
 - More than one way per set and more than two SB entries.
 - Forwarding from the SQ and SB, because the loads read lines that this
@@ -340,6 +355,18 @@ as a sharer, and with UpgradeAck for a sharer the second run fails in 23
 steps on an UpgradeAck for a line that is not in S. The home therefore answers every Upgrade with data, and the L1 accepts Data
 granting M in SM_A. With both rules the second run finds no error.
 
+4.9 Scrub Names Its Line Late
+-----------------------------
+
+A scrub decides whether to drop a clean line from its data check, which the
+update pipe registers in U2. With the line named as a writeback in flight
+only from U4, the pipeline model fails in 28 steps: B is held in S, the SB
+waits for ownership of B, the scrub of set 1 finds no request at U2, the
+ownership request for B starts in the next cycle, and U4 drops B with its
+GetM outstanding. The scrub therefore names a line in S or E from its U2
+registers, before the check is known, and gives the entry back in U3 when it
+keeps the line. With this rule the model finds no error.
+
 5. Directed Tests
 =================
 
@@ -379,3 +406,9 @@ testbench. The cycle offsets are those of the update pipe.
        own line
      - The second Upgrade is held back by the evictable-way rule and both
        GetS installs complete
+   * - Scrub beside an ownership request
+     - B in S with an uncorrectable word, the SB waits for ownership of B
+     - Scrub of B's set passes U2 with no request for B, then the ownership
+       request for B is made in the next cycle
+     - The request waits until the scrub drops B and its writeback retires,
+       and no GetM for B is sent while its PutS is open

@@ -24,7 +24,7 @@ type
   LoadId   : 0..LOAD_COUNT-1;
 
   ArrayState : enum { ARR_I, ARR_S, ARR_E, ARR_M };
-  OpKind     : enum { OP_SNOOP, OP_INSTALL, OP_DRAIN };
+  OpKind     : enum { OP_SNOOP, OP_INSTALL, OP_DRAIN, OP_SCRUB };
   SnoopKind  : enum { SNP_NONE, INV, FWD_GETS, FWD_GETM };
   Grant      : enum { GRANT_NONE, GRANT_S, GRANT_E, GRANT_M };
   ReqKind    : enum { REQ_NONE, GETS, GETM };
@@ -45,6 +45,8 @@ type
     entry : SbIndex;
     hit   : boolean;
     data  : Data;
+    bad   : boolean;
+    drop  : boolean;
   end;
 
   Mshr : record
@@ -128,7 +130,9 @@ begin
 end;
 
 -- From its U2 victim decision an install owns the victim line, which counts
--- as a writeback in flight, so no new request for it starts.
+-- as a writeback in flight, so no new request for it starts. A scrub of a
+-- clean line names it in U2 before its data check is known, and keeps it
+-- named after U3 only when it drops the line.
 function victim_in_flight(l : Line) : boolean;
 begin
   for stage := 3 to 4 do
@@ -138,6 +142,12 @@ begin
       return true;
     endif;
   endfor;
+  if pipe[3].valid & pipe[3].kind = OP_SCRUB & pipe[3].hit & pipe[3].line = l then
+    return true;
+  endif;
+  if pipe[4].valid & pipe[4].kind = OP_SCRUB & pipe[4].drop & pipe[4].line = l then
+    return true;
+  endif;
   return false;
 end;
 
@@ -162,6 +172,8 @@ begin
   undefine pipe[s].entry;
   undefine pipe[s].hit;
   undefine pipe[s].data;
+  undefine pipe[s].bad;
+  undefine pipe[s].drop;
 end;
 
 function oldest_waiting_load() : 0..LOAD_COUNT;
@@ -197,6 +209,7 @@ end;
 -- U2 decisions, including the drain cancel-and-rewind
 procedure stage_u2();
 var l : Line;
+var s : SetIndex;
 begin
   if pipe[2].valid then
     l := pipe[2].line;
@@ -217,6 +230,17 @@ begin
       -- Victim choice skips a line with a request outstanding, and with one
       -- way there is nothing else, so the install retries from U0.
       clear_op(2);
+    elsif pipe[2].kind = OP_SCRUB then
+      -- A clean line is named in U2. The drop is decided from the data check
+      -- and the barred lines of U2 and takes effect from U3.
+      s := set_of(l);
+      pipe[2].hit := way[s].state = ARR_S | way[s].state = ARR_E;
+      pipe[2].drop := false;
+      if pipe[2].hit then
+        pipe[2].line := way[s].tag;
+        pipe[2].drop := pipe[2].bad & mshr[way[s].tag].request = REQ_NONE;
+      endif;
+      undefine pipe[2].bad;
     endif;
   endif;
 end;
@@ -236,6 +260,19 @@ begin
       way[s].state := ARR_M;
       assert pipe[4].entry = sb_head "store performed out of order";
       sb_head := sb_head + 1;
+
+    elsif pipe[4].kind = OP_SCRUB then
+      -- A clean line with a word it cannot correct leaves with PutS or PutE
+      if pipe[4].drop then
+        assert present(l) & (way[s].state = ARR_S | way[s].state = ARR_E)
+               "scrub drops a line it does not hold clean";
+        assert mshr[l].request = REQ_NONE "scrub drops a line with a request outstanding";
+        way[s].state := ARR_I;
+        undefine way[s].tag;
+        undefine way[s].data;
+        dir[l] := DIR_I;
+        squash_broadcast(l);
+      endif;
 
     elsif pipe[4].kind = OP_SNOOP then
       if present(l) then
@@ -315,8 +352,9 @@ begin
   endif;
 end;
 
--- U0 picks snoops first, then installs, then the next SB drain
-procedure stage_u0_pick(snoop_line : 0..4; install_line : 0..4);
+-- U0 picks snoops first, then installs, then the next SB drain, then a scrub
+procedure stage_u0_pick(snoop_line : 0..4; install_line : 0..4; scrub : boolean;
+                        scrub_bad : boolean);
 begin
   if !pipe[0].valid then
     if snoop_line < 4 then
@@ -334,6 +372,11 @@ begin
       pipe[0].line := sb_line(sb_issue);
       pipe[0].entry := sb_issue;
       sb_issue := sb_issue + 1;
+    elsif scrub then
+      pipe[0].valid := true;
+      pipe[0].kind := OP_SCRUB;
+      pipe[0].line := LINE_B;
+      pipe[0].bad := scrub_bad;
     endif;
   endif;
 end;
@@ -392,6 +435,15 @@ end;
 -- Clock
 -- ----------------------------------------------------------------------------
 
+function scrub_allowed() : boolean;
+begin
+  for s := 0 to 5 do
+    if pipe[s].valid & pipe[s].kind = OP_SCRUB then return false; endif;
+  endfor;
+  return sb_wait & sb_head = 1 & present(LINE_B) & way[set_of(LINE_B)].state = ARR_S
+         & mshr[LINE_B].request = REQ_NONE;
+end;
+
 -- The oldest load commits before the next edge once it has its value. A later
 -- commit would only keep the next load squashable for longer.
 function commit_ready() : boolean;
@@ -402,8 +454,12 @@ begin
 end;
 
 -- One rule per cycle; the parameters choose which loads issue, which snoop
--- is oldest and which grant installs.
-ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4 do
+-- is oldest, which grant installs, and whether a scrub starts and finds an
+-- uncorrectable word. A scrub reads B while B is in S, no scrub is in the
+-- pipe and the SB waits for ownership of B, which is when an Upgrade of B
+-- can start beside it.
+ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4; scrub : boolean;
+        scrub_bad : boolean do
   rule "cycle"
     (snoop_line = 4 -> !any_snoop())
     & (snoop_line < 4 -> snoop_eligible(snoop_line))
@@ -412,6 +468,8 @@ ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4 do
     & ((load_mask & 1) != 0 -> lq[0].state = LD_WAIT)
     & ((load_mask & 2) != 0 -> lq[1].state = LD_WAIT)
     & !commit_ready()
+    & (scrub -> scrub_allowed())
+    & (!scrub -> !scrub_bad)
   ==>
   var tag_write_set : 0..2;
   begin
@@ -448,7 +506,7 @@ ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4 do
       pipe[1] := pipe[0];
       clear_op(0);
     endif;
-    stage_u0_pick(snoop_line, install_line);
+    stage_u0_pick(snoop_line, install_line, scrub, scrub_bad);
 
     -- Head found its line again
     if sb_wait & sb_head < SB_DEPTH then
