@@ -108,11 +108,12 @@ module lgh_update_pipe_check
   // --------------------------------------------------------------------------
 
   // A scrub drops a clean line with a word it cannot correct. The line is
-  // named to the writeback buffer here from the U2 registers alone, and U3
+  // named to the writeback buffer here before the words are checked, and U3
   // releases the entry when the check finds nothing to drop, which keeps the
   // data decode off the buffer's line list.
   assign scrub_clean_u2 = u2_i.valid && (u2_i.kind == KIND_SCRUB) && u2_look_i.hit &&
-      !u2_look_i.tag_bad && ((u2_look_i.state == COH_S) || (u2_look_i.state == COH_E));
+      !u2_look_i.tag_bad && ((u2_look_i.state == COH_S) || (u2_look_i.state == COH_E)) &&
+      !scrub_barred_u2;
 
   // A line with an Upgrade or GetM entry is left to its install, whose data
   // replaces the word, because a Put beside that request would open a
@@ -127,7 +128,7 @@ module lgh_update_pipe_check
     end
   end
 
-  assign scrub_evict_u2 = scrub_clean_u2 && (|word_uncorrectable) && !scrub_barred_u2;
+  assign scrub_evict_u2 = scrub_clean_u2 && (|word_uncorrectable);
 
   always_comb begin
     u2_look_next = u2_look_i;

@@ -242,12 +242,10 @@ module lgh_coh_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      get_send && get_open_q[mshr] |-> mshr_coh_req_i.line != get_line_q[mshr]);
 
-    // A scrub names its line in U2 before the barred check is known, so the
-    // check is made on the eviction itself
     a_victim_not_requested :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     up_coh_evict_u4_i.valid && get_open_q[mshr] |->
-                     up_coh_evict_u4_i.line != get_line_q[mshr]);
+                     up_coh_victim_u2_i.valid && get_open_q[mshr] |->
+                     up_coh_victim_u2_i.line != get_line_q[mshr]);
   end
 
   for (genvar wb = 0; wb < WB_N; wb++) begin : g_wb
