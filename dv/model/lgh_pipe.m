@@ -231,14 +231,15 @@ begin
       -- way there is nothing else, so the install retries from U0.
       clear_op(2);
     elsif pipe[2].kind = OP_SCRUB then
-      -- A clean line is named in U2. The drop is decided from the data check
-      -- and the barred lines of U2 and takes effect from U3.
+      -- A clean line with no request outstanding is named in U2. The drop
+      -- is decided from the data check and takes effect from U3.
       s := set_of(l);
-      pipe[2].hit := way[s].state = ARR_S | way[s].state = ARR_E;
+      pipe[2].hit := (way[s].state = ARR_S | way[s].state = ARR_E)
+                     & mshr[way[s].tag].request = REQ_NONE;
       pipe[2].drop := false;
       if pipe[2].hit then
         pipe[2].line := way[s].tag;
-        pipe[2].drop := pipe[2].bad & mshr[way[s].tag].request = REQ_NONE;
+        pipe[2].drop := pipe[2].bad;
       endif;
       undefine pipe[2].bad;
     endif;

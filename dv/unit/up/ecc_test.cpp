@@ -184,6 +184,7 @@ class Bench {
         {"lost_drain_install", &Bench::LostDrainInstall},
         {"victim_order", &Bench::VictimOrder},
         {"scrub_clean_kept", &Bench::ScrubCleanKept},
+        {"scrub_barred_kept", &Bench::ScrubBarredKept},
     };
     for (const Case& test : cases) {
       const int before = errors_;
@@ -606,6 +607,29 @@ class Bench {
     Check(!seen_.evict && !seen_.inv, "no eviction");
     Read read = Load(line, 0);
     Check(read.hit && read.state == kStateE && read.word == data[0], "line kept in E and corrected");
+  }
+
+  // A clean line barred by an Upgrade is never named, and the scrub keeps it
+  void ScrubBarredKept() {
+    const uint64_t line = LineOf(0x13579b, 36);
+    const Line data = MakeLine(10);
+    Arm(kArrayData, 0, 0x81);
+    Install(line, kStateS, data);
+    const int way = WayOf(line);
+
+    seen_ = Seen{};
+    dut_.reserve_wb_i = 7;
+    dut_.barred_valid_i = 1;
+    dut_.barred_line0_i = line;
+    ScrubRequest(36, way);
+    Idle(10);
+    dut_.barred_valid_i = 0;
+    Check(seen_.uncorrectable, "uncorrectable logged");
+    Check(!seen_.victim, "barred line not named");
+    Check(seen_.release && seen_.release_wb == 7, "entry released");
+    Check(!seen_.evict && !seen_.inv, "no eviction");
+    Read read = Load(line, 0);
+    Check(read.hit && read.state == kStateS, "line kept in S");
   }
 
   // One flipped bit in the update pipe's tag of an M line: FwdGetM still hits
