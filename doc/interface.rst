@@ -849,9 +849,9 @@ Uncorrectable word, line in S or E    The line is evicted with PutS or PutE,
 Uncorrectable word, line in M         The line is poisoned and stays in M
 ====================================  =========================================
 
-A scrub of a line in S or E lists the line in the writeback buffer from its
-U2, before its words are checked, and gives the entry back in U3 when it keeps
-the line. A request for the line made in those cycles waits and then retries,
+A scrub of a line in S or E with no Upgrade or GetM outstanding lists the
+line in the writeback buffer from its U2, before its words are checked, and
+gives the entry back in U3 when it keeps the line. A request for the line made in those cycles waits and then retries,
 as it does behind a writeback that retires.
 
 A scrub completes in U4 in every case, including a dropped line. Completion

@@ -342,10 +342,10 @@ U2 looks up the snooped line in the writeback buffer
 (``up_coh_wb_lookup_u2_o``). The coherence controller registers the result
 and returns it in U3 on ``coh_up_wb_match_u3_i``. U2 names the victim of an
 install on ``up_coh_victim_u2_o``, exactly two cycles after the U0
-reservation of its writeback entry. A scrub of a line in S or E names its
-line there too, before the words are checked, so that no request for the
-line starts while the scrub decides. The scrub decides the drop from the
-registered data check and the barred lines of U2, and U3 releases the
+reservation of its writeback entry. A scrub of a line in S or E that no
+entry of ``mshr_up_barred_i`` names is named there too, before the words are
+checked, so that no request for the line starts while the scrub decides. The
+scrub decides the drop from the registered data check, and U3 releases the
 entry of a line that stays. The writeback buffer then pulses
 ``coh_wb_retire_o``, so a requester that waited on the line retries.
 U4 writes the arrays, sends
@@ -396,14 +396,17 @@ as the unit synthesis times it with 706 ps of input delay.
 ==============================  ===========  ==================================
 Signal                          Arrival      Reason
 ==============================  ===========  ==================================
-``up_*_ready_o``                1,250 ps     A ready answers a request in the
+``up_*_ready_o``                1,210 ps     A ready answers a request in the
                                              cycle it is made, and each source
                                              pops its own registers on it
-``up_coh_reserve_u0_o``         1,170 ps     The resources are granted in the
+``up_coh_reserve_u0_o``         1,230 ps     The resources are granted in the
                                              cycle of the U0 choice
-``up_dc_tag_rd_u0_o``           1,250 ps     The tag row of U1 is addressed by
+``up_dc_tag_rd_u0_o``           1,235 ps     The tag row of U1 is addressed by
                                              the U0 choice
-``up_dc_wr_u3_o``               1,220 ps     The cache keeps its own copies of
+``up_coh_victim_u2_o``          965 ps       A scrub's line is compared with
+                                             the barred lines of the MSHR
+                                             file in the cycle it is named
+``up_dc_wr_u3_o``               1,240 ps     The cache keeps its own copies of
                                              the U4 write register, one per
                                              bank and tag copy
 ==============================  ===========  ==================================

@@ -152,12 +152,11 @@ sends CompAck.
 
 A scrub of set 1 may start below the SB drains while B is held in S, the SB
 waits for ownership of B with no request for B outstanding, and no other
-scrub is in the pipe. When it finds its line in S or E at U2, it names the
-line as a writeback in flight, so no request for the line starts, and
-decides there whether to drop it. The line is dropped when the scrub found an uncorrectable
-word and no request for the line is outstanding. Only a scrub that drops its
-line keeps it named after U3, and U4 invalidates it, sends its Put and
-broadcasts the invalidation.
+scrub is in the pipe. When it finds its line in S or E at U2 with no
+request outstanding, it names the line as a writeback in flight, so no
+request for the line starts, and finds an uncorrectable word in it. The line
+stays named after U3, and U4 invalidates it, sends its Put and broadcasts the
+invalidation.
 
 Two lines share each set and each set has one way. The modeled hart holds a
 store buffer of two committed stores (A then B) and a load queue of two
@@ -210,8 +209,10 @@ The model leaves out the following.
   of B. Holds are checked in the message model.
 - Scrubs other than those of B in S while the SB waits for ownership of B,
   and the writeback entry a scrub reserves. With scrubs allowed at any time
-  the search did not finish within the five-minute limit. A scrub of a line in M poisons the line
-  and keeps it, which changes no state that the model holds.
+  the search did not finish within the five-minute limit. A scrub of a line
+  in M poisons the line and keeps it, and a scrub that finds every word
+  correctable gives its entry back in U3. Neither changes a state that the
+  model holds.
 - The writeback buffer. A victim's data reaches memory at U4.
 - More than one way per set and more than two SB entries.
 - Forwarding from the SQ and SB, because the loads read lines that this
@@ -363,9 +364,9 @@ update pipe registers in U2. With the line named as a writeback in flight
 only from U4, the pipeline model fails in 28 steps: B is held in S, the SB
 waits for ownership of B, the scrub of set 1 finds no request at U2, the
 ownership request for B starts in the next cycle, and U4 drops B with its
-GetM outstanding. The scrub therefore names a line in S or E from its U2
-registers, before the check is known, and gives the entry back in U3 when it
-keeps the line. With this rule the model finds no error.
+GetM outstanding. The scrub therefore names a line in S or E that no
+request bars in U2, before the check is known, and gives the entry back in
+U3 when it keeps the line. With this rule the model finds no error.
 
 5. Directed Tests
 =================

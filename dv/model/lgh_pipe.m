@@ -45,7 +45,6 @@ type
     entry : SbIndex;
     hit   : boolean;
     data  : Data;
-    bad   : boolean;
     drop  : boolean;
   end;
 
@@ -172,7 +171,6 @@ begin
   undefine pipe[s].entry;
   undefine pipe[s].hit;
   undefine pipe[s].data;
-  undefine pipe[s].bad;
   undefine pipe[s].drop;
 end;
 
@@ -231,17 +229,16 @@ begin
       -- way there is nothing else, so the install retries from U0.
       clear_op(2);
     elsif pipe[2].kind = OP_SCRUB then
-      -- A clean line with no request outstanding is named in U2. The drop
-      -- is decided from the data check and takes effect from U3.
+      -- A clean line with no request outstanding is named in U2, and the
+      -- scrub finds an uncorrectable word in it. The drop takes effect from
+      -- U3.
       s := set_of(l);
       pipe[2].hit := (way[s].state = ARR_S | way[s].state = ARR_E)
                      & mshr[way[s].tag].request = REQ_NONE;
-      pipe[2].drop := false;
+      pipe[2].drop := pipe[2].hit;
       if pipe[2].hit then
         pipe[2].line := way[s].tag;
-        pipe[2].drop := pipe[2].bad;
       endif;
-      undefine pipe[2].bad;
     endif;
   endif;
 end;
@@ -354,8 +351,7 @@ begin
 end;
 
 -- U0 picks snoops first, then installs, then the next SB drain, then a scrub
-procedure stage_u0_pick(snoop_line : 0..4; install_line : 0..4; scrub : boolean;
-                        scrub_bad : boolean);
+procedure stage_u0_pick(snoop_line : 0..4; install_line : 0..4; scrub : boolean);
 begin
   if !pipe[0].valid then
     if snoop_line < 4 then
@@ -377,7 +373,6 @@ begin
       pipe[0].valid := true;
       pipe[0].kind := OP_SCRUB;
       pipe[0].line := LINE_B;
-      pipe[0].bad := scrub_bad;
     endif;
   endif;
 end;
@@ -455,12 +450,10 @@ begin
 end;
 
 -- One rule per cycle; the parameters choose which loads issue, which snoop
--- is oldest, which grant installs, and whether a scrub starts and finds an
--- uncorrectable word. A scrub reads B while B is in S, no scrub is in the
--- pipe and the SB waits for ownership of B, which is when an Upgrade of B
--- can start beside it.
-ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4; scrub : boolean;
-        scrub_bad : boolean do
+-- is oldest, which grant installs, and whether a scrub starts. A scrub reads
+-- B while B is in S, no scrub is in the pipe and the SB waits for ownership
+-- of B, which is when an Upgrade of B can start beside it.
+ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4; scrub : boolean do
   rule "cycle"
     (snoop_line = 4 -> !any_snoop())
     & (snoop_line < 4 -> snoop_eligible(snoop_line))
@@ -470,7 +463,6 @@ ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4; scrub : boolea
     & ((load_mask & 2) != 0 -> lq[1].state = LD_WAIT)
     & !commit_ready()
     & (scrub -> scrub_allowed())
-    & (!scrub -> !scrub_bad)
   ==>
   var tag_write_set : 0..2;
   begin
@@ -507,7 +499,7 @@ ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4; scrub : boolea
       pipe[1] := pipe[0];
       clear_op(0);
     endif;
-    stage_u0_pick(snoop_line, install_line, scrub, scrub_bad);
+    stage_u0_pick(snoop_line, install_line, scrub);
 
     -- Head found its line again
     if sb_wait & sb_head < SB_DEPTH then
