@@ -241,15 +241,17 @@ Model          Size                         States   Rules fired  Wall      Proc
 lgh_msg        2 harts, 2 lines, 2 ways     703,244  3,914,509    275 s     106 s      No error found
 lgh_msg_lost   3 harts, 1 line, 2 ways,     52,330   199,298      14 s      6 s        No error found
                at most 2 lost ways
-lgh_pipe       4 lines in 2 sets of 1 way,  493,721  2,182,193    720 s     207 s      No error found
-               2 SB entries, 2 loads
+lgh_pipe       4 lines in 2 sets of 1 way,  624,349  2,788,943    618 s     501 s      No error found
+               2 SB entries, 2 loads,
+               scrubs of B
 =============  ===========================  =======  ===========  ========  =========  ==============
 
-Every run needs well under five minutes of processor time. On the loaded
-machine the pipeline model took 720 s of wall-clock time, against 293 s for
-the same state space on a machine at a load average of 7 to 10, so it stays
-at the limit only on a machine that is not shared. The update pipe keeps its
-stages U0 to U5 and its interlock window, so the pipeline model is unchanged.
+The message models need well under five minutes of processor time. The
+pipeline model with scrubs ran at a load average of about 24 and took 501 s
+of processor time, which is past the five-minute limit, and more than half
+of its wall-clock time went to the liveness pass. Without scrubs it explored
+493,721 states in 207 s of processor time. The update pipe keeps its stages
+U0 to U5 and its interlock window.
 
 4. Findings and Decisions
 =========================
