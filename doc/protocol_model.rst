@@ -151,6 +151,14 @@ SB head's store in the same operation. U4 writes the array and broadcasts an
 invalidated or evicted line to the load queue, and U5 answers the snoop or
 sends CompAck.
 
+A scrub of set 1 may start below the SB drains while B is held in S, the SB
+waits for ownership of B with no request for B outstanding, and no other
+scrub is in the pipe. When it finds its line in S or E at U2 with no
+request outstanding, it names the line as a writeback in flight, so no
+request for the line starts, and finds an uncorrectable word in it. The line
+stays named after U3, and U4 invalidates it, sends its Put and broadcasts the
+invalidation.
+
 Two lines share each set and each set has one way. The modeled hart holds a
 store buffer of two committed stores (A then B) and a load queue of two
 loads (D then C), which read the array in LT and are squashed by the
@@ -185,6 +193,8 @@ Single writer            A line in E or M at this hart is recorded as owned
 Data value               A present line not owned here equals memory
 Store order              A drain or install performs only the SB head, and
                          the other hart never loads B=1 and then A=0
+Scrub drop               A scrub drops only a line held in S or E with no
+                         request outstanding
 Load order               This hart never commits D=1 and then C=0
 Row conflict             A load never commits a value read from a tag row
                          that U4 wrote in the same cycle
@@ -196,8 +206,14 @@ Deadlock and progress    rumur stuttering detection, and every run finishes
 
 The model leaves out the following.
 
-- AMO, LR and SC, the starvation counter, scrubs and prefetches other than
-  a GetS of B. Holds are checked in the message model.
+- AMO, LR and SC, the starvation counter, and prefetches other than a GetS
+  of B. Holds are checked in the message model.
+- Scrubs other than those of B in S while the SB waits for ownership of B,
+  and the writeback entry a scrub reserves. With scrubs allowed at any time
+  the search did not finish within the five-minute limit. A scrub of a line
+  in M poisons the line and keeps it, and a scrub that finds every word
+  correctable gives its entry back in U3. Neither changes a state that the
+  model holds.
 - The writeback buffer. A victim's data reaches memory at U4.
 - More than one way per set and more than two SB entries.
 - Forwarding from the SQ and SB, because the loads read lines that this
@@ -226,15 +242,17 @@ Model          Size                         States   Rules fired  Wall      Proc
 lgh_msg        2 harts, 2 lines, 2 ways     703,244  3,914,509    275 s     106 s      No error found
 lgh_msg_lost   3 harts, 1 line, 2 ways,     52,330   199,298      14 s      6 s        No error found
                at most 2 lost ways
-lgh_pipe       4 lines in 2 sets of 1 way,  493,721  2,182,193    720 s     207 s      No error found
-               2 SB entries, 2 loads
+lgh_pipe       4 lines in 2 sets of 1 way,  624,349  2,788,943    618 s     501 s      No error found
+               2 SB entries, 2 loads,
+               scrubs of B
 =============  ===========================  =======  ===========  ========  =========  ==============
 
-Every run needs well under five minutes of processor time. On the loaded
-machine the pipeline model took 720 s of wall-clock time, against 293 s for
-the same state space on a machine at a load average of 7 to 10, so it stays
-at the limit only on a machine that is not shared. The update pipe keeps its
-stages U0 to U5 and its interlock window, so the pipeline model is unchanged.
+The message models need well under five minutes of processor time. The
+pipeline model with scrubs ran at a load average of about 24 and took 501 s
+of processor time, which is past the five-minute limit, and more than half
+of its wall-clock time went to the liveness pass. Without scrubs it explored
+493,721 states in 207 s of processor time. The update pipe keeps its stages
+U0 to U5 and its interlock window.
 
 4. Findings and Decisions
 =========================
@@ -341,6 +359,18 @@ as a sharer, and with UpgradeAck for a sharer the second run fails in 23
 steps on an UpgradeAck for a line that is not in S. The home therefore answers every Upgrade with data, and the L1 accepts Data
 granting M in SM_A. With both rules the second run finds no error.
 
+4.9 Scrub Names Its Line Late
+-----------------------------
+
+A scrub decides whether to drop a clean line from its data check, which the
+update pipe registers in U2. With the line named as a writeback in flight
+only from U4, the pipeline model fails in 28 steps: B is held in S, the SB
+waits for ownership of B, the scrub of set 1 finds no request at U2, the
+ownership request for B starts in the next cycle, and U4 drops B with its
+GetM outstanding. The scrub therefore names a line in S or E that no
+request bars in U2, before the check is known, and gives the entry back in
+U3 when it keeps the line. With this rule the model finds no error.
+
 5. Directed Tests
 =================
 
@@ -380,6 +410,12 @@ testbench. The cycle offsets are those of the update pipe.
        own line
      - The second Upgrade is held back by the evictable-way rule and both
        GetS installs complete
+   * - Scrub beside an ownership request
+     - B in S with an uncorrectable word, the SB waits for ownership of B
+     - Scrub of B's set passes U2 with no request for B, then the ownership
+       request for B is made in the next cycle
+     - The request waits until the scrub drops B and its writeback retires,
+       and no GetM for B is sent while its PutS is open
 
 6. RVWMO Squash Model
 =====================

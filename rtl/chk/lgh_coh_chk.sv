@@ -34,11 +34,11 @@ module lgh_coh_chk
     input up_snp_rsp_t                   up_coh_snp_rsp_u5_i,
     input up_reserve_t                   up_coh_reserve_u0_i,
     input coh_reserve_t                  coh_up_reserve_u0_o,
-    input wb_release_t                   up_coh_wb_release_i,
+    input wb_release_t                   up_coh_wb_release_u3_i,
     input up_evict_t                     up_coh_evict_u4_i,
     input mshr_event_t                   up_coh_compack_u5_i,
     input line_event_t                   up_coh_victim_u2_i,
-    input wb_match_t                     coh_up_wb_match_u2_o,
+    input wb_match_t                     coh_up_wb_match_u3_o,
     input wb_lines_t                     coh_wb_lines_o,
     input logic                          coh_wb_retire_o,
     input amo_hold_t                     amo_coh_hold_i,
@@ -188,7 +188,7 @@ module lgh_coh_chk
 
   a_put_counter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (home_coh_req_credit_i[REQ_CLS_PUT] || up_coh_wb_release_i.valid) &&
+                   (home_coh_req_credit_i[REQ_CLS_PUT] || up_coh_wb_release_u3_i.valid) &&
                    !reserve_put |-> put_credit_q != CREDIT_W'(CREDIT_MAX));
 
   a_put_credit_bound :
@@ -288,10 +288,11 @@ module lgh_coh_chk
                    up_coh_victim_u2_i.valid |-> wb_reserve_u2_valid);
 
   a_release_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   up_coh_wb_release_i.valid |->
-                   wb_reserve_u2_valid && (up_coh_wb_release_i.wb == wb_reserve_u2) &&
-                   !up_coh_victim_u2_i.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_coh_wb_release_u3_i.valid |-> $past(
+      wb_reserve_u2_valid
+  ) && (up_coh_wb_release_u3_i.wb == $past(
+      wb_reserve_u2
+  )));
 
   a_evict_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
