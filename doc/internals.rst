@@ -597,3 +597,373 @@ DTLB entries              48 x 105         Two load lookups and one store     Fu
 L1 state and pseudo-LRU   64 x 16, 64 x 7  Three reads (two load pipes, U1),  Three reads, and the state resets
                                            one U4 write and three touches     to Invalid
 ========================  ===============  =================================  =================================
+
+10. Unit Boundaries
+===================
+
+A signal that leaves a unit for another is taken from a flop or from a short
+decode of flops (a compare, a valid gate, a select between registered
+sources), and the logic of a cycle stays inside one unit (the Lagginhorn-LSU
+Architecture, section 12). The constraints give every unit port 706 ps outside
+the unit, and a unit synthesis (``make synth DESIGN=<unit>``) times the unit
+alone against them and reports the worst slack through each port bus. The
+arrival of an output is the clock period less the 706 ps output delay and that
+slack, and an output fed from an input includes the 706 ps input delay. A path
+that must cross a boundary combinationally is a crossing. Its budget is the
+producer's arrival at its port and the remainder of the 2,353 ps cycle for the
+consumer, and it closes when the consumer's slack on that input is at least the
+arrival less 706 ps. The whole-block synthesis (``make synth`` for
+``lgh_lsu``) flattens the units, and ``syn/sta.tcl`` follows its near-critical
+paths pin by pin and reports the worst setup path across each unit boundary,
+so a chain of crossings through several units is timed as one path. The
+figures below come from the unit syntheses. No whole-block figure is given
+yet.
+
+Every signal between the units is listed below under its name in ``lgh_lsu``,
+grouped by the producing unit. A crossing gives the arrival and the remainder
+in ps (arrival / remainder) and, where the consumer was synthesized, the latest
+arrival that the consumer accepts. A signal marked not yet registered breaks
+the rule without a reason that requires the crossing.
+
+==========================  ==============  ======================================
+Signal                      To              Class and source
+==========================  ==============  ======================================
+Load queue (``lgh_lq``), sections 1 to 3
+----------------------------------------------------------------------------------
+lq_disp_pos                 SQ, SSP, core   Decode. Tail flops plus the count of
+                                            loads in lower slots, 1,129 ps from
+                                            the dispatch valids
+lq_disp_ready               Core, SSP       Flop
+lq_lp_replay_la             Load pipes      Flop
+lq_lp_replay_soon           Load pipes      Crossing, 2,020 / 333 ps. The pipe
+                                            registers its inverse as the issue
+                                            ready, so a replay never meets an
+                                            accepted issue. The value comes from
+                                            the replay pick and the LE writeback
+                                            and is 373 ps later than the port
+                                            budget of the unit synthesis.
+lq_lp_info_la               Load pipes      Crossing, 1,103 / 1,250 ps. Neither
+                                            an issue nor a replay carries the
+                                            ROB ID, which only the LQ holds, and
+                                            the pipe registers the read in LA.
+lq_mshr_free                MSHR file       Flop
+lq_ssp_viol                 SSP             Not yet registered, 1,632 / 721 ps.
+                                            Search of the LQ with sp_viol_sm.
+                                            The predictor registers it at its
+                                            port (section 5).
+Store queue (``lgh_sq``), section 7
+----------------------------------------------------------------------------------
+sq_disp_pos                 LQ, SSP, core   Decode. Tail flops selected by the
+                                            dispatch vector, 1,281 ps from the
+                                            dispatch valids
+sq_disp_ready               Core, SSP       Flop
+sq_sb_valid                 SB              Decode. Head copy flags and the
+                                            registered commit compare
+sq_sb                       SB              Flop. Head copy
+sq_amo_valid                Atomics         Decode. Head copy gated by
+                                            sb_sq_empty
+sq_amo                      Atomics         Flop. Head copy
+sq_tlb_sfence               DTLB            Decode. Head copy gated by
+                                            sb_sq_empty
+sq_lq_order                 LQ              Flop
+lsu_core_ord_done_valid_o   LQ, core        Flop
+sq_sp_replay_sa             Store pipe      Flop
+sq_sp_replay_soon           Store pipe      Decode. OR of the replay-pending
+                                            flops
+sq_sp_info_sa               Store pipe      Crossing, 1,179 / 1,174 ps. The
+                                            operation of an issued store is
+                                            known only in the SQ, and the AGU
+                                            needs it in SA.
+sq_lp_fwd_lm                Load pipes      Crossing, 1,596 / 757 ps. PA
+                                            confirm and data select of the
+                                            forwarding search (section 4).
+Store buffer (``lgh_sb``)
+----------------------------------------------------------------------------------
+sb_sq_ready                 SQ              Crossing, not measured, accepted up
+                                            to 1,027 ps. A ready answers the
+                                            store offered in its own cycle,
+                                            which may join the youngest entry.
+sb_sq_empty                 SQ              Decode. Pointer compare
+sb_lp_fwd_lm                Load pipes      Crossing, not measured. PA confirm
+                                            and data select of the forwarding
+                                            search (section 4).
+sb_up_drain_valid           Update pipe     Decode. Ownership state and pointer
+                                            compares
+sb_up_drain                 Update pipe     Not yet registered, not measured,
+                                            accepted up to 1,125 ps. Entry at
+                                            the send pointer, read from the line
+                                            storage.
+sb_up_head_valid            Update pipe,    Decode. Pointer compare
+                            MSHR file
+sb_up_head                  Update pipe,    Not yet registered, not measured,
+                            MSHR file       accepted up to 1,118 ps. Entry at
+                                            the head pointer, read from the line
+                                            storage.
+sb_mshr_req_valid           MSHR file       Decode. Ownership state and pointer
+                                            compare
+sb_mshr_req                 MSHR file       Not yet registered, not measured,
+                                            accepted up to 975 ps. Line of the
+                                            head entry, read by the head pointer.
+sb_up_probe_valid           Update pipe     Decode. OR over the eight entries
+                                            behind the head
+sb_up_probe                 Update pipe     Not yet registered, not measured,
+                                            accepted up to 1,135 ps. Line of the
+                                            oldest unprobed entry, picked among
+                                            eight and read.
+Atomics (``lgh_amo``)
+----------------------------------------------------------------------------------
+amo_sq_ready                SQ              Decode. State flop
+amo_sq_done_valid           SQ              Decode. State flop
+amo_sq_done                 SQ              Decode. Result and operation flops,
+                                            with the cause decoded from the kind
+amo_up_req_valid            Update pipe     Not yet registered, not measured,
+                                            accepted up to 1,263 ps. State flops
+                                            gated by a compare with
+                                            coh_amo_snp_wait, which is a search
+                                            of the snoop buffer in the same
+                                            cycle.
+amo_up_req                  Update pipe     Flop. Operation flops
+amo_mshr_req_valid          MSHR file       Decode. State flop
+amo_mshr_req                MSHR file       Flop. Line of the operation
+amo_coh_hold                Coherence,      Decode. Reservation or operation
+                            update pipe,    line, selected by the reservation
+                            MSHR file       flop
+Load pipes (``lgh_load_pipe`` and ``lgh_agu``), section 3
+----------------------------------------------------------------------------------
+lp_lq_info_idx_la           LQ, SSP         Decode. LQ replay flop or the core's
+                                            issue, selected by the replay valid
+lp_dc_req_la                Cache           Crossing, not measured. The set and
+                                            bank come from the AGU in LA, and
+                                            the bank is granted in LA so that
+                                            the RAMs are read for LT.
+lp_dc_touch_lm              Cache           Decode. Tag compare of LM registers
+                                            with the hit gate
+lp_tlb_lookup_lt            DTLB            Decode. LT register and valid gate
+lp_fwd_lt                   SQ, SB          Flop. LT register
+lp_fwd_lm                   SQ, SB          Flop. LM register
+lp_tlb_miss_lm              DTLB            Decode. LM register and flush
+                                            compare
+lp_mshr_fill_rd_lm          MSHR file       Decode. LM register and valid gate
+lp_mshr_req_lw              MSHR file       Decode. LW registers, flush compare
+                                            and the registered forwarding masks
+lp_lq_wb_le                 LQ, SSP,        Decode. LE register and flush
+                            prefetcher      compare
+lp_up_scrub                 Update pipe     Not yet registered, not measured. Its
+                                            valid comes from the ECC decode of
+                                            the LW word. The update pipe
+                                            registers it at its port.
+Store pipe (``lgh_store_pipe`` and ``lgh_agu``), section 5
+----------------------------------------------------------------------------------
+sp_sq_info_idx_sa           SQ              Decode. SQ replay flop or the core's
+                                            issue, selected by the replay valid
+sp_tlb_lookup_st            DTLB            Decode. ST register and valid gate
+sp_ssp_sq_st                SSP             Flop. ST register
+sp_tlb_miss_sm              DTLB            Decode. SM register and flush
+                                            compare
+sp_sq_wr_sm                 SQ, LQ, SSP     Decode. SM register, flush compare
+                                            and the registered predictor hold.
+                                            The ``walk`` field passes the DTLB
+                                            miss answer on, within the crossing
+                                            of tlb_sp_miss_sm.
+sp_lp_bypass_sm             Load pipes      Decode. SM register and flush
+                                            compare
+sp_viol_sm                  LQ, SSP, load   Decode. SM register, flush compare
+                            pipes,          and the registered predictor hold
+                            prefetcher
+DTLB (``lgh_dtlb``), section 6
+----------------------------------------------------------------------------------
+tlb_lp_result_lt            Load pipes      Crossing, 1,503 / 850 ps. The PA is
+                                            registered in LT for the tag compare
+                                            of the 4-cycle hit.
+tlb_sp_result_st            Store pipe      Crossing, 1,499 / 854 ps. As
+                                            tlb_lp_result_lt, in ST.
+tlb_lp_miss_lm              Load pipes      Crossing, 1,382 / 971 ps. The load
+                                            parks in its own cycle with the
+                                            walker slot.
+tlb_sp_miss_sm              Store pipe      Crossing, 1,545 / 808 ps. As
+                                            tlb_lp_miss_lm, in SM.
+tlb_wake                    LQ, SQ          Decode. Registered response, with
+                                            ``xlat.valid`` gated by the
+                                            SFENCE.VMA request
+tlb_sq_sfence_done          SQ              Flop
+Store-set predictor (``lgh_ssp``), section 5
+----------------------------------------------------------------------------------
+ssp_lp_wait_la              Load pipes      Crossing, 1,333 / 1,020 ps. The wait
+                                            is released by the store address
+                                            written in SM in the same cycle.
+ssp_sp_hold_sm              Store pipe      Decode. Hold flop gated by the
+                                            CONTROL enable
+ssp_sq_wait                 SQ              Decode. Wait flops gated by the
+                                            CONTROL enable
+ssp_regs_stat               Registers       Decode. Counter flops and the
+                                            registered violation
+MSHR file (``lgh_mshr``), section 8
+----------------------------------------------------------------------------------
+mshr_lp_rsp_lw              Load pipes      Crossing, 1,383 / 970 ps. A miss
+                                            learns in LW whether it is accepted,
+                                            from its request and the registered
+                                            offers, and parks in LE.
+mshr_lp_fill_data_lm        Load pipes      Crossing, 1,227 / 1,126 ps. A fill
+                                            replay takes the fill-buffer word in
+                                            LM in place of the cache data.
+mshr_lp_fill_poison_lm      Load pipes      Crossing, 1,164 / 1,189 ps. As
+                                            mshr_lp_fill_data_lm.
+mshr_sb_req_ready           SB              Crossing, 1,378 / 975 ps. A ready
+                                            answers the request of its own
+                                            cycle, which a load pipe's request
+                                            for the same line refuses.
+mshr_amo_req_ready          Atomics         Crossing, 1,362 / 991 ps. As
+                                            mshr_sb_req_ready.
+mshr_up_pf_ready            Prefetcher      Crossing, 1,474 / 879 ps. As
+                                            mshr_sb_req_ready, for the Get asked
+                                            for in U2.
+mshr_up_install_valid       Update pipe     Decode. OR of the ready entries
+mshr_up_install             Update pipe     Not yet registered, 821 / 1,532 ps,
+                                            accepted up to 1,146 ps. Lowest
+                                            ready entry, read with its line from
+                                            the fill buffer.
+mshr_up_barred              Update pipe     Decode. Entry lines and a message
+                                            decode
+mshr_coh_req_valid          Coherence       Decode. Pending and hold flops and
+                                            the credit count
+mshr_coh_req                Coherence       Not yet registered, 814 / 1,539 ps,
+                                            accepted up to 2,258 ps. Lowest
+                                            pending entry and its line.
+mshr_lq_retire              LQ, SB          Not yet registered, 689 / 1,664 ps.
+                                            Lowest retiring entry and its line.
+Update pipe (``lgh_update_pipe``), section 8
+----------------------------------------------------------------------------------
+up_coh_snp_ready            Coherence       Crossing, 1,041 / 1,312 ps. Each
+                                            ready answers a request in the cycle
+                                            it is made, and the source pops its
+                                            own registers on it.
+up_amo_req_ready            Atomics         Crossing, 1,022 / 1,331 ps. As
+                                            up_coh_snp_ready.
+up_mshr_install_ready       MSHR file       Crossing, 1,183 / 1,170 ps. As
+                                            up_coh_snp_ready.
+up_sb_drain_ready           SB              Crossing, 1,208 / 1,145 ps. As
+                                            up_coh_snp_ready.
+up_sb_probe_ready           SB              Crossing, 1,172 / 1,181 ps. As
+                                            up_coh_snp_ready.
+up_pf_req_ready             Prefetcher      Crossing, 1,170 / 1,183 ps. As
+                                            up_coh_snp_ready.
+up_coh_reserve_u0           Coherence       Crossing, 1,230 / 1,123 ps. The
+                                            resources are granted in the cycle
+                                            of the U0 choice.
+up_dc_tag_rd_u0             Cache           Crossing, 1,235 / 1,118 ps. The tag
+                                            row of U1 is addressed by the U0
+                                            choice.
+up_dc_data_rd_u1            Cache           Decode. U1 register (set and banks)
+up_dc_data_way_u2           Cache           Flop. Way registered at the end of
+                                            U1
+up_sb_fail_u2               SB              Decode. U2 register
+up_mshr_pf_req_u2           MSHR file,      Decode. U2 register
+                            prefetcher
+up_coh_wb_lookup_u2         Coherence       Decode. U2 register
+up_coh_victim_u2            Coherence       Crossing, 965 / 1,388 ps. A scrub's
+                                            line is compared with the barred
+                                            lines in the cycle it is named.
+up_coh_wb_release_u3        Coherence       Decode. U3 register
+up_dc_wr_u3                 Cache           Crossing, 1,240 / 1,113 ps. The
+                                            cache keeps its own copies of the
+                                            U4 write register.
+up_sb_done_u4               SB, LQ          Flop. U4 register
+up_installed_u4             LQ, MSHR file   Flop. U4 register
+up_inv_u4                   LQ, load        Flop. U4 register, whose compares
+                            pipes, MSHR     in the consumers are the squash
+                            file, atomics,  broadcast
+                            prefetcher
+up_lost_u4                  LQ, load        Flop. U4 register, as up_inv_u4
+                            pipes, atomics
+up_mshr_fill_upd_u4         MSHR file       Flop. U4 register
+up_coh_evict_u4             Coherence       Flop. U4 register
+up_dc_touch_u4              Cache           Flop. U4 register
+up_lq_scrub_done_u4         LQ              Flop. U4 register
+ecc_regs_event              Registers       Flop. U4 error event of the update
+                                            pipe, and zero for the other sources
+up_amo_rsp_u5               Atomics         Flop. U5 register
+up_coh_snp_rsp_u5           Coherence       Flop. U5 register
+up_coh_compack_u5           Coherence       Flop. U5 register
+Cache arrays (``lgh_dcache``)
+----------------------------------------------------------------------------------
+dc_lp_gnt_la                Load pipes      Crossing, not measured. The bank
+                                            grant of the request of the same LA
+                                            cycle, and a denied load parks with
+                                            ``WAKE_NEXT``.
+dc_lp_rd_lt                 Load pipes      Crossing, not measured. RAM outputs
+                                            of the read granted in LA, which the
+                                            pipe registers for the 4-cycle hit.
+dc_up_tag_u1                Update pipe     Crossing, not measured, accepted up
+                                            to 1,056 ps. The tag row read for U0
+                                            returns from the macros for the U1
+                                            compare.
+dc_up_data_u2               Update pipe     Crossing, not measured, accepted up
+                                            to 1,590 ps. The banks read in U1
+                                            return in U2, selected by the
+                                            registered way.
+dc_up_check_u2              Update pipe     Crossing, not measured, accepted up
+                                            to 1,643 ps. Check bits of the same
+                                            read.
+ecc_regs_inject_used        Registers       Flop
+Coherence controller (``lgh_coh``), section 8
+----------------------------------------------------------------------------------
+coh_up_snp_valid            Update pipe     Not yet registered, 1,081 / 1,272 ps
+                                            with its inputs at 706 ps,
+                                            accepted up to 1,269 ps. Search of
+                                            the snoop buffer against the held
+                                            line.
+coh_up_snp                  Update pipe     Not yet registered, 1,287 / 1,066 ps
+                                            with amo_coh_hold at 706 ps,
+                                            accepted up to 1,146 ps. Oldest
+                                            eligible snoop, read with its line.
+coh_up_reserve_u0           Update pipe     Crossing, 1,316 / 1,037 ps (86 ps
+                                            after the 1,230 ps request),
+                                            accepted up to 1,457 ps. The grant
+                                            returns in the cycle of the U0
+                                            choice.
+coh_up_wb_match_u3          Update pipe     Flop. Registered U2 lookup
+coh_wb_lines                MSHR file       Crossing, 1,282 / 1,071 ps (317 ps
+                                            after the 965 ps victim), accepted
+                                            up to 1,083 ps. The victim is listed
+                                            in its U2 cycle, because a request
+                                            for its line accepted in that cycle
+                                            would overlap its Put.
+coh_wb_retire               LQ, SB          Flop
+coh_mshr_req_ready          MSHR file       Decode. Get credit and Put turn
+                                            flops
+coh_mshr_rspi_valid         MSHR file       Decode. Response flop and a message
+                                            decode
+coh_mshr_rspi               MSHR file       Flop
+coh_amo_snp_wait            Atomics         Not yet registered, 1,041 / 1,312 ps
+                                            with amo_coh_hold at 706 ps. Search
+                                            of the waiting snoops for the
+                                            atomic's line.
+Prefetcher (``lgh_prefetch``)
+----------------------------------------------------------------------------------
+pf_up_req_valid             Update pipe     Flop
+pf_up_req                   Update pipe     Flop
+pf_regs_stat                Registers       Flop
+Registers (``lgh_regs``)
+----------------------------------------------------------------------------------
+regs_ctrl                   SSP,            Flop
+                            prefetcher,
+                            update pipe
+regs_ecc_inject             Cache           Flop
+regs_ssp_cfg                SSP             Flop
+regs_pf_cfg                 Prefetcher      Flop
+Top level (``lgh_lsu``)
+----------------------------------------------------------------------------------
+lsu_core_disp_ready_o       SSP, core       Decode. AND of lq_disp_ready and
+                                            sq_disp_ready
+lsu_pf_access               Prefetcher      Decode. LE writeback and SM
+                                            violation registers and their valid
+                                            gates
+sb_retire                   SB              Decode. mshr_lq_retire with
+                                            coh_wb_retire added to its valid.
+                                            The SB does not read it.
+==========================  ==============  ======================================
+
+Two crossings do not close on these figures. The chain from up_coh_victim_u2
+through coh_wb_lines reaches the MSHR file after the latest arrival that its
+synthesis accepts, and lq_lp_replay_soon leaves the LQ after its port budget,
+with only the issue-ready flop of the pipe behind it.
