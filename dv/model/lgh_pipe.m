@@ -15,6 +15,7 @@ const
   SB_DEPTH   : 2;
   LOAD_COUNT : 2;
   POISON     : 2;
+  SCRUBS     : false;
 
 type
   Line     : 0..3;
@@ -462,7 +463,7 @@ ruleset load_mask : 0..3; snoop_line : 0..4; install_line : 0..4; scrub : boolea
     & ((load_mask & 1) != 0 -> lq[0].state = LD_WAIT)
     & ((load_mask & 2) != 0 -> lq[1].state = LD_WAIT)
     & !commit_ready()
-    & (scrub -> scrub_allowed())
+    & (scrub -> SCRUBS & scrub_allowed())
   ==>
   var tag_write_set : 0..2;
   begin

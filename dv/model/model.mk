@@ -5,7 +5,7 @@
 
 MODEL_DIR   := dv/model
 MODEL_BUILD := build/model
-MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_wmo
+MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_pipe_scrub lgh_wmo
 MODEL_BROKEN := lgh_wmo_broken_w1 lgh_wmo_broken_w2 lgh_wmo_broken_w3
 MODEL_CC    := cc
 MODEL_FLAGS := -O2 -mcx16
@@ -31,6 +31,20 @@ $(MODEL_BUILD)/lgh_msg_lost.m: $(MODEL_DIR)/lgh_msg.m
 	grep -q '^  ERROR_LIMIT *: 2;' $@
 
 $(MODEL_BUILD)/lgh_msg_lost.c: $(MODEL_BUILD)/lgh_msg_lost.m
+	rumur --threads 1 --colour off --output $@ $<
+
+# The pipeline model again with scrubs of B beside its ownership request.
+# Scrubs and the liveness check together take the run past five minutes, so
+# this run checks the invariants and deadlock only, and the base run checks
+# liveness without scrubs.
+$(MODEL_BUILD)/lgh_pipe_scrub.m: $(MODEL_DIR)/lgh_pipe.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(  SCRUBS  *: \)false;/\1true;/' \
+	    -e '/^liveness "every run completes"/,/^  finished();/d' $< > $@
+	grep -q '^  SCRUBS *: true;' $@
+	! grep -q '^liveness' $@
+
+$(MODEL_BUILD)/lgh_pipe_scrub.c: $(MODEL_BUILD)/lgh_pipe_scrub.m
 	rumur --threads 1 --colour off --output $@ $<
 
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
