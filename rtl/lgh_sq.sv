@@ -320,32 +320,126 @@ module lgh_sq
   // Head entry
   // --------------------------------------------------------------------------
 
-  // The head entry is copied into flops from the next state of the entry
-  // that will be the head, so the hand-off and the ordering requests leave
-  // from flops rather than from a read of the queue. Both candidates are
-  // read before the departure is known, and an allocation into an empty
-  // queue is applied from the first dispatch slot to keep the dispatch decode
-  // off this path.
-  sq_head_t [SQ_N-1:0] entry_next;
-  sq_head_t            head_stay;
-  sq_head_t            head_advance;
-  sq_head_t            head_entry_next;
-  logic                head_alloc;
-  sq_ctrl_t            first_ctrl;
-  logic                first_valid;
+  // The copy holds the head entry, or takes the entry after it when the head
+  // departs, and both are read from flops. The address, data and flush of
+  // this cycle are then applied to each by comparing their SQ index with the
+  // head and the next position, so no input reaches the copy through a read
+  // of the queue. An allocation into an empty queue is applied from the
+  // first dispatch slot to keep the dispatch decode off this path.
+  localparam int unsigned CAND_HOLD = 0;
+  localparam int unsigned CAND_ADVANCE = 1;
+  localparam int unsigned CAND_N = 2;
 
+  sq_head_t    [  SQ_N-1:0]                 entry_state;
+  logic        [  SQ_N-1:0]                 advance_onehot;
+  sq_pos_t     [CAND_N-1:0]                 cand_pos;
+  sq_head_t    [CAND_N-1:0]                 cand_base;
+  logic        [CAND_N-1:0]                 cand_size_known;
+  logic        [CAND_N-1:0][WORD_OFF_W-1:0] cand_offset;
+  sq_head_t    [CAND_N-1:0]                 cand_next;
+  vword_addr_t                              wr_next_va;
+  sq_head_t                                 head_entry_next;
+  logic                                     head_alloc;
+  sq_ctrl_t                                 first_ctrl;
+  logic                                     first_valid;
+
+  // Entry state as a copy
   always_comb begin
-    head_stay    = '0;
-    head_advance = '0;
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
-      head_stay = head_stay | ({$bits(sq_head_t) {head_onehot_q[entry]}} & entry_next[entry]);
-      head_advance = head_advance |
-          ({$bits(sq_head_t) {head_onehot_q[(entry+SQ_N-1)%SQ_N]}} & entry_next[entry]);
+      entry_state[entry] = '{
+          valid: valid_q[entry],
+          op: ctrl_q[entry].op,
+          amo: ctrl_q[entry].amo,
+          sfence_va: ctrl_q[entry].sfence_va,
+          sfence_asid: ctrl_q[entry].sfence_asid,
+          rob_id: ctrl_q[entry].rob_id,
+          addr_valid: addr_valid_q[entry],
+          data_valid: data_valid_q[entry],
+          faulted: faulted_q[entry],
+          split: split_q[entry],
+          size: size_q[entry],
+          pa: pa_q[entry],
+          va: va_q[entry][XLEN-1:WORD_OFF_W],
+          next_va: '0,
+          mask: mask_q[entry],
+          second_pa: second_pa_q[entry],
+          second_mask: second_mask_q[entry],
+          data: data_q[entry]
+      };
     end
-    head_stay.next_va    = head_stay.va + VWORD_ADDR_W'(1);
-    head_advance.next_va = head_advance.va + VWORD_ADDR_W'(1);
   end
 
+  // Candidates from flops
+  assign advance_onehot = {head_onehot_q[SQ_N-2:0], head_onehot_q[SQ_N-1]};
+  assign cand_pos[CAND_HOLD] = head_q;
+  assign cand_pos[CAND_ADVANCE] = pos_add(head_q, DISP_CNT_W'(1));
+
+  always_comb begin
+    cand_base[CAND_HOLD]    = head_entry_q;
+    cand_base[CAND_ADVANCE] = '0;
+    cand_size_known         = '0;
+    cand_offset             = '0;
+    for (int unsigned entry = 0; entry < SQ_N; entry++) begin
+      cand_base[CAND_ADVANCE] = cand_base[CAND_ADVANCE] |
+          ({$bits(sq_head_t) {advance_onehot[entry]}} & entry_state[entry]);
+      cand_size_known[CAND_HOLD] |= head_onehot_q[entry] && size_known_q[entry];
+      cand_size_known[CAND_ADVANCE] |= advance_onehot[entry] && size_known_q[entry];
+      cand_offset[CAND_HOLD] |= {WORD_OFF_W{head_onehot_q[entry]}} & va_q[entry][WORD_OFF_W-1:0];
+      cand_offset[CAND_ADVANCE] |=
+          {WORD_OFF_W{advance_onehot[entry]}} & va_q[entry][WORD_OFF_W-1:0];
+    end
+    cand_base[CAND_ADVANCE].next_va = cand_base[CAND_ADVANCE].va + VWORD_ADDR_W'(1);
+  end
+
+  // The incremented VA of a write is formed from the store pipe directly
+  assign wr_next_va = sp_sq_wr_sm_i.va[XLEN-1:WORD_OFF_W] + VWORD_ADDR_W'(1);
+
+  // Writes of this cycle
+  for (genvar cand = 0; cand < CAND_N; cand++) begin : g_cand
+    logic  addr_hit;
+    logic  data_hit;
+    logic  killed;
+    logic  store;
+    logic  relane;
+    xlen_t std_value;
+
+    assign addr_hit = sp_sq_wr_sm_i.valid && (sp_sq_wr_sm_i.sq.idx == cand_pos[cand].idx);
+    assign data_hit = core_sq_std_valid_i && (core_sq_std_i.sq.idx == cand_pos[cand].idx);
+    assign killed = core_sq_flush_valid_i && !entry_before(
+        cand_pos[cand].wrap, cand_pos[cand].idx, core_sq_flush_i.sq
+    );
+    assign store = cand_base[cand].op == MOP_STORE;
+    assign relane = addr_hit && store && cand_base[cand].data_valid && !cand_size_known[cand];
+    assign std_value = (store && (addr_hit || cand_size_known[cand])) ? lanes_from_value(
+        core_sq_std_i.data, addr_hit ? sp_sq_wr_sm_i.va[WORD_OFF_W-1:0] : cand_offset[cand]
+    ) : core_sq_std_i.data;
+
+    always_comb begin
+      cand_next[cand]       = cand_base[cand];
+      cand_next[cand].valid = cand_base[cand].valid && !killed;
+      if (addr_hit) begin
+        cand_next[cand].addr_valid  = addr_valid_written;
+        cand_next[cand].faulted     = faulted_written;
+        cand_next[cand].split       = sp_sq_wr_sm_i.split;
+        cand_next[cand].size        = sp_sq_wr_sm_i.size;
+        cand_next[cand].pa          = sp_sq_wr_sm_i.pa;
+        cand_next[cand].va          = sp_sq_wr_sm_i.va[XLEN-1:WORD_OFF_W];
+        cand_next[cand].next_va     = wr_next_va;
+        cand_next[cand].mask        = sp_sq_wr_sm_i.mask;
+        cand_next[cand].second_pa   = sp_sq_wr_sm_i.second_pa;
+        cand_next[cand].second_mask = sp_sq_wr_sm_i.second_mask;
+      end
+      if (data_hit) begin
+        cand_next[cand].data_valid = 1'b1;
+        cand_next[cand].data       = std_value;
+      end else if (relane) begin
+        cand_next[cand].data =
+            lanes_from_value(cand_base[cand].data, sp_sq_wr_sm_i.va[WORD_OFF_W-1:0]);
+      end
+    end
+  end
+
+  // Allocation into an empty queue
   always_comb begin
     first_valid = 1'b0;
     first_ctrl  = '0;
@@ -361,7 +455,7 @@ module lgh_sq
       (head_depart ? free_q == sq_count_t'(SQ_N - 1) : free_q == sq_count_t'(SQ_N));
 
   always_comb begin
-    head_entry_next = head_depart ? head_advance : head_stay;
+    head_entry_next = head_depart ? cand_next[CAND_ADVANCE] : cand_next[CAND_HOLD];
     if (head_alloc) begin
       head_entry_next.valid       = 1'b1;
       head_entry_next.op          = first_ctrl.op;
@@ -375,9 +469,12 @@ module lgh_sq
     end
   end
 
+  // The copy is held, so it resets to the reset state of an entry, whose VA
+  // of zero has a next VA of one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_entry_q <= '0;
+      head_entry_q         <= '0;
+      head_entry_q.next_va <= VWORD_ADDR_W'(1);
     end else begin
       head_entry_q <= head_entry_next;
     end
@@ -437,15 +534,14 @@ module lgh_sq
   // --------------------------------------------------------------------------
 
   for (genvar entry = 0; entry < SQ_N; entry++) begin : g_entry
-    logic        departing;
-    logic        replay_take;
-    logic        valid_en;
-    logic        addr_state_en;
-    logic        addr_valid_new;
-    logic        faulted_new;
-    logic        data_en;
-    xlen_t       data_new;
-    vword_addr_t va_next;
+    logic  departing;
+    logic  replay_take;
+    logic  valid_en;
+    logic  addr_state_en;
+    logic  addr_valid_new;
+    logic  faulted_new;
+    logic  data_en;
+    xlen_t data_new;
 
     assign departing = head_depart && head_onehot_q[entry];
     assign replay_take = sq_sp_replay_soon_o && (replay_idx == sq_idx_t'(entry));
@@ -458,32 +554,6 @@ module lgh_sq
     assign data_en = data_wr_en[entry] || (addr_wr_en[entry] && store_op[entry] &&
         data_valid_q[entry] && !size_known_q[entry]);
     assign data_new = data_wr_en[entry] ? std_lanes : wr_lanes;
-    assign va_next = addr_wr_en[entry] ? sp_sq_wr_sm_i.va[XLEN-1:WORD_OFF_W] :
-        va_q[entry][XLEN-1:WORD_OFF_W];
-
-    // Next state for the head copy, which applies allocation itself and never
-    // reads a departing entry
-    assign entry_next[entry] = '{
-            valid: valid_q[entry] && !flush_kill[entry],
-            op: ctrl_q[entry].op,
-            amo: ctrl_q[entry].amo,
-            sfence_va: ctrl_q[entry].sfence_va,
-            sfence_asid: ctrl_q[entry].sfence_asid,
-            rob_id: ctrl_q[entry].rob_id,
-            addr_valid: addr_wr_en[entry] ? addr_valid_written : addr_valid_q[entry],
-            data_valid: data_wr_en[entry] || data_valid_q[entry],
-            faulted: addr_wr_en[entry] ? faulted_written : faulted_q[entry],
-            split: addr_wr_en[entry] ? sp_sq_wr_sm_i.split : split_q[entry],
-            size: addr_wr_en[entry] ? sp_sq_wr_sm_i.size : size_q[entry],
-            pa: addr_wr_en[entry] ? sp_sq_wr_sm_i.pa : pa_q[entry],
-            va: va_next,
-            next_va: '0,
-            mask: addr_wr_en[entry] ? sp_sq_wr_sm_i.mask : mask_q[entry],
-            second_pa: addr_wr_en[entry] ? sp_sq_wr_sm_i.second_pa : second_pa_q[entry],
-            second_mask: addr_wr_en[entry] ? sp_sq_wr_sm_i.second_mask : second_mask_q[entry],
-            data: data_en ? data_new : data_q[entry]
-        };
-
     // Valid
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
