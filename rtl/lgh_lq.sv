@@ -366,20 +366,8 @@ module lgh_lq
   logic [LP_N-1:0]            pick_free;
   logic [LQ_N-1:0]            picked;
 
-  // A load written back parked on WAKE_NEXT is picked in its LE cycle from
-  // the writeback itself, so that a bank conflict or the first half of a
-  // split load replays as early as when the LQ wrote it in LW.
-  logic [LQ_N-1:0]            wb_next;
-
   always_comb begin
-    for (int entry = 0; entry < LQ_N; entry++) begin
-      wb_next[entry] = |wb_hit[entry] && wb_entry[entry].outcome == LDO_PARK &&
-          wb_entry[entry].wake == WAKE_NEXT;
-    end
-  end
-
-  always_comb begin
-    pickable = (woken_q & ~flight_q & valid_q) | wb_next;
+    pickable = woken_q & ~flight_q & valid_q;
     picked   = '0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       pick_start[pipe] = (head_q[LQ_IDX_W-1:0] + idx_t'(LP_N - 1 - pipe)) >> PIPE_W;
@@ -433,37 +421,12 @@ module lgh_lq
     end
   end
 
-  // The fields of an entry picked from its writeback come from the writeback
-  lq_replay_t [LP_N-1:0] replay_next;
-
-  always_comb begin
-    for (int pipe = 0; pipe < LP_N; pipe++) begin
-      logic [PIPE_W-1:0] source;
-      source = '0;
-      for (int other = 1; other < LP_N; other++) begin
-        if (wb_in[other].valid && wb_in[other].lq.idx == pick_idx[pipe]) source = PIPE_W'(other);
-      end
-      replay_next[pipe] = replay_entry[pipe][pick_sub[pipe]];
-      if (wb_next[pick_idx[pipe]]) begin
-        replay_next[pipe].va   = wb_in[source].va;
-        replay_next[pipe].size = wb_in[source].size;
-        replay_next[pipe].sign = wb_in[source].sign;
-        replay_next[pipe].xlat = wb_in[source].xlat;
-        replay_next[pipe].fill = 1'b0;
-        if (wb_in[source].half_done) begin
-          replay_next[pipe].second    = 1'b1;
-          replay_next[pipe].held_data = wb_in[source].held_data;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_q <= '0;
     end else begin
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        if (lq_lp_replay_soon_o[pipe]) replay_q[pipe] <= replay_next[pipe];
+        if (lq_lp_replay_soon_o[pipe]) replay_q[pipe] <= replay_entry[pipe][pick_sub[pipe]];
         else replay_q[pipe].valid <= 1'b0;
       end
     end
@@ -517,8 +480,7 @@ module lgh_lq
               fill_q[entry] <= !fill_q[entry] && wb_fill[wb_pipe[entry]] &&
                   !wb_entry[entry].half_done;
               wait_q[entry] <= !wb_woken[wb_pipe[entry]];
-              woken_q[entry] <= wb_woken[wb_pipe[entry]] && !picked[entry];
-              flight_q[entry] <= picked[entry];
+              woken_q[entry] <= wb_woken[wb_pipe[entry]];
             end
             default: begin
               exec_q[entry]  <= 1'b0;
@@ -603,7 +565,6 @@ module lgh_lq
       .valid_i               (valid_q),
       .wrap_i                (wrap_q),
       .exec_i                (exec_q),
-      .free_i                (free),
       .head_offset_i         (head_offset),
       .word_i                (word_q),
       .bytes_i               (bytes_q),
@@ -611,6 +572,9 @@ module lgh_lq
       .rob_id_i              (rob_id_q),
       .split_inv_i           (split_inv),
       .split_viol_i          (split_viol),
+      .core_lq_commit_i      (core_lq_commit_i),
+      .core_lq_flush_valid_i (core_lq_flush_valid_i),
+      .core_lq_flush_i       (core_lq_flush_i),
       .lp_lq_wb_le_i         (lp_lq_wb_le_i),
       .squash_wb_inv_o       (wb_inv_now),
       .squash_wb_viol_o      (wb_viol_now),

@@ -15,7 +15,6 @@ module lgh_lq_squash
     input logic       [    LQ_N-1:0]               valid_i,
     input logic       [    LQ_N-1:0]               wrap_i,
     input logic       [    LQ_N-1:0]               exec_i,
-    input logic       [    LQ_N-1:0]               free_i,
     input logic       [    LQ_N-1:0][LQ_IDX_W-1:0] head_offset_i,
     input word_addr_t [    LQ_N-1:0]               word_i,
     input byte_mask_t [    LQ_N-1:0]               bytes_i,
@@ -23,6 +22,11 @@ module lgh_lq_squash
     input rob_id_t    [    LQ_N-1:0]               rob_id_i,
     input logic       [    LQ_N-1:0]               split_inv_i,
     input logic       [    LQ_N-1:0]               split_viol_i,
+
+    // Commit and flush of this cycle
+    input commit_t core_lq_commit_i,
+    input logic    core_lq_flush_valid_i,
+    input flush_t  core_lq_flush_i,
 
     // Registered writebacks, and each entry's writeback once selected
     input  lp_lq_wb_t [LP_N-1:0] lp_lq_wb_le_i,
@@ -78,6 +82,26 @@ module lgh_lq_squash
   end
 
   // --------------------------------------------------------------------------
+  // Freed entries
+  // --------------------------------------------------------------------------
+
+  // The freed entries are decoded here again from the queue flops and the
+  // commit and flush ports, so the flush compare and the squash pick are
+  // synthesized together.
+  ptr_t            flush_offset;
+  logic [LQ_N-1:0] free;
+
+  assign flush_offset = ptr_t'(core_lq_flush_i.lq) - head_q_i;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      free[entry] = valid_i[entry] &&
+          ({1'b0, head_offset_i[entry]} < PTR_W'(core_lq_commit_i.ld_count) ||
+           (core_lq_flush_valid_i && {1'b0, head_offset_i[entry]} >= flush_offset));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Marks
   // --------------------------------------------------------------------------
 
@@ -125,7 +149,7 @@ module lgh_lq_squash
     if (!rst_ni) begin
       mark_q <= '0;
     end else begin
-      mark_q <= (mark_q | inv_mark | viol_mark | wb_mark) & valid_i & ~free_i;
+      mark_q <= (mark_q | inv_mark | viol_mark | wb_mark) & valid_i & ~free;
     end
   end
 
@@ -150,7 +174,7 @@ module lgh_lq_squash
   assign head_idx = head_q_i[LQ_IDX_W-1:0];
 
   always_comb begin
-    squash_live      = mark_q & ~free_i;
+    squash_live      = mark_q & ~free;
     squash_low_idx   = '0;
     squash_upper_idx = '0;
     for (int entry = 0; entry < LQ_N; entry++) begin
@@ -182,7 +206,12 @@ module lgh_lq_squash
   // Only the positions, addresses and masks of the writebacks are compared
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{lp_lq_wb_le_i, sp_lq_viol_sm_i.sq};
+  assign unused_inputs = ^{
+          lp_lq_wb_le_i,
+          sp_lq_viol_sm_i.sq,
+          core_lq_commit_i.st_count,
+          core_lq_flush_i.sq
+      };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -21,7 +21,6 @@ module lgh_lq_chk
     input logic       [  LQ_N-1:0] flight_q,
     input logic       [  LQ_N-1:0] marks,
     input logic       [  LQ_N-1:0] picked,
-    input logic       [  LQ_N-1:0] wb_next,
     input rob_id_t    [  LQ_N-1:0] rob_id_q,
     input logic       [DISP_N-1:0] disp_load,
     input logic                    lq_disp_ready_o,
@@ -121,9 +120,8 @@ module lgh_lq_chk
                    (wb_live[0] && wb_live[LP_N-1]) |->
                    lp_lq_wb_le_i[0].lq.idx != lp_lq_wb_le_i[LP_N-1].lq.idx);
 
-  // A load parked on WAKE_NEXT may be picked from its writeback
   a_picked_woken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (picked & ~(woken_q | wb_next)) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (picked & ~woken_q) == '0);
 
   a_wait_states :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

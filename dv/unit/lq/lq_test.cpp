@@ -648,14 +648,6 @@ void Bench::Step() {
     for (int idx = pipe; idx < kEntries; idx += kPipes) {
       candidates[idx] = entries_[idx].valid && entries_[idx].state == kWoken;
     }
-    // A writeback parked on WAKE_NEXT is picked in its own cycle
-    for (int source = 0; source < kPipes; source++) {
-      const Writeback& w = wb[source];
-      if (w.valid && w.outcome == kPark && w.wake == kWakeNext && (w.lq.idx % kPipes) == pipe &&
-          entries_[w.lq.idx].valid && entries_[w.lq.idx].wrap == w.lq.wrap) {
-        candidates[w.lq.idx] = true;
-      }
-    }
     pick[pipe] = OldestFrom(candidates);
     if (pick[pipe] >= 0 && freed[pick[pipe]]) pick[pipe] = -1;
   }
