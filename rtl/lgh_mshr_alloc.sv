@@ -144,7 +144,6 @@ module lgh_mshr_alloc
   logic       free_any_q;
   logic       free_two_q;
   logic       free_three_q;
-  logic       free_four_q;
   logic       lp_any_valid;
   logic       store_any_valid;
   entry_vec_t store_pick;
@@ -179,7 +178,6 @@ module lgh_mshr_alloc
       free_any_q       <= 1'b1;
       free_two_q       <= 1'b1;
       free_three_q     <= 1'b1;
-      free_four_q      <= 1'b1;
     end else begin
       free_q           <= candidates;
       free_first_q     <= cand_first;
@@ -190,11 +188,18 @@ module lgh_mshr_alloc
       free_any_q       <= |candidates;
       free_two_q       <= |(candidates & ~cand_first);
       free_three_q     <= |cand_middle;
-      free_four_q      <= |(candidates & ~cand_first & ~cand_last & ~cand_middle);
     end
   end
 
   assign store_pick = free_three_q ? free_middle_q : free_last_q;
+
+  // The demand reserve counts every entry that is free now, offered or not,
+  // because an offered entry that was not taken is free again. Counting only
+  // the offered entries would hold back a prefetch for every request
+  // presented in the previous cycle.
+  logic reserve_room;
+
+  assign reserve_room = free_any_q && ($countones(~entry_busy_i) >= 4);
 
   // --------------------------------------------------------------------------
   // Load pipes
@@ -325,7 +330,7 @@ module lgh_mshr_alloc
       amo_mshr_hold_i.valid,
       amo_mshr_hold_i.line[SET_W-1:0]
     );
-    amo_room = amo_mshr_req_i.head ? free_any_q : free_four_q;
+    amo_room = amo_mshr_req_i.head ? free_any_q : reserve_room;
 
     amo_takeover_o = amo_mshr_req_valid_i && !amo_wb && amo_found && amo_mshr_req_i.head &&
         (|(amo_hits & entry_takeover_open_i));
@@ -349,7 +354,7 @@ module lgh_mshr_alloc
       amo_mshr_hold_i.valid,
       amo_mshr_hold_i.line[SET_W-1:0]
     );
-    sb_room = sb_mshr_req_i.head ? free_any_q : free_four_q;
+    sb_room = sb_mshr_req_i.head ? free_any_q : reserve_room;
 
     sb_takeover_o = sb_mshr_req_valid_i && !amo_mshr_req_valid_i && !sb_wb && sb_found &&
         sb_mshr_req_i.head && (|(sb_hits & entry_takeover_open_i));
@@ -399,7 +404,7 @@ module lgh_mshr_alloc
 
     pf_alloc_o = up_mshr_pf_req_u2_i.valid && up_mshr_pf_req_u2_i.ask &&
         !amo_mshr_req_valid_i && !sb_mshr_req_valid_i && !pf_wb && !(|pf_hits) &&
-        !pf_lp_line && !pf_u1_set && free_four_q && pf_way_room;
+        !pf_lp_line && !pf_u1_set && reserve_room && pf_way_room;
     pf_pick_o = store_pick;
     mshr_up_pf_ready_o = pf_alloc_o;
   end

@@ -439,8 +439,7 @@ module lgh_mshr_fv
         u_mshr.u_alloc.free_last_idx_q == free_last_idx &&
         u_mshr.u_alloc.free_any_q == (free_count >= 1) &&
         u_mshr.u_alloc.free_two_q == (free_count >= 2) &&
-        u_mshr.u_alloc.free_three_q == (free_count >= 3) &&
-        u_mshr.u_alloc.free_four_q == (free_count >= 4);
+        u_mshr.u_alloc.free_three_q == (free_count >= 3);
   end
 
   always_comb begin

@@ -21,7 +21,9 @@ module lgh_mshr_alloc_chk
     input logic                   free_any_q,
     input logic                   free_two_q,
     input logic                   free_three_q,
-    input logic                   free_four_q
+    input logic                   reserve_room,
+    input logic                   pf_alloc_o,
+    input logic      [MSHR_N-1:0] pf_pick_o
 );
 
   typedef logic [MSHR_N-1:0] entry_vec_t;
@@ -87,7 +89,18 @@ module lgh_mshr_alloc_chk
   a_free_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    free_any_q == (free_count >= 1) && free_two_q == (free_count >= 2) &&
-                   free_three_q == (free_count >= 3) && free_four_q == (free_count >= 4));
+                   free_three_q == (free_count >= 3));
+
+  // A prefetch, probe or non-head request opens an entry only while four are
+  // free and one of them is offered
+  a_reserve_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reserve_room |-> free_any_q && $countones(~entry_busy_i) >= 4);
+
+  a_pf_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pf_alloc_o |-> $countones(~entry_busy_i) >= 4 && (pf_pick_o & entry_busy_i) == '0 &&
+                                  $onehot(pf_pick_o));
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
