@@ -82,8 +82,8 @@ committed, starting at the oldest uncommitted one.
 3.1 Issue and replay
 --------------------
 
-``lq_lp_replay_soon_o`` is *comb* and says that the LQ presents a replay to
-that pipe in the next cycle. The pipe registers its inverse as the issue
+``lq_lp_replay_soon_o`` is *comb* from LQ flops and the commit and flush
+ports, and says that the LQ presents a replay to that pipe in the next cycle. The pipe registers its inverse as the issue
 ready, so a replay never meets an accepted issue. ``lq_lp_replay_la_o`` is a
 flop and is always taken by the pipe. ``lq_lp_info_la_o`` is a *comb* read of
 the ROB ID and ``sq_older`` of the position on ``lp_lq_info_idx_la_o``. The
@@ -127,11 +127,12 @@ LE     ``lp_lq_wb_le_o`` presents the registered writeback to the LQ, the
 =====  ======================================================================
 
 The LE cycle adds no latency at the result port. A load that parks is
-written into the LQ in LE. A load parked with ``WAKE_NEXT`` (a denied bank,
-the first half of a split load) is picked for replay from the registered
-writeback in that cycle and is presented in LA two cycles after its LW, as
-before. A load woken by an event is picked no earlier than the cycle after
-LE.
+written into the LQ in LE and is picked for replay from its entry no earlier
+than the cycle after LE. A load parked with ``WAKE_NEXT`` (a denied bank, the
+first half of a split load) is therefore presented in LA three cycles after
+its LW. The pick reads no writeback, because the replay arbitration behind
+the load pipe's register does not fit in the cycle that drives
+``lq_lp_replay_soon_o``.
 
 3.3 Outcomes
 ------------
@@ -211,7 +212,9 @@ of the ordering rules).
 
 The marks, the LE comparison and the squash request are kept in
 ``lgh_lq_squash`` and the wake-up events in ``lgh_lq_wake``, apart from the
-entry storage and replay scheduling of ``lgh_lq``.
+entry storage and replay scheduling of ``lgh_lq``. ``lgh_lq_squash`` decodes
+the entries freed by the commit and flush of the cycle from the queue flops
+itself, so the flush compare and the squash pick are synthesized together.
 
 4. Forwarding Search
 ====================
@@ -478,7 +481,11 @@ the entry that pipe 0 finds or opens, and it needs room for two merged loads
 when the entry exists. The store side takes the third entry, or the highest
 when fewer than three are offered. An atomic, SB or prefetch request for a
 line that a load pipe asks for in the same cycle is refused, whatever the
-load's answer.
+load's answer. A prefetch, a probe and an SB or atomic request that is not
+for the SB head open an entry only while at least four entries are free. The
+count takes every entry that is not busy, offered or not, because an entry
+offered in the previous cycle and not taken is free again. Counting only the
+offered entries would hold back a prefetch after every cycle with a request.
 
 9. Storage
 ==========
