@@ -202,6 +202,7 @@ module lgh_lq
   logic      [LP_N-1:0]             wb_live;
   logic      [LQ_N-1:0][  LP_N-1:0] wb_hit;
   logic      [LQ_N-1:0]             wb_write;
+  logic      [LQ_N-1:0]             wb_seen;
   logic      [LQ_N-1:0][PIPE_W-1:0] wb_pipe;
   lp_lq_wb_t [LQ_N-1:0]             wb_entry;
   logic      [LQ_N-1:0]             wb_entry_viol_now;
@@ -232,7 +233,8 @@ module lgh_lq
         if (wb_hit[entry][pipe]) wb_pipe[entry] = PIPE_W'(pipe);
         if (wb_hit[entry][pipe] && !free[entry]) wb_live[pipe] = 1'b1;
       end
-      wb_write[entry] = |wb_hit[entry] && !free[entry];
+      wb_seen[entry] = |wb_hit[entry];
+      wb_write[entry] = wb_seen[entry] && !free[entry];
       wb_entry[entry] = wb_in[wb_pipe[entry]];
       wb_entry_viol_now[entry] = wb_viol_now[wb_pipe[entry]];
     end
@@ -579,6 +581,7 @@ module lgh_lq
       .squash_wb_inv_o       (wb_inv_now),
       .squash_wb_viol_o      (wb_viol_now),
       .wb_write_i            (wb_write),
+      .wb_seen_i             (wb_seen),
       .wb_done_i             (wb_done),
       .wb_inv_i              (wb_inv),
       .wb_viol_i             (wb_viol),

@@ -33,6 +33,7 @@ module lgh_lq_squash
     output logic      [LP_N-1:0] squash_wb_inv_o,
     output logic      [LP_N-1:0] squash_wb_viol_o,
     input  logic      [LQ_N-1:0] wb_write_i,
+    input  logic      [LQ_N-1:0] wb_seen_i,
     input  logic      [LQ_N-1:0] wb_done_i,
     input  logic      [LQ_N-1:0] wb_inv_i,
     input  logic      [LQ_N-1:0] wb_viol_i,
@@ -141,7 +142,10 @@ module lgh_lq_squash
     end
   end
 
-  assign lq_ssp_viol_o = viol_mark | (wb_write_i & wb_done_i & wb_viol_now_i);
+  // Training takes a writeback whether or not the load is freed in this
+  // cycle, as it takes the marks of the SM store, to keep the flush compare
+  // off the path to the predictor.
+  assign lq_ssp_viol_o = viol_mark | (wb_seen_i & wb_done_i & wb_viol_now_i);
 
   // A commit in the same cycle frees the entry first, so a load that
   // commits is never marked.
