@@ -1174,7 +1174,7 @@ Access                           Cost
 ===============================  ==============================================
 Misaligned within one word       None. Result in cycle 4
 Split load                       One replay of its LQ pipe, which holds off one
-                                 issue cycle of that pipe. Result in cycle 9
+                                 issue cycle of that pipe. Result in cycle 10
 Split store, one page            None in the store pipe. Two SQ-to-SB hand-off
                                  cycles
 Split store across a page        One replay of the store pipe, which holds off

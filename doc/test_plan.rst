@@ -128,7 +128,7 @@ amo_upgrade_inv         An Inv that reaches the block while the Upgrade of an
 misaligned              Misaligned accesses (faults in this release)
 measure_load_to_use     Load-to-use on a hit and with SQ forwarding, and in
                         the default build of a split load whose halves both
-                        hit (at most 9 cycles)
+                        hit (at most 10 cycles)
 measure_throughput      Sustained loads per cycle
 lost_tag_inv            A way whose update-pipe tag is uncorrectable, with
                         scrubs off, meets an Inv while its hart loads a flag

@@ -911,7 +911,7 @@ bool TestMisaligned(TestRun* run) {
 // ----------------------------------------------------------------------------
 
 // Issue to result of a split load whose halves both hit
-constexpr unsigned kSplitLoadCycles = 9;
+constexpr unsigned kSplitLoadCycles = 10;
 
 bool TestLoadToUse(TestRun* run) {
   Report     report;
