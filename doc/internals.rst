@@ -215,6 +215,9 @@ The marks, the LE comparison and the squash request are kept in
 entry storage and replay scheduling of ``lgh_lq``. ``lgh_lq_squash`` decodes
 the entries freed by the commit and flush of the cycle from the queue flops
 itself, so the flush compare and the squash pick are synthesized together.
+The loads reported to the store-set predictor on ``lq_ssp_viol`` include a
+load freed by a commit or flush in the same cycle, whether it was marked by
+the SM store or met it in LE, to keep the flush compare off that output.
 
 4. Forwarding Search
 ====================
