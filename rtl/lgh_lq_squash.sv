@@ -137,7 +137,9 @@ module lgh_lq_squash
 
   // The request is taken from the marks held at the start of the cycle less
   // the entries freed in it, so the registered output never names a load
-  // that has committed. New marks are reported one cycle later.
+  // that has committed. New marks are reported one cycle later, except those
+  // of a writeback, which are taken at once because the load's result
+  // reaches the core in the same cycle and the load can commit in the next.
   idx_t               head_idx;
   logic    [LQ_N-1:0] squash_live;
   logic    [LQ_N-1:0] squash_upper;
@@ -150,7 +152,7 @@ module lgh_lq_squash
   assign head_idx = head_q_i[LQ_IDX_W-1:0];
 
   always_comb begin
-    squash_live      = mark_q & ~free_i;
+    squash_live      = (mark_q | wb_mark) & ~free_i;
     squash_low_idx   = '0;
     squash_upper_idx = '0;
     for (int entry = 0; entry < LQ_N; entry++) begin
