@@ -206,13 +206,15 @@ LE writeback          A load written back as ``LDO_DONE`` with ``viol_hit``
 ====================  =========================================================
 
 A mark is held until the entry is freed. The squash request names the oldest
-marked load and is registered, so a mark made in one cycle is reported in the
-next, and a load that commits in the cycle of its mark is never reported. A
-load that reads its value in LW can commit no earlier than LE, when the core
-first sees its result, and the LE broadcasts are checked in that cycle, so
-the squash check of a line is complete in the U4 cycle of its broadcast, as
-before. The snoop answer in U5 therefore still leaves after the check (rule 4
-of the ordering rules).
+marked load and is registered, and a load that commits in the cycle of its
+mark is never reported. A broadcast mark is reported from the held marks, two
+cycles after the broadcast. A writeback mark is added to the held marks as
+the request is chosen, so it is reported in the cycle after LE. This is
+needed because the core sees the result in LE and can commit the load in the
+next cycle. The LE broadcasts are checked in the LE cycle, so the squash
+check of a line is complete in the U4 cycle of its broadcast, as before. The
+snoop answer in U5 therefore still leaves after the check (rule 4 of the
+ordering rules).
 
 The marks, the LE comparison and the squash request are kept in
 ``lgh_lq_squash`` and the wake-up events in ``lgh_lq_wake``, apart from the

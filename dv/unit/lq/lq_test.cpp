@@ -637,6 +637,10 @@ void Bench::Step() {
     Pos pos = head_;
     for (unsigned i = 0; i < Used(); i++) {
       if (i < commit) freed[pos.idx] = true;
+      if (i < commit && entries_[pos.idx].mark) {
+        Fail("load committed with a squash mark");
+        std::exit(1);
+      }
       if (flush && i >= Distance(head_, flush_lq, kEntries)) freed[pos.idx] = true;
       pos = pos.Next(kEntries);
     }
@@ -713,18 +717,11 @@ void Bench::Step() {
   const bool oldest_exempt = oldest_live && !(order_valid && order_older);
   auto exempt = [&](unsigned idx) { return oldest_exempt && idx == committed_head.idx; };
 
-  // Squash request from the marks held now, less the entries freed now
-  {
-    std::vector<bool> marked(kEntries, false);
-    for (int idx = 0; idx < kEntries; idx++) {
-      marked[idx] = entries_[idx].valid && entries_[idx].mark && !freed[idx];
-    }
-    const int oldest = OldestFrom(marked);
-    exp_squash_valid_ = oldest >= 0;
-    if (oldest >= 0) {
-      exp_squash_lq_  = PosOf(oldest);
-      exp_squash_rob_ = entries_[oldest].rob_id;
-    }
+  // Squash request from the marks held now, less the entries freed now. The
+  // marks of this cycle's writebacks are added below.
+  std::vector<bool> marked(kEntries, false);
+  for (int idx = 0; idx < kEntries; idx++) {
+    marked[idx] = entries_[idx].valid && entries_[idx].mark && !freed[idx];
   }
 
   // New marks, judged on the state at the start of the cycle
@@ -799,6 +796,7 @@ void Bench::Step() {
     if (w.outcome == kDone && (inv_now || viol_now)) late_marks_++;
     if (w.outcome == kDone && (w.viol_hit || (w.inv_hit && !exempt(w.lq.idx)))) {
       new_mark[w.lq.idx] = true;
+      marked[w.lq.idx]   = true;
     }
     if (w.pa_valid && !w.second) {
       entry.pa_known = true;
@@ -862,6 +860,15 @@ void Bench::Step() {
         entry.mshr = ev.fill_mshr;
       }
       entry.exec = entry.fill || entry.half;
+    }
+  }
+
+  {
+    const int oldest = OldestFrom(marked);
+    exp_squash_valid_ = oldest >= 0;
+    if (oldest >= 0) {
+      exp_squash_lq_  = PosOf(oldest);
+      exp_squash_rob_ = entries_[oldest].rob_id;
     }
   }
 
