@@ -97,6 +97,8 @@ forward                 A load behind a store to its address at issue offsets
                         0 to 4 (R1)
 commit_race             A load issued in every cycle around the commit of an
                         older store to its address (R2)
+store_after_load        An older store's address 0 to 6 cycles after the load
+                        to its bytes, both committed as early as possible
 faults                  Page and access faults on loads and stores (R10)
 permissions             Permission matrix and bare mode (R18)
 sfence                  PTE change, SFENCE.VMA, access, refetch (R20, S3)

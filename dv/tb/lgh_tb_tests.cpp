@@ -153,6 +153,50 @@ bool RunCommitRace(TestRun* run, bool rvwmo) {
   return Finish(run, &harness, &report, ok);
 }
 
+// A load that reads its value while the address of an older store to its
+// bytes is still to come, with both committed as early as the core can
+bool TestStoreAfterLoad(TestRun* run) {
+  Report     report;
+  TestConfig config         = BaseConfig(run, 1);
+  config.core.greedy        = true;
+  config.core.issue_chance  = 1.0;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 16);
+
+  // One phase per pair, so that both dispatch together into an empty ROB
+  std::vector<Phase> phases;
+  const int          load_at = 4;
+  for (unsigned repeat = 0; repeat < 4; repeat++)
+    for (int offset = 0; offset <= 6; offset++) {
+      const uint64_t va    = kData + random.Range(0, 15) * 64 + random.Range(0, 7) * 8;
+      ProgOp         store = StoreOp(va, 8, RandomValue(&random));
+      store.issue_delay    = load_at + offset;
+      store.data_delay     = 1;
+      ProgOp load          = LoadOp(va, 8);
+      load.issue_delay     = load_at;
+      phases.push_back(MakePhase(Bare(), {store, load}, harness.Tables()));
+    }
+  phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
+  harness.CoreOf(0).SetProgram(phases);
+  bool ok = harness.Run();
+
+  // Every offset of the store address after the load must have been reached
+  std::set<long> offsets;
+  const auto&    timing = harness.CoreOf(0).LoadTimings();
+  for (size_t phase = 0; phase + 1 < phases.size(); phase++) {
+    const auto store = timing.find({phase, 0});
+    const auto load  = timing.find({phase, 1});
+    if (store == timing.end() || load == timing.end()) continue;
+    offsets.insert(static_cast<long>(store->second.issue) - static_cast<long>(load->second.issue));
+  }
+  for (long offset = 0; offset <= 4; offset++)
+    if (!offsets.count(offset))
+      report.Fail(harness.Cycle(), "store address " + std::to_string(offset) +
+                                       " cycles after the load was never reached");
+  return Finish(run, &harness, &report, ok);
+}
+
 // ----------------------------------------------------------------------------
 // Translation
 // ----------------------------------------------------------------------------
@@ -1098,6 +1142,7 @@ const std::vector<TestEntry>& Tests() {
         {"forward", TestForward},
         {"commit_race", [](TestRun* run) { return RunCommitRace(run, false); }},
         {"commit_race_wmo", [](TestRun* run) { return RunCommitRace(run, true); }},
+        {"store_after_load", TestStoreAfterLoad},
         {"faults", TestFaults},
         {"permissions", TestPermissions},
         {"sfence", [](TestRun* run) { return RunSfence(run, false); }},
