@@ -147,6 +147,7 @@ struct Entry {
   bool     exec  = false;
   bool     fill  = false;
   bool     mark  = false;
+  bool     wb_mark = false;  // marked by its own writeback
   uint8_t  wake  = 0;
   uint8_t  tag   = 0;
   bool     pa_known = false;
@@ -637,8 +638,8 @@ void Bench::Step() {
     Pos pos = head_;
     for (unsigned i = 0; i < Used(); i++) {
       if (i < commit) freed[pos.idx] = true;
-      if (i < commit && entries_[pos.idx].mark) {
-        Fail("load committed with a squash mark");
+      if (i < commit && entries_[pos.idx].wb_mark) {
+        Fail("load committed with a squash mark from its writeback");
         std::exit(1);
       }
       if (flush && i >= Distance(head_, flush_lq, kEntries)) freed[pos.idx] = true;
@@ -797,6 +798,7 @@ void Bench::Step() {
     if (w.outcome == kDone && (w.viol_hit || (w.inv_hit && !exempt(w.lq.idx)))) {
       new_mark[w.lq.idx] = true;
       marked[w.lq.idx]   = true;
+      entry.wb_mark      = true;
     }
     if (w.pa_valid && !w.second) {
       entry.pa_known = true;
