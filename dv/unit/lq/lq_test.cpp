@@ -147,6 +147,7 @@ struct Entry {
   bool     exec  = false;
   bool     fill  = false;
   bool     mark  = false;
+  bool     wb_mark = false;  // marked by its own writeback
   uint8_t  wake  = 0;
   uint8_t  tag   = 0;
   bool     pa_known = false;
@@ -637,6 +638,10 @@ void Bench::Step() {
     Pos pos = head_;
     for (unsigned i = 0; i < Used(); i++) {
       if (i < commit) freed[pos.idx] = true;
+      if (i < commit && entries_[pos.idx].wb_mark) {
+        Fail("load committed with a squash mark from its writeback");
+        std::exit(1);
+      }
       if (flush && i >= Distance(head_, flush_lq, kEntries)) freed[pos.idx] = true;
       pos = pos.Next(kEntries);
     }
@@ -705,18 +710,11 @@ void Bench::Step() {
   const bool oldest_exempt = oldest_live && !(order_valid && order_older);
   auto exempt = [&](unsigned idx) { return oldest_exempt && idx == committed_head.idx; };
 
-  // Squash request from the marks held now, less the entries freed now
-  {
-    std::vector<bool> marked(kEntries, false);
-    for (int idx = 0; idx < kEntries; idx++) {
-      marked[idx] = entries_[idx].valid && entries_[idx].mark && !freed[idx];
-    }
-    const int oldest = OldestFrom(marked);
-    exp_squash_valid_ = oldest >= 0;
-    if (oldest >= 0) {
-      exp_squash_lq_  = PosOf(oldest);
-      exp_squash_rob_ = entries_[oldest].rob_id;
-    }
+  // Squash request from the marks held now, less the entries freed now. The
+  // marks of this cycle's writebacks are added below.
+  std::vector<bool> marked(kEntries, false);
+  for (int idx = 0; idx < kEntries; idx++) {
+    marked[idx] = entries_[idx].valid && entries_[idx].mark && !freed[idx];
   }
 
   // New marks, judged on the state at the start of the cycle
@@ -791,6 +789,8 @@ void Bench::Step() {
     if (w.outcome == kDone && (inv_now || viol_now)) late_marks_++;
     if (w.outcome == kDone && (w.viol_hit || (w.inv_hit && !exempt(w.lq.idx)))) {
       new_mark[w.lq.idx] = true;
+      marked[w.lq.idx]   = true;
+      entry.wb_mark      = true;
     }
     if (w.pa_valid && !w.second) {
       entry.pa_known = true;
@@ -854,6 +854,15 @@ void Bench::Step() {
         entry.mshr = ev.fill_mshr;
       }
       entry.exec = entry.fill || entry.half;
+    }
+  }
+
+  {
+    const int oldest = OldestFrom(marked);
+    exp_squash_valid_ = oldest >= 0;
+    if (oldest >= 0) {
+      exp_squash_lq_  = PosOf(oldest);
+      exp_squash_rob_ = entries_[oldest].rob_id;
     }
   }
 
