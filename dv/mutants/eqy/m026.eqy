@@ -8,13 +8,13 @@
 # otherwise.
 
 [gold]
-read_slang --top lgh_update_pipe gold/lgh_pkg.sv gold/lgh_amo_alu.sv gold/lgh_update_pipe_lookup.sv gold/lgh_update_pipe.sv
+read_slang --top lgh_update_pipe gold/lgh_pkg.sv gold/lgh_amo_alu.sv gold/lgh_ecc_enc.sv gold/lgh_ecc_dec.sv gold/lgh_ecc_scrub.sv gold/lgh_update_pipe_arb.sv gold/lgh_update_pipe_lookup.sv gold/lgh_update_pipe_check.sv gold/lgh_update_pipe_exec.sv gold/lgh_update_pipe_resp.sv gold/lgh_update_pipe.sv
 prep -top lgh_update_pipe
 memory_map
 opt_clean
 
 [gate]
-read_slang --top lgh_update_pipe gate/lgh_pkg.sv gate/lgh_amo_alu.sv gate/lgh_update_pipe_lookup.sv gate/lgh_update_pipe.sv
+read_slang --top lgh_update_pipe gate/lgh_pkg.sv gate/lgh_amo_alu.sv gate/lgh_ecc_enc.sv gate/lgh_ecc_dec.sv gate/lgh_ecc_scrub.sv gate/lgh_update_pipe_arb.sv gate/lgh_update_pipe_lookup.sv gate/lgh_update_pipe_check.sv gate/lgh_update_pipe_exec.sv gate/lgh_update_pipe_resp.sv gate/lgh_update_pipe.sv
 prep -top lgh_update_pipe
 memory_map
 opt_clean
