@@ -305,3 +305,70 @@ the form of section 2.
      - Not fixed. Progress holds because the install has priority over
        scrubs. Listed in the known issues.
      - No test yet
+
+4. RVWMO Mode
+=============
+
+The RVWMO mode of the architecture was reviewed before its RTL by a reader who
+had no part in it, with the requirements, the plan and the unit-boundary
+timing rule. The reader worked litmus and same-line cases through the squash
+rule. Three faults were confirmed and the plan was changed, and three more
+reports were already covered by the plan. The rows are listed below in the
+form of section 2. The squash model of the protocol models checks the final
+rule and shows a counterexample for each broken first rule (``make model``,
+``lgh_wmo`` and ``lgh_wmo_broken_w1`` to ``_w3``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - W1
+     - Every older load without its value counted as a predecessor. In
+       message passing the writer's in-order store buffer means the reader's
+       load of y cannot yet have its value when x is invalidated, so the load
+       of x is always squashed and the mode relaxes nothing.
+     - High
+     - An older load without its value counts only when its address is
+       unknown or lies in the invalidated line (specification section 16.3).
+     - ``test-top`` wmo_mp (r2=0 must appear), wmo_mp_fences,
+       wmo_mp_acquire; ``make model`` lgh_wmo and lgh_wmo_broken_w1
+   * - W2
+     - Two loads of x merged on one MSHR counted as having their values at
+       the install. After an Inv of x both were kept, then the older gave its
+       fill up, replayed and read the new x, which breaks CoRR.
+     - High
+     - A load has its value only once it has finished and can no longer
+       replay. It is armed from the install as before.
+     - ``test-top`` wmo_corr_merged; ``make model`` lgh_wmo_broken_w2
+   * - W3
+     - A split load counted as having its value after its first half, so a
+       younger load of the second line kept a stale value while the split
+       load read the new one.
+     - High
+     - Each half is armed on its own, and the value counts only once both
+       halves are in.
+     - ``test-top`` wmo_corr_split (default build); ``make model``
+       lgh_wmo_broken_w3
+   * - W4
+     - A load whose array read meets a U4 write of the same row reads X from
+       the RAM model, and the mode keeps more such loads.
+     - None
+     - Already covered. The load replays on the same-row collision, which
+       the mode does not change.
+     - ``test-top`` commit_race_wmo, inv_race_wmo
+   * - W5
+     - A load younger than an SFENCE.VMA keeps a stale translation.
+     - None
+     - Already covered. SFENCE.VMA completes with refetch and the core
+       flushes every younger instruction.
+     - ``test-top`` sfence_wmo
+   * - W6
+     - A FENCE has no SQ position to compare a load against.
+     - None
+     - Already covered. A FENCE takes an SQ entry.
+     - ``test-top`` wmo_sb_fences (never (0,0) with FENCE w,r on both harts)
