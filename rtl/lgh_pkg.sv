@@ -760,6 +760,12 @@ package lgh_pkg;
     sq_pos_t sq;
   } sq_order_t;
 
+  // Oldest incomplete operation that orders younger loads in RVWMO mode
+  typedef struct packed {
+    logic    valid;
+    sq_pos_t sq;
+  } sq_rd_order_t;
+
   // Atomic at the SQ head, committed and with the SB empty
   typedef struct packed {
     sq_pos_t sq;
