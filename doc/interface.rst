@@ -1134,9 +1134,10 @@ The reference model and the TSO checker treat it as follows.
    first. When both halves are written by one SB drain, they become visible
    in the same cycle.
 2. A split load is two loads in program order, the first half before the
-   second half. Each half is single-copy atomic. Both halves are ordered after
-   every older load and before every younger load of the hart, as TSO orders
-   any two loads. A split load may therefore return a first half that is older
+   second half. Each half is single-copy atomic. In TSO mode both halves are
+   ordered after every older load and before every younger load of the hart,
+   as TSO orders any two loads. In RVWMO mode only the order of the two halves
+   holds, and section 16.3 orders them against other loads. A split load may therefore return a first half that is older
    than its second half. It never returns a remote store to its first half
    together with an older value of its second half when the remote hart wrote
    the second half first.
@@ -1629,7 +1630,9 @@ both halves for a split load, and can no longer replay. A load that has
 returned a fault also counts as having its value, because it never reads
 memory. Having a value is lost only by a squash or a flush. A load whose
 physical address is known is one whose translation has been written back to
-the LQ, for both halves of a split load.
+the LQ, for both halves of a split load. The second half of a split load is
+translated in its own pass (section 13.2), so a split load has an unknown
+address until its second pass, even when both halves lie in one page.
 
 16.3 Squash rule
 ----------------
@@ -1702,8 +1705,12 @@ A hart in RVWMO mode shows only executions that the RVWMO memory model of the
 RISC-V unprivileged specification allows for its operations, and a hart in
 TSO mode only those that TSO allows. In a system of harts in both modes, the
 union of every hart's preserved program order (RVWMO rules for a hart in
-RVWMO mode, TSO rules for a hart in TSO mode), reads-from, coherence order and
-from-reads is acyclic, and every location is read in coherence order.
+RVWMO mode, TSO rules for a hart in TSO mode), reads-from between harts,
+coherence order and from-reads is acyclic, and every location is read in
+coherence order. A load that takes its value from a store of its own hart
+(forwarding) adds no edge to the union. In RVWMO mode the two halves of a
+split load or store (section 13.4) are ordered by nothing but the rules above,
+although the block performs them in program order.
 
 The relaxation is visible in message passing. When one hart writes x and then
 y, and a hart in RVWMO mode loads y and then x, the load of x can return the
