@@ -9,6 +9,9 @@ module lgh_lq
     input logic clk_i,
     input logic rst_ni,
 
+    // Memory model
+    input logic core_lq_rvwmo_i,
+
     // Dispatch
     input  logic    [DISP_N-1:0] core_lq_disp_valid_i,
     input  disp_t   [DISP_N-1:0] core_lq_disp_i,
@@ -45,6 +48,9 @@ module lgh_lq
     input logic        up_lq_scrub_done_u4_i,
     input sq_order_t   sq_lq_order_i,
     input logic        sq_lq_ord_done_i,
+
+    // Oldest incomplete operation that orders reads, for RVWMO mode
+    input sq_rd_order_t sq_lq_rd_order_i,
 
     // MSHR release and squash request
     output lq_vec_t lq_mshr_free_o,
@@ -582,6 +588,46 @@ module lgh_lq
   end
 
   // --------------------------------------------------------------------------
+  // RVWMO flags
+  // --------------------------------------------------------------------------
+
+  // The context is stable while any memory operation is held, so the mode is
+  // registered to keep the port off the mark path.
+  logic            rvwmo_q;
+  logic [LQ_N-1:0] value_q;
+  logic [LQ_N-1:0] known_q;
+  logic [LQ_N-1:0] split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvwmo_q <= 1'b0;
+    end else begin
+      rvwmo_q <= core_lq_rvwmo_i;
+    end
+  end
+
+  // A load has its value from its result or fault until it leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_q <= '0;
+      known_q <= '0;
+      split_q <= '0;
+    end else begin
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        if (free[entry] || alloc[entry]) begin
+          value_q[entry] <= 1'b0;
+          known_q[entry] <= 1'b0;
+          split_q[entry] <= 1'b0;
+        end else if (wb_write[entry]) begin
+          if (wb_entry[entry].outcome inside {LDO_DONE, LDO_FAULT}) value_q[entry] <= 1'b1;
+          if (wb_entry[entry].pa_valid && !wb_entry[entry].second) known_q[entry] <= 1'b1;
+          if (wb_entry[entry].split) split_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Squash marks and request
   // --------------------------------------------------------------------------
 
@@ -623,6 +669,12 @@ module lgh_lq
       .up_lq_lost_u4_i       (up_lq_lost_u4_i),
       .sp_lq_viol_sm_i       (sp_lq_viol_sm_i),
       .sq_lq_order_i         (sq_lq_order_i),
+      .rvwmo_i               (rvwmo_q),
+      .commit_i              (commit_free),
+      .value_i               (value_q),
+      .known_i               (known_q),
+      .split_i               (split_q),
+      .sq_lq_rd_order_i      (sq_lq_rd_order_i),
       .squash_mark_o         (marks),
       .lq_ssp_viol_o         (lq_ssp_viol_o),
       .lq_core_squash_valid_o(lq_core_squash_valid_o),

@@ -40,6 +40,14 @@ module lgh_lq_squash
     input sp_viol_t    sp_lq_viol_sm_i,
     input sq_order_t   sq_lq_order_i,
 
+    // RVWMO mode, entry flags and the oldest operation that orders reads
+    input logic                    rvwmo_i,
+    input logic         [LQ_N-1:0] commit_i,
+    input logic         [LQ_N-1:0] value_i,
+    input logic         [LQ_N-1:0] known_i,
+    input logic         [LQ_N-1:0] split_i,
+    input sq_rd_order_t            sq_lq_rd_order_i,
+
     // Marks and squash request
     output logic    [LQ_N-1:0] squash_mark_o,
     output lq_vec_t            lq_ssp_viol_o,
@@ -86,6 +94,9 @@ module lgh_lq_squash
   sq_pos_t            oldest_sq_older;
   logic               oldest_exempt;
   logic    [LQ_N-1:0] exempt;
+  logic    [LQ_N-1:0] line_hit;
+  logic    [LQ_N-1:0] set_hit;
+  logic    [LQ_N-1:0] tso_mark;
   logic    [LQ_N-1:0] inv_mark;
   logic    [LQ_N-1:0] viol_mark;
   logic    [LQ_N-1:0] wb_mark;
@@ -98,14 +109,18 @@ module lgh_lq_squash
 
   assign oldest_exempt = !(sq_lq_order_i.valid && sq_older(sq_lq_order_i.sq, oldest_sq_older));
 
+  // A lost way squashes every load of its set, since its line is unknown
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
+      line_hit[entry] = up_lq_inv_u4_i.valid &&
+          word_i[entry][WORD_ADDR_W-1:LINE_LO] == up_lq_inv_u4_i.line;
+      set_hit[entry] = up_lq_lost_u4_i.valid &&
+          word_i[entry][LINE_LO+:SET_W] == up_lq_lost_u4_i.set;
+
       exempt[entry] = oldest_exempt && oldest_idx == idx_t'(entry);
 
-      // A lost way squashes every load of its set, since its line is unknown
-      inv_mark[entry] = exec_i[entry] && !exempt[entry] && (split_inv_i[entry] ||
-          (up_lq_inv_u4_i.valid && word_i[entry][WORD_ADDR_W-1:LINE_LO] == up_lq_inv_u4_i.line) ||
-          (up_lq_lost_u4_i.valid && word_i[entry][LINE_LO+:SET_W] == up_lq_lost_u4_i.set));
+      tso_mark[entry] = exec_i[entry] && !exempt[entry] &&
+          (split_inv_i[entry] || line_hit[entry] || set_hit[entry]);
 
       viol_mark[entry] = sp_lq_viol_sm_i.valid && exec_i[entry] &&
           {1'b0, head_offset_i[entry]} >= viol_offset &&
@@ -116,6 +131,48 @@ module lgh_lq_squash
           (wb_viol_i[entry] || (wb_inv_i[entry] && !exempt[entry]));
     end
   end
+
+  // --------------------------------------------------------------------------
+  // RVWMO decision
+  // --------------------------------------------------------------------------
+
+  // The split module reports the second half's match for the invalidated line
+  // and the lost set together, so a second half counts for both when both
+  // broadcasts meet in one cycle. A split load without its value counts as
+  // having an unknown address, because the second half's address is kept in
+  // the split module and not compared here. Both only add squashes.
+  logic [LQ_N-1:0][1:0] wmo_armed;
+  logic [LQ_N-1:0][1:0] wmo_line;
+  logic [LQ_N-1:0][1:0] wmo_set;
+  logic [LQ_N-1:0]      wmo_mark;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      wmo_armed[entry] = {exec_i[entry] && split_inv_i[entry], exec_i[entry]};
+      wmo_line[entry]  = {split_inv_i[entry] && up_lq_inv_u4_i.valid, line_hit[entry]};
+      wmo_set[entry]   = {split_inv_i[entry] && up_lq_lost_u4_i.valid, set_hit[entry]};
+    end
+  end
+
+  lgh_lq_wmo u_wmo (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lq_wmo_rvwmo_i      (rvwmo_i),
+      .lq_wmo_head_i       (head_q_i[LQ_IDX_W-1:0]),
+      .lq_wmo_valid_i      (valid_i),
+      .lq_wmo_commit_i     (commit_i),
+      .lq_wmo_armed_i      (wmo_armed),
+      .lq_wmo_value_i      (value_i),
+      .lq_wmo_pa_known_i   (known_i & ~split_i),
+      .lq_wmo_sq_older_i   (sq_older_i),
+      .lq_wmo_line_hit_u4_i(wmo_line),
+      .lq_wmo_set_hit_u4_i (wmo_set),
+      .sq_wmo_rd_order_i   (sq_lq_rd_order_i),
+      .wmo_lq_squash_u4_o  (wmo_mark)
+  );
+
+  // The decision replaces rules 1 and 2 for loads in the queue in RVWMO mode
+  assign inv_mark = rvwmo_i ? wmo_mark : tso_mark;
 
   assign lq_ssp_viol_o = viol_mark | (wb_write_i & wb_done_i & wb_viol_now_i);
 

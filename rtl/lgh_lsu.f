@@ -10,6 +10,8 @@ rtl/lgh_load_pipe_ecc.sv
 rtl/lgh_load_pipe_lw.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
+rtl/lgh_age_prefix.sv
+rtl/lgh_lq_wmo.sv
 rtl/lgh_lq_split.sv
 rtl/lgh_lq_wake.sv
 rtl/lgh_lq_squash.sv

@@ -139,6 +139,7 @@ module lgh_lsu
   logic         sb_sq_ready;
   logic         sb_sq_empty;
   sq_order_t    sq_lq_order;
+  sq_rd_order_t sq_lq_rd_order;
   logic         sq_amo_valid;
   sq_amo_t      sq_amo;
   logic         amo_sq_ready;
@@ -248,9 +249,13 @@ module lgh_lsu
   // Load queue
   // --------------------------------------------------------------------------
 
+  // Every incomplete FENCE, AMO, LR and SC counts as ordering reads
+  assign sq_lq_rd_order = '{valid: sq_lq_order.valid, sq: sq_lq_order.sq};
+
   lgh_lq u_lq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .core_lq_rvwmo_i       (core_lsu_ctx_i.rvwmo),
       .core_lq_disp_valid_i  (core_lsu_disp_valid_i),
       .core_lq_disp_i        (core_lsu_disp_i),
       .sq_lq_disp_pos_i      (sq_disp_pos),
@@ -278,6 +283,7 @@ module lgh_lsu
       .up_lq_scrub_done_u4_i (up_lq_scrub_done_u4),
       .sq_lq_order_i         (sq_lq_order),
       .sq_lq_ord_done_i      (lsu_core_ord_done_valid_o),
+      .sq_lq_rd_order_i      (sq_lq_rd_order),
       .lq_mshr_free_o        (lq_mshr_free),
       .lq_core_squash_valid_o(lsu_core_squash_valid_o),
       .lq_core_squash_o      (lsu_core_squash_o),

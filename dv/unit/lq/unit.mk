@@ -8,6 +8,8 @@ LQ_BUILD_DIR := build/unit-lq
 LQ_SEEDS     ?= 1 2 3 4
 LQ_CFLAGS    := -O1 -std=c++17 -I$(abspath dv/tb)
 LQ_SOURCES   := rtl/lgh_pkg.sv \
+                rtl/lgh_age_prefix.sv \
+                rtl/lgh_lq_wmo.sv \
                 rtl/lgh_lq_split.sv \
                 rtl/lgh_lq_wake.sv \
                 rtl/lgh_lq_squash.sv \
