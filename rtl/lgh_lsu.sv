@@ -773,6 +773,7 @@ module lgh_lsu
   ) u_regs (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .core_regs_rvwmo_i  (core_lsu_ctx_i.rvwmo),
       .reg_regs_valid_i   (reg_lsu_req_valid_i),
       .reg_regs_req_i     (reg_lsu_req_i),
       .regs_reg_ready_o   (lsu_reg_req_ready_o),

@@ -23,14 +23,19 @@
 #define LGH_REG_PF_ISSUED           0x68u
 #define LGH_REG_PF_DROPPED          0x70u
 #define LGH_REG_PF_USEFUL           0x78u
+#define LGH_REG_MODEL               0x80u
 
 /* FEATURE */
 #define LGH_FEATURE_STORE_SET       (1ull << 0)
 #define LGH_FEATURE_PREFETCH        (1ull << 1)
 #define LGH_FEATURE_ECC             (1ull << 2)
 #define LGH_FEATURE_MISALIGN        (1ull << 3)
+#define LGH_FEATURE_RVWMO           (1ull << 4)
 #define LGH_FEATURE_ID_SHIFT        32
 #define LGH_FEATURE_ID              0x4c474831ull
+
+/* MODEL */
+#define LGH_MODEL_RVWMO             (1ull << 0)
 
 /* CONTROL */
 #define LGH_CONTROL_PREFETCH_EN     (1ull << 0)

@@ -14,6 +14,8 @@ module lgh_regs
     input logic clk_i,
     input logic rst_ni,
 
+    input logic core_regs_rvwmo_i,
+
     input  logic     reg_regs_valid_i,
     input  reg_req_t reg_regs_req_i,
     output logic     regs_reg_ready_o,
@@ -47,7 +49,7 @@ module lgh_regs
   localparam bit HAS_MISALIGN  = MISALIGN_EN & MISALIGN_BUILT;
 
   localparam xlen_t FEATURE_VALUE = {
-    FEATURE_ID, 28'd0, HAS_MISALIGN, HAS_ECC, HAS_PREFETCH, HAS_STORE_SET
+    FEATURE_ID, 27'd0, 1'b1, HAS_MISALIGN, HAS_ECC, HAS_PREFETCH, HAS_STORE_SET
   };
 
   localparam ctrl_t CTRL_WRITABLE = '{
@@ -87,6 +89,7 @@ module lgh_regs
   logic             hit_flip;
   logic             hit_interval;
   logic             hit_pf_config;
+  logic             hit_model;
   logic [CNT_N-1:0] hit_count;
   logic             decode_error;
 
@@ -102,6 +105,7 @@ module lgh_regs
   assign hit_flip      = aligned & (reg_regs_req_i.addr == REG_ECC_FLIP);
   assign hit_interval  = aligned & (reg_regs_req_i.addr == REG_SSP_INTERVAL);
   assign hit_pf_config = aligned & (reg_regs_req_i.addr == REG_PF_CONFIG);
+  assign hit_model     = aligned & (reg_regs_req_i.addr == REG_MODEL);
 
   assign hit_count[CNT_ECC_CORR]  = aligned & (reg_regs_req_i.addr == REG_ECC_COUNT);
   assign hit_count[CNT_ECC_UNCOR] = aligned & (reg_regs_req_i.addr == REG_ECC_UCOUNT);
@@ -112,7 +116,8 @@ module lgh_regs
   assign hit_count[CNT_PF_USEFUL] = aligned & (reg_regs_req_i.addr == REG_PF_USEFUL);
 
   assign decode_error = ~(hit_feature | hit_control | hit_status | hit_addr | hit_inject |
-                          hit_info | hit_flip | hit_interval | hit_pf_config | (|hit_count));
+                          hit_info | hit_flip | hit_interval | hit_pf_config | hit_model |
+                          (|hit_count));
 
   // --------------------------------------------------------------------------
   // Ready
@@ -126,6 +131,17 @@ module lgh_regs
   end
 
   assign regs_reg_ready_o = ready_q & rst_ni;
+
+  // --------------------------------------------------------------------------
+  // Memory model
+  // --------------------------------------------------------------------------
+
+  logic model_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) model_q <= 1'b0;
+    else model_q <= core_regs_rvwmo_i;
+  end
 
   // --------------------------------------------------------------------------
   // Control
@@ -334,6 +350,7 @@ module lgh_regs
     end
     if (hit_interval) rdata_d = xlen_t'(ssp_cfg_q.interval);
     if (hit_pf_config) rdata_d = xlen_t'({pf_cfg_q.degree, 4'd0, pf_cfg_q.distance});
+    if (hit_model) rdata_d = xlen_t'(model_q);
     for (int counter = 0; counter < CNT_N; counter++) begin
       if (hit_count[counter]) rdata_d = xlen_t'(count_q[counter]);
     end

@@ -649,7 +649,7 @@ bool TestRegisters(TestRun* run) {
   TestConfig config = BaseConfig(run, 1);
   config.shadow     = true;
   Harness    harness(config, run->context, &report);
-  const uint64_t         feature  = (0x4c474831ull << 32) | kFeatureBits;
+  const uint64_t         feature  = (0x4c474831ull << 32) | 0x10 | kFeatureBits;
   const uint64_t         control  = ControlReset();
   std::vector<RegAccess> accesses = {
       Read(0x00, feature),      Read(0x08, control),
@@ -660,7 +660,7 @@ bool TestRegisters(TestRun* run) {
       Read(0x20, 0),            Read(0x28, 0),
       Write(0x20, 0xf0),        Read(0x20, 0),
       Bad(false, 0x04),         Bad(true, 0x09),
-      Bad(false, 0x80),         Bad(false, 0xf8),
+      Read(0x80, 0),            Bad(false, 0xf8),
       Read(0x08, control),
   };
   for (const auto& access : accesses) harness.QueueRegister(access);
