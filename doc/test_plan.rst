@@ -298,6 +298,18 @@ c_two_loads_one_line        Both load pipes miss on one line in one cycle
 c_full                      The load queue is full
 c_fill_replay               A replay reads a fill buffer
 c_squash_and_commit         A squash mark and a commit meet on one load
+c_kept                      An armed load on an invalidated line keeps its
+                            value in RVWMO mode
+c_by_unknown                An RVWMO squash whose only cause is an older load
+                            without its value and with an unknown address
+c_by_line                   An RVWMO squash whose only cause is an older load
+                            without its value on the invalidated line
+c_by_set                    An RVWMO squash whose only cause is an older load
+                            without its value in the lost set
+c_by_order                  An RVWMO squash whose only cause is an older
+                            FENCE with r in its successor set, FENCE.TSO, or
+                            AMO, LR or SC with aq
+c_mode_change               The memory model changes
 ==========================  ===================================================
 
 5. Option Cases

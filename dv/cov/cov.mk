@@ -10,7 +10,7 @@ endif
 COV_DIR      := dv/cov
 COV_BUILD    := build/cov
 COV_TOPS     := default minimal
-COV_UNITS    := coh lq sb sq up up-ecc dtlb ssp prefetch
+COV_UNITS    := coh lq sb sq up up-ecc dtlb ssp prefetch wmo
 COV_HOOK_SV  := $(COV_DIR)/lgh_cov_dump.sv
 COV_HOOK_CPP := $(abspath $(COV_DIR)/lgh_cov_dump.cpp)
 COV_HOOK     := $(COV_HOOK_SV) $(COV_HOOK_CPP)
@@ -39,7 +39,7 @@ cov-build: $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/Vlgh_lsu) \
            $(COV_BUILD)/unit-sb/Vlgh_sb $(COV_BUILD)/unit-sq/Vlgh_sq_tb \
            $(COV_BUILD)/unit-up/Vlgh_up_tb $(COV_BUILD)/unit-up-ecc/Vlgh_up_tb \
            $(COV_BUILD)/unit-dtlb/Vlgh_dtlb_tb $(COV_BUILD)/unit-ssp/Vlgh_ssp_tb \
-           $(COV_BUILD)/unit-prefetch/Vlgh_prefetch
+           $(COV_BUILD)/unit-prefetch/Vlgh_prefetch $(COV_BUILD)/unit-wmo/Vlgh_wmo_tb
 
 # ----------------------------------------------------------------------------
 # Top-level testbench
@@ -165,6 +165,15 @@ $(COV_BUILD)/unit-prefetch/Vlgh_prefetch: $(PF_SOURCES) $(PF_UNIT_DIR)/prefetch_
 	  > $(COV_BUILD)/unit-prefetch/build.log 2>&1 \
 	  || { tail -40 $(COV_BUILD)/unit-prefetch/build.log; exit 1; }
 
+$(COV_BUILD)/unit-wmo/Vlgh_wmo_tb: $(WMO_SOURCES) $(WMO_UNIT_DIR)/wmo_test.cpp $(COV_HOOK)
+	@$(call cov_bind,$(COV_BUILD)/unit-wmo/lgh_cov_bind.sv,lgh_wmo_tb)
+	+verilator --cc --exe --build --assert -Wno-fatal $(COV_VFLAGS) \
+	  --top-module lgh_wmo_tb --Mdir $(COV_BUILD)/unit-wmo -CFLAGS "-O1 -std=c++17" \
+	  $(WMO_SOURCES) $(COV_HOOK_SV) $(COV_BUILD)/unit-wmo/lgh_cov_bind.sv \
+	  $(abspath $(WMO_UNIT_DIR)/wmo_test.cpp) $(COV_HOOK_CPP) \
+	  > $(COV_BUILD)/unit-wmo/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/unit-wmo/build.log; exit 1; }
+
 # Same seeds and arguments as the unit runs
 $(COV_BUILD)/unit-coh/tests.status: $(COV_BUILD)/unit-coh/Vlgh_coh_tb
 	@$(call cov_run,unit-coh,\
@@ -181,6 +190,10 @@ $(COV_BUILD)/unit-lq/tests.status: $(COV_BUILD)/unit-lq/Vlgh_lq
 $(COV_BUILD)/unit-sb/tests.status: $(COV_BUILD)/unit-sb/Vlgh_sb
 	@$(call cov_run,unit-sb,\
 	  for seed in $(LQ_SEEDS); do $< $$seed $(call cov_file,unit-sb) || exit 1; done)
+
+$(COV_BUILD)/unit-wmo/tests.status: $(COV_BUILD)/unit-wmo/Vlgh_wmo_tb
+	@$(call cov_run,unit-wmo,\
+	  for seed in $(WMO_SEEDS); do $< $$seed $(call cov_file,unit-wmo) || exit 1; done)
 
 $(COV_BUILD)/unit-sq/tests.status: $(COV_BUILD)/unit-sq/Vlgh_sq_tb
 	@$(call cov_run,unit-sq,\
