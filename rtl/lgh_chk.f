@@ -21,3 +21,4 @@ rtl/chk/lgh_mshr_proof_sva.sv
 rtl/chk/lgh_lq_squash_sva.sv
 rtl/chk/lgh_lq_wmo_sva.sv
 rtl/chk/lgh_lq_mode_sva.sv
+rtl/chk/lgh_sq_rd_order_sva.sv

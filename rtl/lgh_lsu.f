@@ -21,6 +21,7 @@ rtl/lgh_ssp_viol.sv
 rtl/lgh_ssp.sv
 rtl/lgh_sq_fwd.sv
 rtl/lgh_sq_head.sv
+rtl/lgh_sq_rd_order.sv
 rtl/lgh_sq.sv
 rtl/lgh_sb.sv
 rtl/lgh_dcache.sv

@@ -249,9 +249,6 @@ module lgh_lsu
   // Load queue
   // --------------------------------------------------------------------------
 
-  // Every incomplete FENCE, AMO, LR and SC counts as ordering reads
-  assign sq_lq_rd_order = '{valid: sq_lq_order.valid, sq: sq_lq_order.sq};
-
   lgh_lq u_lq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -322,6 +319,7 @@ module lgh_lsu
       .sb_sq_ready_i          (sb_sq_ready),
       .sb_sq_empty_i          (sb_sq_empty),
       .sq_lq_order_o          (sq_lq_order),
+      .sq_lq_rd_order_o       (sq_lq_rd_order),
       .sq_amo_valid_o         (sq_amo_valid),
       .sq_amo_o               (sq_amo),
       .amo_sq_ready_i         (amo_sq_ready),

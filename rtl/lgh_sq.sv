@@ -52,6 +52,7 @@ module lgh_sq
 
     // Ordering operations
     output sq_order_t    sq_lq_order_o,
+    output sq_rd_order_t sq_lq_rd_order_o,
     output logic         sq_amo_valid_o,
     output sq_amo_t      sq_amo_o,
     input  logic         amo_sq_ready_i,
@@ -686,6 +687,52 @@ module lgh_sq
   end
 
   assign sq_lq_order_o = order_q;
+
+  // --------------------------------------------------------------------------
+  // Oldest operation that orders reads
+  // --------------------------------------------------------------------------
+
+  logic [SQ_N-1:0] reads_q;
+  logic [SQ_N-1:0] alloc_reads;
+  logic [SQ_N-1:0] departing_all;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SQ_N; entry++) begin
+      alloc_reads[entry] = 1'b0;
+      for (int unsigned slot = 0; slot < DISP_N; slot++) begin
+        if (disp_pos[slot].idx == sq_idx_t'(entry)) begin
+          alloc_reads[entry] = orders_reads(
+              core_sq_disp_i[slot].op, core_sq_disp_i[slot].fence.succ.r,
+              core_sq_disp_i[slot].fence.fm, core_sq_disp_i[slot].aq
+          );
+        end
+      end
+      departing_all[entry] = head_depart && head_onehot_q[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < SQ_N; entry++) begin
+        if (alloc_en[entry]) reads_q[entry] <= alloc_reads[entry];
+      end
+    end
+  end
+
+  // An operation that departs or is flushed in this cycle is left out, so
+  // the register never names an operation that has left the queue
+  lgh_sq_rd_order u_rd_order (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sq_order_valid_i     (valid_q),
+      .sq_order_wrap_i      (wrap_q),
+      .sq_order_incomplete_i(~departing_all & ~flush_kill),
+      .sq_order_reads_i     (reads_q),
+      .sq_order_head_i      (head_q.idx),
+      .order_lq_rd_order_o  (sq_lq_rd_order_o)
+  );
 
   // --------------------------------------------------------------------------
   // Forwarding search

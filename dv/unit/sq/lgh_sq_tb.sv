@@ -149,6 +149,10 @@ module lgh_sq_tb
   fwd_rsp_t     [  LP_N-1:0] fwd_rsp;
   sq_sb_t                    sb;
   sq_order_t                 order;
+  // Checked by the bound checker of the read-ordering search alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  sq_rd_order_t              rd_order;
+  /* verilator lint_on UNUSEDSIGNAL */
   sq_amo_t                   amo;
   sfence_req_t               sfence;
   amo_sq_done_t              amo_done;
@@ -161,6 +165,10 @@ module lgh_sq_tb
       disp[slot].rob_id      = disp_rob_i[slot];
       disp[slot].sfence_va   = disp_sfence_va_i[slot];
       disp[slot].sfence_asid = disp_sfence_asid_i[slot];
+      // The RVWMO fields follow the ROB ID, for the read-ordering checker
+      disp[slot].aq          = disp_rob_i[slot][0];
+      disp[slot].fence.succ  = disp_rob_i[slot][1] ? 4'b0010 : 4'b0000;
+      disp[slot].fence.fm    = disp_rob_i[slot][2] ? FENCE_FM_TSO : '0;
       lq_pos[slot]           = disp_lq_i[slot];
       disp_pos_o[slot]       = sq_pos[slot];
     end
@@ -240,6 +248,7 @@ module lgh_sq_tb
       .sb_sq_ready_i           (sb_ready_i),
       .sb_sq_empty_i           (sb_empty_i),
       .sq_lq_order_o           (order),
+      .sq_lq_rd_order_o        (rd_order),
       .sq_amo_valid_o          (amo_valid_o),
       .sq_amo_o                (amo),
       .amo_sq_ready_i          (amo_ready_i),

@@ -9,9 +9,12 @@ SQ_SEEDS      ?= 1 2 3
 SQ_SOURCES    := rtl/lgh_pkg.sv \
                  rtl/lgh_sq_fwd.sv \
                  rtl/lgh_sq_head.sv \
+                 rtl/lgh_age_prefix.sv \
+                 rtl/lgh_sq_rd_order.sv \
                  rtl/lgh_sq.sv \
                  rtl/chk/lgh_sq_chk.sv \
                  rtl/chk/lgh_sq_head_chk.sv \
+                 rtl/chk/lgh_sq_rd_order_sva.sv \
                  $(SQ_UNIT_DIR)/lgh_sq_tb.sv
 
 .PHONY: unit-sq
