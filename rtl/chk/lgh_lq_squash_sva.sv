@@ -23,6 +23,10 @@ module lgh_lq_squash_sva
     input line_event_t              up_lq_inv_u4_i,
     input set_event_t               up_lq_lost_u4_i,
     input sq_order_t                sq_lq_order_i,
+    input logic                     core_lq_rvwmo_i,
+    input sq_rd_order_t             sq_lq_rd_order_i,
+    input logic        [  LQ_N-1:0] inv_mark,
+    input logic        [  LQ_N-1:0] tso_mark,
     input logic                     lq_core_squash_valid_o,
     input squash_t                  lq_core_squash_o
 );
@@ -103,6 +107,16 @@ module lgh_lq_squash_sva
   lp_lq_wb_t  [LQ_N-1:0] wb_data;
   logic                  due_missed;
 
+  // RVWMO mode: the LQ's mode is registered, and a split load without its
+  // value counts as having an unknown address
+  logic                  mode_q;
+  logic       [LQ_N-1:0] value_q;
+  logic       [LQ_N-1:0] known_q;
+  logic       [LQ_N-1:0] split_q;
+  line_addr_t [LQ_N-1:0] known_line_q;
+  logic       [LQ_N-1:0] wmo_rule;
+  logic       [LQ_N-1:0] wmo_keep;
+
   always_comb begin
     due_missed = 1'b0;
     for (int entry = 0; entry < LQ_N; entry++) begin
@@ -143,6 +157,62 @@ module lgh_lq_squash_sva
     end
   end
 
+  // Rule of the RVWMO mode over every older entry
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      logic on_line;
+      logic in_set;
+      on_line = up_lq_inv_u4_i.valid && up_lq_inv_u4_i.line == line_q[entry];
+      in_set = up_lq_lost_u4_i.valid && up_lq_lost_u4_i.set == line_q[entry][SET_W-1:0];
+      wmo_rule[entry] = sq_lq_rd_order_i.valid && sq_older(sq_lq_rd_order_i.sq, sq_q[entry]);
+      for (int other = 0; other < LQ_N; other++) begin
+        if (valid_q[other] && offset[other] < offset[entry] &&
+            offset[other] >= ptr_t'(core_lq_commit_i.ld_count) && !value_q[other] &&
+            ((!known_q[other] || split_q[other]) ||
+             (on_line && known_line_q[other] == up_lq_inv_u4_i.line) ||
+             (in_set && known_line_q[other][SET_W-1:0] == up_lq_lost_u4_i.set))) begin
+          wmo_rule[entry] = 1'b1;
+        end
+      end
+      wmo_keep[entry] = mode_q && valid_q[entry] && !free[entry] && exec_q[entry] &&
+          !split_q[entry] && hit[entry] && !wmo_rule[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q       <= 1'b0;
+      value_q      <= '0;
+      known_q      <= '0;
+      split_q      <= '0;
+      known_line_q <= '0;
+    end else begin
+      mode_q <= core_lq_rvwmo_i;
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        if (wb_seen[entry]) begin
+          if (wb_data[entry].outcome inside {LDO_DONE, LDO_FAULT}) value_q[entry] <= 1'b1;
+          if (wb_data[entry].split) split_q[entry] <= 1'b1;
+          if (wb_data[entry].pa_valid && !wb_data[entry].second) begin
+            known_q[entry]      <= 1'b1;
+            known_line_q[entry] <= wb_data[entry].pa[PA_W-1:LINE_OFF_W];
+          end
+        end
+        if (free[entry]) begin
+          value_q[entry] <= 1'b0;
+          known_q[entry] <= 1'b0;
+          split_q[entry] <= 1'b0;
+        end
+      end
+      for (int slot = 0; slot < DISP_N; slot++) begin
+        if (disp_load[slot] && !core_lq_flush_valid_i) begin
+          value_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b0;
+          known_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b0;
+          split_q[disp_ptr[slot][LQ_IDX_W-1:0]] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -158,7 +228,8 @@ module lgh_lq_squash_sva
       due_q   <= '0;
     end else begin
       for (int entry = 0; entry < LQ_N; entry++) begin
-        mark_q[entry] <= (mark_q[entry] || (exec_q[entry] && !exempt[entry] && hit[entry]) ||
+        mark_q[entry] <= (mark_q[entry] ||
+                          (exec_q[entry] && hit[entry] && (mode_q ? wmo_rule[entry] : !exempt[entry])) ||
                           (wb_hit[entry] && !exempt[entry])) && valid_q[entry] && !free[entry];
         due_q[entry] <= mark_q[entry] && valid_q[entry] && !free[entry];
 
@@ -233,6 +304,14 @@ module lgh_lq_squash_sva
   a_squash_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !due_missed);
 
+  // In RVWMO mode a load is marked only where TSO mode marks it, and a load
+  // that the rule keeps is not marked
+  a_wmo_subset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (inv_mark & ~tso_mark) == '0);
+
+  a_wmo_keep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (inv_mark & wmo_keep) == '0);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -251,6 +330,10 @@ bind lgh_lq lgh_lq_squash_sva u_lgh_lq_squash_sva (
     .up_lq_inv_u4_i        (up_lq_inv_u4_i),
     .up_lq_lost_u4_i       (up_lq_lost_u4_i),
     .sq_lq_order_i         (sq_lq_order_i),
+    .core_lq_rvwmo_i       (core_lq_rvwmo_i),
+    .sq_lq_rd_order_i      (sq_lq_rd_order_i),
+    .inv_mark              (u_squash.inv_mark),
+    .tso_mark              (u_squash.tso_mark),
     .lq_core_squash_valid_o(lq_core_squash_valid_o),
     .lq_core_squash_o      (lq_core_squash_o)
 );
