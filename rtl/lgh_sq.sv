@@ -700,7 +700,7 @@ module lgh_sq
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
       alloc_reads[entry] = 1'b0;
       for (int unsigned slot = 0; slot < DISP_N; slot++) begin
-        if (disp_pos[slot].idx == sq_idx_t'(entry)) begin
+        if (disp_sq_op[slot] && disp_pos[slot].idx == sq_idx_t'(entry)) begin
           alloc_reads[entry] = orders_reads(
               core_sq_disp_i[slot].op, core_sq_disp_i[slot].fence.succ.r,
               core_sq_disp_i[slot].fence.fm, core_sq_disp_i[slot].aq
