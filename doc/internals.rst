@@ -218,6 +218,37 @@ The marks, the LE comparison and the squash request are kept in
 ``lgh_lq_squash`` and the wake-up events in ``lgh_lq_wake``, apart from the
 entry storage and replay scheduling of ``lgh_lq``.
 
+In RVWMO mode the marks of ``up_inv_u4`` and ``up_lost_u4`` are taken from
+``lgh_lq_wmo`` instead, in the cycle of the broadcast, and the other sources
+are unchanged. The mode is ``core_lsu_ctx_i.rvwmo`` registered in the LQ.
+Each entry keeps three flags for the decision, listed below.
+
+==========  ===================================================================
+Flag        Set by
+==========  ===================================================================
+value       An LE writeback with ``LDO_DONE`` or ``LDO_FAULT``
+known       An LE writeback of the first half with ``pa_valid``
+split       An LE writeback with ``split``
+==========  ===================================================================
+
+Every flag is cleared when the entry is allocated or freed. A load is armed
+for the first half while it is executed, and for the second half while the
+split module reports that half on the broadcast. An executed load hit by a
+broadcast is marked when an older uncommitted load without its value has an
+unknown address or a half on the line (in the set for ``up_lost_u4``), or
+when ``sq_lq_rd_order`` is older than its ``sq_older``. A split load without
+its value counts as having an unknown address, and a second half on a
+broadcast counts for both broadcasts of the cycle, because the second half's
+address is held in ``lgh_lq_split``. Both only add marks.
+
+``sq_lq_rd_order`` is registered in the SQ by ``lgh_sq_rd_order``. It names
+the oldest entry whose orders-reads bit is set, taken at dispatch from
+``orders_reads``, among the entries that neither depart nor are flushed in
+that cycle. The entries dispatched in that cycle are left out, because no
+load younger than them can be executed in the next cycle. The position
+therefore names the same operation as the TSO ordering position or a younger
+one, so a mark in RVWMO mode is also a mark in TSO mode.
+
 4. Forwarding Search
 ====================
 

@@ -81,6 +81,12 @@ unit-ssp       Lookups of four slots a cycle, training, LFST clears by address,
                stores whose address is unknown
 unit-prefetch  Stream allocation and training, distance and degree, page ends,
                issued, dropped and useful counts
+unit-wmo       The RVWMO squash decision of 64 entries and the oldest
+               read-ordering operation of 48 SQ entries against a pairwise
+               model on random queues: loads kept, also past an older load
+               without its value on another line, squashes by an older load
+               with an unknown address, on the line and in the lost set, and
+               by FENCE r, FENCE.TSO, AMO.aq, LR.aq and SC.aq, and TSO mode
 =============  ===============================================================
 
 3. Top-Level Tests
@@ -310,6 +316,8 @@ c_by_order                  An RVWMO squash whose only cause is an older
                             FENCE with r in its successor set, FENCE.TSO, or
                             AMO, LR or SC with aq
 c_mode_change               The memory model changes
+c_behind_head               The oldest read-ordering operation is not at the
+                            SQ head
 ==========================  ===================================================
 
 5. Option Cases
@@ -427,8 +435,10 @@ Job                  Unit                    Engine            Depth   CPU (s)
 ``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     51
 ``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      2
 ``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       53
-``lgh_lq``           Load queue              smtbmc bitwuzla   1       70
+``lgh_lq``           Load queue              smtbmc bitwuzla   1       629
 ``lgh_update_pipe``  Update pipe             smtbmc yices      8       39
+``lgh_lq_wmo``       RVWMO decision, 8 LQ    smtbmc yices      4       7
+                     and 6 SQ entries
 ===================  ======================  ================  ======  =========
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
@@ -467,12 +477,27 @@ none                    ``a_credit_spent``      No Get is accepted without a cre
 ``p_squash_live``       ``a_squash_live``       A squash names a load between the LQ head and
                                                 tail, never a committed or flushed one.
 ``p_squash_marked``     ``a_squash_marked``     An executed load that has not committed, is
-                                                not the exempt oldest load, and whose line
+                                                not the exempt oldest load (in RVWMO mode,
+                                                is not kept by the RVWMO rule), and whose line
                                                 receives ``up_lq_inv_u4`` or whose set
                                                 receives ``up_lq_lost_u4`` is squashed. From
                                                 two cycles later, while it has not committed,
                                                 the squash request is raised and names it or
                                                 an older load.
+``p_wmo_subset``        ``a_wmo_subset``        In RVWMO mode a load is marked by a broadcast
+                                                only where TSO mode marks it.
+``p_wmo_keep``          ``a_wmo_keep``          In RVWMO mode an executed load that is not
+                                                split, is hit by a broadcast, and has no older
+                                                load without its value at an unknown address,
+                                                in a split load or on the line (in the set)
+                                                and no older read-ordering operation is not
+                                                marked.
+``p_rule``              ``a_rule``              ``lgh_lq_wmo`` marks exactly the loads that
+                                                the rule of every entry pair marks.
+``p_subset``            ``a_subset``            ``lgh_lq_wmo`` marks no load that rules 1 and
+                                                2 with the same ordering operation keep.
+``p_oldest``            ``a_oldest``            ``lgh_sq_rd_order`` names the oldest live
+                                                entry of the previous cycle, by every pair.
 ``p_set_interlock``     ``a_set_interlock``     No operation is admitted to U1 while an
                                                 operation on its set is in U1 to U4. A drain
                                                 dropped in U1 behind a failing drain does not
@@ -528,6 +553,12 @@ Job                  Assumption
                      same cycle.
 ``lgh_lq``           The watched entry (``watch_i``) is chosen freely and held
                      from reset. It stands for every entry.
+``lgh_lq``           The mode changes only while the LQ is empty and no
+                     dispatch is presented. The read-ordering position is
+                     older than the watched load only when the ordering
+                     position is. A writeback with ``second`` or
+                     ``half_done`` has ``split`` set.
+``lgh_lq_wmo``       The SQ head index is below the SQ entry count.
 ``lgh_update_pipe``  None. The pipe is built with ``ECC_EN`` set, so scrubs
                      are among the sources.
 ===================  ==========================================================
@@ -571,6 +602,16 @@ Property                Fault                                               Step
                         sets
 ``p_snoop_wait``        ``lgh_update_pipe``: a snoop yields to a valid      6
                         atomic
+``p_rule``              ``lgh_lq_wmo``: a load without its value in the     1
+                        lost set is found by the line match
+``p_rule``              ``lgh_lq_wmo``: a committing load counts as an      1
+                        older load
+``p_rule``              ``lgh_lq_wmo``: the ordering operation is compared  1
+                        the other way round
+``p_rule``              ``lgh_age_prefix``: the head entry counts as below  1
+                        the head
+``p_oldest``            ``lgh_sq_rd_order``: every live entry is taken as   2
+                        the oldest
 ======================  ==================================================  ========
 
 9. Coverage

@@ -11,11 +11,13 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --top lgh_lq_fv lgh_pkg.sv lgh_lq_split.sv lgh_lq_wake.sv lgh_lq_squash.sv lgh_lq.sv lgh_lq_fv.sv
+read_slang --top lgh_lq_fv lgh_pkg.sv lgh_age_prefix.sv lgh_lq_wmo.sv lgh_lq_split.sv lgh_lq_wake.sv lgh_lq_squash.sv lgh_lq.sv lgh_lq_fv.sv
 prep -top lgh_lq_fv
 
 [files]
 ../../rtl/lgh_pkg.sv
+../../rtl/lgh_age_prefix.sv
+../../rtl/lgh_lq_wmo.sv
 ../../rtl/lgh_lq_split.sv
 ../../rtl/lgh_lq_wake.sv
 ../../rtl/lgh_lq_squash.sv

@@ -30,6 +30,8 @@ module lgh_lq_fv
     input logic                       scrub_done_i,
     input sq_order_t                  order_i,
     input logic                       order_done_i,
+    input logic                       rvwmo_i,
+    input sq_rd_order_t               rd_order_i,
     input logic        [LQ_IDX_W-1:0] watch_i
 );
 
@@ -74,6 +76,7 @@ module lgh_lq_fv
   // WAKE_NEXT, as the load pipe checker asserts.
   ptr_t              head_q;
   ptr_t              tail_q;
+  logic              mode_q;
   ptr_t              used;
   ptr_t              flush_offset;
   ptr_t              squash_offset;
@@ -102,10 +105,24 @@ module lgh_lq_fv
               (flush_offset >= ptr_t'(commit_i.ld_count) && flush_offset <= used));
       assume (!squash_valid || ptr_t'(commit_i.ld_count) <= squash_offset);
       assume (!(wb_i[0].valid && wb_i[1].valid && wb_i[0].lq.idx == wb_i[1].lq.idx));
+
+      // The mode changes only with the LQ empty and no dispatch, the oldest
+      // read-ordering operation is an ordering operation, and the halves of a
+      // split load say so
+      assume (rvwmo_i == mode_q || (used == '0 && disp_valid_i == '0));
       for (int pipe = 0; pipe < LP_N; pipe++) begin
+        assume (!(wb_i[pipe].second || wb_i[pipe].half_done) || wb_i[pipe].split);
         assume (!(wb_i[pipe].valid && wb_i[pipe].half_done) ||
                 (wb_i[pipe].outcome == LDO_PARK && wb_i[pipe].wake == WAKE_NEXT));
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= 1'b0;
+    end else begin
+      mode_q <= rvwmo_i;
     end
   end
 
@@ -126,6 +143,7 @@ module lgh_lq_fv
   lgh_lq u_lq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .core_lq_rvwmo_i       (rvwmo_i),
       .core_lq_disp_valid_i  (disp_valid_i),
       .core_lq_disp_i        (disp_i),
       .sq_lq_disp_pos_i      (disp_sq_i),
@@ -153,6 +171,7 @@ module lgh_lq_fv
       .up_lq_scrub_done_u4_i (scrub_done_i),
       .sq_lq_order_i         (order_i),
       .sq_lq_ord_done_i      (order_done_i),
+      .sq_lq_rd_order_i      (rd_order_i),
       .lq_mshr_free_o        (),
       .lq_core_squash_valid_o(squash_valid),
       .lq_core_squash_o      (squash),
@@ -187,6 +206,11 @@ module lgh_lq_fv
   logic       watch_wb_hit;
   logic       watch_wb;
   lp_lq_wb_t  watch_wb_data;
+  logic       watch_value_q;
+  logic       watch_known_q;
+  logic       watch_split_q;
+  logic       watch_rule;
+  logic       watch_keep;
 
   assign watch_offset = ptr_t'(watch_pos_q) - head_q;
   assign watch_free = watch_valid_q && (watch_offset < ptr_t'(commit_i.ld_count) ||
@@ -198,6 +222,37 @@ module lgh_lq_fv
 
   assign watch_hit = (inv_i.valid && inv_i.line == watch_line_q) ||
       (lost_i.valid && lost_i.set == watch_line_q[SET_W-1:0]);
+
+  // RVWMO rule over the older entries of the queue. A split load without its
+  // value counts as having an unknown address.
+  always_comb begin
+    logic on_line;
+    logic in_set;
+    on_line = inv_i.valid && inv_i.line == watch_line_q;
+    in_set = lost_i.valid && lost_i.set == watch_line_q[SET_W-1:0];
+    watch_rule = rd_order_i.valid && sq_older(rd_order_i.sq, watch_sq_q);
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      ptr_t offset;
+      offset = ptr_t'(idx_t'(idx_t'(entry) - head_q[LQ_IDX_W-1:0]));
+      if (offset < watch_offset && offset >= ptr_t'(commit_i.ld_count) && offset < used &&
+          !u_lq.value_q[entry] &&
+          (!u_lq.known_q[entry] || u_lq.split_q[entry] ||
+           (on_line && u_lq.word_q[entry][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == inv_i.line) ||
+           (in_set && u_lq.word_q[entry][LINE_OFF_W-WORD_OFF_W+:SET_W] == lost_i.set))) begin
+        watch_rule = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!(rd_order_i.valid && sq_older(rd_order_i.sq, watch_sq_q)) ||
+              (order_i.valid && sq_older(order_i.sq, watch_sq_q)));
+    end
+  end
+
+  assign watch_keep = mode_q && watch_valid_q && !watch_free && watch_exec_q && !watch_split_q &&
+      watch_hit && !watch_rule;
 
   // A load written back with its value in the cycle of a broadcast for its
   // line is marked as if it had executed before
@@ -234,6 +289,9 @@ module lgh_lq_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_valid_q <= 1'b0;
+      watch_value_q <= 1'b0;
+      watch_known_q <= 1'b0;
+      watch_split_q <= 1'b0;
       watch_pos_q   <= '0;
       watch_sq_q    <= '0;
       watch_exec_q  <= 1'b0;
@@ -245,7 +303,8 @@ module lgh_lq_fv
       watch_mark_q  <= 1'b0;
       watch_due_q   <= 1'b0;
     end else begin
-      watch_mark_q <= (watch_mark_q || (watch_exec_q && !watch_exempt && watch_hit) ||
+      watch_mark_q <= (watch_mark_q ||
+                       (watch_exec_q && watch_hit && (mode_q ? watch_rule : !watch_exempt)) ||
                        (watch_wb_hit && !watch_exempt)) && watch_valid_q && !watch_free;
       watch_due_q <= watch_mark_q && watch_valid_q && !watch_free;
 
@@ -261,6 +320,9 @@ module lgh_lq_fv
       end
 
       if (watch_wb) begin
+        if (watch_wb_data.outcome inside {LDO_DONE, LDO_FAULT}) watch_value_q <= 1'b1;
+        if (watch_wb_data.pa_valid && !watch_wb_data.second) watch_known_q <= 1'b1;
+        if (watch_wb_data.split) watch_split_q <= 1'b1;
         watch_exec_q <= 1'b0;
         watch_fill_q <= 1'b0;
         watch_tag_q  <= watch_wb_data.wake_tag;
@@ -287,6 +349,9 @@ module lgh_lq_fv
       end
 
       if (watch_free) begin
+        watch_value_q <= 1'b0;
+        watch_known_q <= 1'b0;
+        watch_split_q <= 1'b0;
         watch_valid_q <= 1'b0;
         watch_exec_q  <= 1'b0;
         watch_fill_q  <= 1'b0;
@@ -299,6 +364,9 @@ module lgh_lq_fv
           watch_valid_q <= 1'b1;
           watch_pos_q   <= lq_pos_t'(disp_ptr[slot]);
           watch_sq_q    <= disp_sq_i[slot];
+          watch_value_q <= 1'b0;
+          watch_known_q <= 1'b0;
+          watch_split_q <= 1'b0;
           watch_exec_q  <= 1'b0;
           watch_fill_q  <= 1'b0;
           watch_wait_q  <= 1'b0;
@@ -316,6 +384,8 @@ module lgh_lq_fv
     if (rst_ni) begin
       p_squash_live : assert (!squash_valid || squash_offset < used);
       p_squash_marked : assert (!watch_due_q || (squash_valid && squash_offset <= watch_offset));
+      p_wmo_subset : assert (!u_lq.u_squash.inv_mark[watch_q] || u_lq.u_squash.tso_mark[watch_q]);
+      p_wmo_keep : assert (!(watch_keep && u_lq.u_squash.inv_mark[watch_q]));
     end
   end
 
@@ -361,6 +431,14 @@ module lgh_lq_fv
               (!watch_wait_q || u_lq.tag_q[watch_q] == watch_tag_q) &&
               (!watch_fill_q || watch_wait_q));
       i_watch_held : assert (watch_held_q == u_lq.fill_q[watch_q]);
+      i_mode : assert (u_lq.rvwmo_q == mode_q);
+      i_watch_flags :
+      assert (!watch_valid_q || (watch_value_q == u_lq.value_q[watch_q] &&
+                                 watch_known_q == u_lq.known_q[watch_q] &&
+                                 watch_split_q == u_lq.split_q[watch_q]));
+      i_split_flags :
+      assert (((u_lq.u_split.half_q | u_lq.u_split.second_seen_q) & u_lq.valid_q &
+               ~u_lq.split_q) == '0);
       i_watch_mark : assert (!watch_mark_q || u_lq.u_squash.mark_q[watch_q]);
       i_recent_fill :
       assert (!u_lq.u_wake.recent_q[0].fill && !u_lq.u_wake.recent_q[1].fill && !u_lq.u_wake.recent_q[2].fill);
