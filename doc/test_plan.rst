@@ -267,16 +267,17 @@ inv_race_wmo           which loads read rows written in the same cycle
 sfence_wmo             The test sfence in RVWMO mode                             W5
 =====================  ========================================================  ======
 
-The test ``wmo_mp`` needs the relaxation of RVWMO mode, so it is listed as a
-known failure until the block keeps loads in RVWMO mode. The test
-``wmo_mode_change`` is listed as a known failure until the block has the
-MODEL register and FEATURE bit 4. Every other test of the table must pass
-also on a block that treats both modes as TSO, which RVWMO allows.
+The test ``wmo_mp`` needs the relaxation of RVWMO mode, and the test
+``wmo_mode_change`` needs the MODEL register and FEATURE bit 4. Every other
+test of the table must pass also on a block that treats both modes as TSO,
+which RVWMO allows.
 
 Note that the two runs of ``wmo_squash_count`` differ in timing even on a
 block that treats both modes alike, because the first RVWMO phase starts one
 cycle later behind its context change. On such a block seed 1 gave 4615
-squashes in TSO mode and 4484 in RVWMO mode.
+squashes in TSO mode and 4484 in RVWMO mode. With the RVWMO decision in the
+LQ, seed 1 gives 4600 and 4275 in the default build and 5773 and 5171 in the
+minimal build.
 
 4. Cover Points
 ===============
