@@ -81,6 +81,12 @@ unit-ssp       Lookups of four slots a cycle, training, LFST clears by address,
                stores whose address is unknown
 unit-prefetch  Stream allocation and training, distance and degree, page ends,
                issued, dropped and useful counts
+unit-wmo       The RVWMO squash decision of 64 entries and the oldest
+               read-ordering operation of 48 SQ entries against a pairwise
+               model on random queues: loads kept, also past an older load
+               without its value on another line, squashes by an older load
+               with an unknown address, on the line and in the lost set, and
+               by FENCE r, FENCE.TSO, AMO.aq, LR.aq and SC.aq, and TSO mode
 =============  ===============================================================
 
 3. Top-Level Tests
@@ -263,16 +269,17 @@ inv_race_wmo           which loads read rows written in the same cycle
 sfence_wmo             The test sfence in RVWMO mode                             W5
 =====================  ========================================================  ======
 
-The test ``wmo_mp`` needs the relaxation of RVWMO mode, so it is listed as a
-known failure until the block keeps loads in RVWMO mode. The test
-``wmo_mode_change`` is listed as a known failure until the block has the
-MODEL register and FEATURE bit 4. Every other test of the table must pass
-also on a block that treats both modes as TSO, which RVWMO allows.
+The test ``wmo_mp`` needs the relaxation of RVWMO mode, and the test
+``wmo_mode_change`` needs the MODEL register and FEATURE bit 4. Every other
+test of the table must pass also on a block that treats both modes as TSO,
+which RVWMO allows.
 
 Note that the two runs of ``wmo_squash_count`` differ in timing even on a
 block that treats both modes alike, because the first RVWMO phase starts one
 cycle later behind its context change. On such a block seed 1 gave 4615
-squashes in TSO mode and 4484 in RVWMO mode.
+squashes in TSO mode and 4484 in RVWMO mode. With the RVWMO decision in the
+LQ, seed 1 gives 4600 and 4275 in the default build and 5773 and 5171 in the
+minimal build.
 
 4. Cover Points
 ===============
@@ -300,6 +307,20 @@ c_two_loads_one_line        Both load pipes miss on one line in one cycle
 c_full                      The load queue is full
 c_fill_replay               A replay reads a fill buffer
 c_squash_and_commit         A squash mark and a commit meet on one load
+c_kept                      An armed load on an invalidated line keeps its
+                            value in RVWMO mode
+c_by_unknown                An RVWMO squash whose only cause is an older load
+                            without its value and with an unknown address
+c_by_line                   An RVWMO squash whose only cause is an older load
+                            without its value on the invalidated line
+c_by_set                    An RVWMO squash whose only cause is an older load
+                            without its value in the lost set
+c_by_order                  An RVWMO squash whose only cause is an older
+                            FENCE with r in its successor set, FENCE.TSO, or
+                            AMO, LR or SC with aq
+c_mode_change               The memory model changes
+c_behind_head               The oldest read-ordering operation is not at the
+                            SQ head
 ==========================  ===================================================
 
 5. Option Cases
@@ -417,8 +438,10 @@ Job                  Unit                    Engine            Depth   CPU (s)
 ``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     51
 ``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      2
 ``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       53
-``lgh_lq``           Load queue              smtbmc bitwuzla   1       70
+``lgh_lq``           Load queue              smtbmc bitwuzla   1       629
 ``lgh_update_pipe``  Update pipe             smtbmc yices      8       39
+``lgh_lq_wmo``       RVWMO decision, 8 LQ    smtbmc yices      4       7
+                     and 6 SQ entries
 ===================  ======================  ================  ======  =========
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
@@ -457,12 +480,27 @@ none                    ``a_credit_spent``      No Get is accepted without a cre
 ``p_squash_live``       ``a_squash_live``       A squash names a load between the LQ head and
                                                 tail, never a committed or flushed one.
 ``p_squash_marked``     ``a_squash_marked``     An executed load that has not committed, is
-                                                not the exempt oldest load, and whose line
+                                                not the exempt oldest load (in RVWMO mode,
+                                                is not kept by the RVWMO rule), and whose line
                                                 receives ``up_lq_inv_u4`` or whose set
                                                 receives ``up_lq_lost_u4`` is squashed. From
                                                 two cycles later, while it has not committed,
                                                 the squash request is raised and names it or
                                                 an older load.
+``p_wmo_subset``        ``a_wmo_subset``        In RVWMO mode a load is marked by a broadcast
+                                                only where TSO mode marks it.
+``p_wmo_keep``          ``a_wmo_keep``          In RVWMO mode an executed load that is not
+                                                split, is hit by a broadcast, and has no older
+                                                load without its value at an unknown address,
+                                                in a split load or on the line (in the set)
+                                                and no older read-ordering operation is not
+                                                marked.
+``p_rule``              ``a_rule``              ``lgh_lq_wmo`` marks exactly the loads that
+                                                the rule of every entry pair marks.
+``p_subset``            ``a_subset``            ``lgh_lq_wmo`` marks no load that rules 1 and
+                                                2 with the same ordering operation keep.
+``p_oldest``            ``a_oldest``            ``lgh_sq_rd_order`` names the oldest live
+                                                entry of the previous cycle, by every pair.
 ``p_set_interlock``     ``a_set_interlock``     No operation is admitted to U1 while an
                                                 operation on its set is in U1 to U4. A drain
                                                 dropped in U1 behind a failing drain does not
@@ -518,6 +556,12 @@ Job                  Assumption
                      same cycle.
 ``lgh_lq``           The watched entry (``watch_i``) is chosen freely and held
                      from reset. It stands for every entry.
+``lgh_lq``           The mode changes only while the LQ is empty and no
+                     dispatch is presented. The read-ordering position is
+                     older than the watched load only when the ordering
+                     position is. A writeback with ``second`` or
+                     ``half_done`` has ``split`` set.
+``lgh_lq_wmo``       The SQ head index is below the SQ entry count.
 ``lgh_update_pipe``  None. The pipe is built with ``ECC_EN`` set, so scrubs
                      are among the sources.
 ===================  ==========================================================
@@ -561,6 +605,16 @@ Property                Fault                                               Step
                         sets
 ``p_snoop_wait``        ``lgh_update_pipe``: a snoop yields to a valid      6
                         atomic
+``p_rule``              ``lgh_lq_wmo``: a load without its value in the     1
+                        lost set is found by the line match
+``p_rule``              ``lgh_lq_wmo``: a committing load counts as an      1
+                        older load
+``p_rule``              ``lgh_lq_wmo``: the ordering operation is compared  1
+                        the other way round
+``p_rule``              ``lgh_age_prefix``: the head entry counts as below  1
+                        the head
+``p_oldest``            ``lgh_sq_rd_order``: every live entry is taken as   2
+                        the oldest
 ======================  ==================================================  ========
 
 9. Coverage

@@ -19,3 +19,6 @@ rtl/chk/lgh_sb_order_sva.sv
 rtl/chk/lgh_update_pipe_order_sva.sv
 rtl/chk/lgh_mshr_proof_sva.sv
 rtl/chk/lgh_lq_squash_sva.sv
+rtl/chk/lgh_lq_wmo_sva.sv
+rtl/chk/lgh_lq_mode_sva.sv
+rtl/chk/lgh_sq_rd_order_sva.sv
