@@ -1663,6 +1663,11 @@ every operation that must precede it. A way lost to an uncorrectable tag error
 place of "on the invalidated line" for both the armed load and the older load
 in case 1.
 
+Two simplifications only add squashes. A split load without its value
+counts as a load whose address is not known, also after its second half has
+been translated. When an invalidation and a lost set come in the same cycle,
+a second half that meets either counts as meeting both.
+
 The state of the older operations may be sampled in the cycle before the
 invalidation. Every condition above can only go from true to false while the
 operations stay in the queues, so an older sample can only add squashes. A
