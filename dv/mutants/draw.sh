@@ -53,9 +53,10 @@ unit_of() {
     rtl/lgh_dtlb*.sv) echo dtlb ;;
     rtl/lgh_dcache.sv | rtl/lgh_update_pipe*.sv | rtl/lgh_amo*.sv | rtl/lgh_ram_1r1w.sv) echo up ;;
     rtl/lgh_ecc_*.sv) echo up ;;
+    rtl/lgh_lq_wmo.sv | rtl/lgh_sq_rd_order.sv | rtl/lgh_age_prefix.sv) echo wmo ;;
     rtl/lgh_sq*.sv) echo sq ;;
     rtl/lgh_ssp*.sv) echo ssp ;;
-    rtl/lgh_lq.sv | rtl/lgh_lq_split.sv | rtl/lgh_sb.sv) echo lq ;;
+    rtl/lgh_lq*.sv | rtl/lgh_sb.sv) echo lq ;;
     rtl/lgh_load_pipe*.sv) echo load_pipe ;;
     rtl/lgh_coh*.sv | rtl/lgh_mshr*.sv) echo coh ;;
     *)

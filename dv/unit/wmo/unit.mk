@@ -14,6 +14,8 @@ WMO_SOURCES   := rtl/lgh_pkg.sv \
                  rtl/chk/lgh_lq_wmo_sva.sv \
                  $(WMO_UNIT_DIR)/lgh_wmo_tb.sv
 
+UNIT_BINS += $(WMO_BUILD_DIR)/Vlgh_wmo_tb
+
 .PHONY: unit-wmo
 
 $(WMO_BUILD_DIR)/Vlgh_wmo_tb: $(WMO_SOURCES) $(WMO_UNIT_DIR)/wmo_test.cpp
