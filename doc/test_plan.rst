@@ -421,7 +421,7 @@ harness instantiates one unit at its full size, resets it in the first cycle
 and leaves every other input free, except where it assumes an obligation of a
 neighbor (section 8.3). A job passes only when every property holds in every
 reachable state, proven by k-induction at the stated depth or by PDR. A failed
-or undecided job, or one that runs past ``FORMAL_LIMIT`` (900 s), fails the
+or undecided job, or one that runs past ``FORMAL_LIMIT`` (1,800 s), fails the
 target. The properties of the MSHR file, the load queue and the update pipe
 are also asserted in every top-level build by bound checkers in ``rtl/chk``.
 

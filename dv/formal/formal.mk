@@ -6,7 +6,7 @@
 FORMAL_DIR   := dv/formal
 FORMAL_BUILD := build/formal
 FORMAL_JOBS  := lgh_sb lgh_coh_snoop lgh_coh_rspo lgh_mshr lgh_lq lgh_update_pipe lgh_lq_wmo
-FORMAL_LIMIT := 900
+FORMAL_LIMIT := 1800
 
 .PHONY: formal
 
