@@ -465,7 +465,9 @@ void Env::requesters_sample() {
     stats_.loads++;
     if (!accepted) {
       stats_.load_refusals++;
-      if (live_entries() + wb_in_use() == 0) {
+      // Offers are registered, so an entry that retires in this cycle still
+      // counts as in flight for a refusal in the same cycle
+      if (std::max(live_entries(), entries_before_) + wb_in_use() == 0) {
         fail("load of line %llx refused with no MSHR or writeback entry in flight",
              static_cast<unsigned long long>(load.line));
         return;
