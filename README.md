@@ -116,12 +116,12 @@ the requirements is listed, and the misses are repeated in the known issues.
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
 | Formal proofs | every proof passes | 6 of 6: store-buffer order, snoop and response credits, MSHR file, LQ squash marks, update-pipe interlock and snoop wait, all by k-induction | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 55 rows: 52 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Protocol models | under 5 minutes each | message model 703,244 states, 106 s of processor time, lost-way run 52,330 states, 6 s, pipeline model 493,721 states, 207 s, no error found. On a machine at a load average of 30 to 40 the pipeline model took 720 s of wall time | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block on the RTL of 06afbbf, each unit mapped on its own: worst setup -525.6 ps as synthesized and -615.7 ps after buffering (987,641 and 1,115,271 cells, 101 macros). Before this release: -2,583.7 ps as synthesized and -521.4 ps after buffering. Every unit but two meets the clock alone (below) | `make synth` |
-| Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block, ideal clocks | `make synth` |
-| Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass with the lgh_update_pipe and lgh_mshr netlists in the RTL top, on the RTL before the timing changes of this release. The whole netlist and the LQ and SQ netlists exceed the memory of the machine under Verilator | `make gate` |
-| Reset from X | every control output known after reset | Every unit instance of the block netlist of 09f5b60 passes in Icarus, 37,550 of 37,891 reset flops. The coherence controller, which synthesis flattened into the top, passes in its own netlist. Not run again on the netlist of this release | `make gate-reset` |
-| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the three units laid out (`lgh_agu`, `lgh_store_pipe`, `lgh_amo`). Two more did not finish routing, and eight units are too large to route on these machines | `make pnr DESIGN=<unit>` |
+| Protocol models | under 5 minutes each | Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
+| Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block on the RTL of 9175059, each unit mapped on its own: worst setup -400.3 ps as synthesized and -800.0 ps after buffering (1,016,168 and 1,141,181 cells, 101 macros). Every unit pair in the report of paths between units has positive slack (worst +200.6 ps, from `lgh_amo` into the update pipe). The misses start at the flush port: into the SQ head copy (-800.0 ps, since restructured, `lgh_sq` alone +160.7 ps) and into the LQ squash request (-125.1 ps there, -365.6 ps in `lgh_lq` alone on the final RTL). The release before had -615.7 ps | `make synth` |
+| Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 9175059, ideal clocks | `make synth` |
+| Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass with the lgh_update_pipe and lgh_mshr netlists in the RTL top, on the RTL of c75a893, not run on this revision. The whole netlist and the LQ and SQ netlists exceed the memory of the machine under Verilator | `make gate` |
+| Reset from X | every control output known after reset | Every unit instance of the block netlist of 09f5b60 passes in Icarus, 37,550 of 37,891 reset flops. The coherence controller, which synthesis flattened into the top, passes in its own netlist. Not run on this revision | `make gate-reset` |
+| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the three units laid out on earlier revisions (`lgh_agu`, `lgh_store_pipe`, `lgh_amo`). Two more did not finish routing, and eight units are too large to route on these machines | `make pnr DESIGN=<unit>` |
 | Clean CI run | 30 minutes on two cores | Missed. 41.5 minutes of wall time pinned to two cores (75 minutes of processor time), from an empty HOME and an empty compiler cache, on the revision of this release (c75a893) | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
 ### Synthesis by unit
@@ -139,26 +139,31 @@ The units are listed in the following table.
 | Unit | Cells | Cells buffered | Macros | Area buffered | Setup (WC) | Setup buffered (WC) | Hold buffered (BC) | Revision |
 |---|---|---|---|---|---|---|---|---|
 | `lgh_agu` | 1,831 | 1,862 | 0 | 185.3 | +191.8 | +65.2 | +34.8 | 443a906 |
-| `lgh_dtlb` | 60,460 | 71,186 | 0 | 9,323.8 | +10.8 | -45.7 | +18.5 | 443a906 |
+| `lgh_dtlb` | 61,923 | 72,477 | 0 | 9,585.3 | +158.0 | +102.6 | +18.5 | 93eb5a3 |
 | `lgh_dtlb_walk` | 8,426 | 9,378 | 0 | 1,112.4 | +165.2 | +46.4 | +23.6 | 443a906 |
 | `lgh_load_pipe` | 22,368 | 23,852 | 0 | 3,173.0 | +186.0 | +173.2 | +18.5 | 443a906 |
 | `lgh_store_pipe` | 6,349 | 6,925 | 0 | 829.7 | +520.2 | +518.3 | +20.3 | 8d13c2d |
-| `lgh_lq` | 197,086 | 224,430 | 0 | 28,314.5 | +193.2 | +161.2 | +18.5 | 8d13c2d |
-| `lgh_sq` | 176,418 | 195,014 | 0 | 24,847.3 | +106.6 | -73.0 | +18.5 | 8d13c2d |
+| `lgh_lq` | 207,498 | 235,111 | 0 | 29,682.7 | -301.2 | -365.6 | +18.5 | 72e8fa5 |
+| `lgh_lq_wmo` | 4,996 | 5,264 | 0 | 534.0 | +434.4 | +384.8 | +43.4 | 039c1ca |
+| `lgh_sq` | 171,092 | 188,525 | 0 | 24,277.5 | +157.5 | +160.7 | +13.9 | ac7e79e |
 | `lgh_sb` | 107,993 | 125,959 | 0 | 15,646.6 | +386.7 | +405.5 | +33.3 | 443a906 |
-| `lgh_ssp` | 48,811 | 55,718 | 8 | 8,452.0 | +138.4 | +232.5 | +21.4 | 8d13c2d |
+| `lgh_ssp` | 48,526 | 55,441 | 8 | 8,439.9 | +138.4 | +314.4 | +18.5 | 46cf7b1 |
 | `lgh_dcache` | 58,274 | 70,746 | 93 | 29,165.1 | +593.9 | +555.2 | 0.0 | 8d13c2d |
-| `lgh_update_pipe` | 75,595 | 80,649 | 0 | 10,141.6 | +197.2 | +182.4 | +18.5 | 8d13c2d |
-| `lgh_mshr` | 122,493 | 138,532 | 0 | 16,590.6 | +284.5 | +235.7 | +29.8 | 8d13c2d |
-| `lgh_coh` | 53,982 | 58,894 | 0 | 7,765.9 | +415.8 | +360.0 | +18.5 | 443a906 |
+| `lgh_update_pipe` | 81,839 | 86,582 | 0 | 10,677.7 | +360.9 | +281.7 | +18.5 | b86e67e |
+| `lgh_mshr` | 120,674 | 136,750 | 0 | 16,431.8 | +208.7 | +173.8 | +31.2 | b9f2917 |
+| `lgh_coh` | 54,113 | 59,064 | 0 | 7,778.2 | +415.8 | +360.0 | +18.5 | 435446b |
 | `lgh_amo` | 2,164 | 2,322 | 0 | 293.0 | +610.7 | +594.4 | +20.0 | 443a906 |
 | `lgh_prefetch` | 21,668 | 24,410 | 0 | 3,133.2 | +691.4 | +751.0 | +18.5 | 443a906 |
 | `lgh_regs` | 4,658 | 4,953 | 0 | 622.0 | +919.6 | +919.6 | +18.5 | 443a906 |
 
-Every unit but `lgh_sq` and `lgh_dtlb` meets the clock alone after
-buffering. Before this release `lgh_update_pipe` missed by 534 ps, with its
-tag compare and victim choice feeding the data-read way, and `lgh_dcache` by
-1,749 ps, with one write register driving every macro pin.
+Every unit but `lgh_lq` meets the clock alone after buffering. `lgh_lq`
+met it at +74.0 ps (a9122d4) until a load marked by its own writeback was
+reported a cycle earlier, which puts the flush compare and the writeback
+marks in front of the squash pick (-365.6 ps, listed in the known issues).
+`lgh_sq` went from -73.0 to +160.7 ps with a registered copy of its head
+entry, and `lgh_dtlb` from -45.7 to +102.6 ps with a registered context and
+decoded entry spans and faults. `lgh_lq_wmo` is the RVWMO decision alone,
+with the ports at the LQ's budget.
 
 ### Layout by unit
 
@@ -190,11 +195,14 @@ Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Whole-block timing misses 425 MHz by 616 ps after buffering | The worst paths now cross units in one cycle. The worst starts at the update pipe's registered U2 way, runs through the data-array way select and the data check of a scrub, whose drop of a clean line names its victim to the writeback buffer in U2, and on through the MSHR file's allocation and load pipe 1 into the LQ's replay entries (-615.7 ps). The same U2 result reaches the MSHR file (-285.9 ps), the ECC counters (-408.0 ps) and the prefetcher (-106.7 ps). The predictor's training from the flush port (-132.0 ps) and the SQ's head index into its dispatch ready (-177.6 ps) also fail. The fanout paths of the array writes (-2,584 ps before) and the update pipe's U1 read way are closed. Naming the scrub's victim one cycle later, or registering the U2 results that other units take, was not tried. Timed before placement with ideal clocks and no wire delay, so placement will add to these paths (`make synth`) |
-| `lgh_sq` misses 425 MHz alone by 73 ps after buffering | The path runs from the head index to the store-buffer hand-off port. It meets the clock before buffering (+106.6 ps), and buffering its high-fanout nets costs 180 ps. Not yet restructured (`make synth DESIGN=lgh_sq`) |
-| `lgh_dtlb` misses 425 MHz alone by 46 ps after buffering | It meets the clock before buffering (+10.8 ps) and loses it when its high-fanout nets are buffered. Not restructured in this release (`make synth DESIGN=lgh_dtlb`) |
+| Whole-block timing misses 425 MHz by 800 ps after buffering | Measured on 9175059 (`make synth`). Every unit pair in the report of paths between units meets the clock, but the paths from the flush port into the SQ head copy (-800.0 ps) and into the LQ squash request (-125.1 ps) fail. The SQ path was restructured afterwards (`lgh_sq` alone +160.7 ps on ac7e79e). The whole block was not synthesized again on the final RTL, because a run takes more than an hour on this machine. The release before had -615.7 ps. Timed before placement with ideal clocks and no wire delay |
+| `lgh_lq` misses 425 MHz alone by 366 ps after buffering | The squash request now takes the marks of a load's own writeback in the cycle they are made, which is needed because the load's result reaches the core in that cycle, and the flush compare and those marks both run into the 64-entry oldest-mark pick (`make synth DESIGN=lgh_lq`, 72e8fa5). The pick can ignore the flush and be masked by it afterwards, because a flush removes a suffix of the queue, but that change was not made or measured |
+| Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run every unit pair met the clock, the worst at +200.6 ps |
 | Most units are too large to lay out here | `lgh_lq`, `lgh_sq`, `lgh_mshr`, `lgh_sb`, `lgh_update_pipe`, `lgh_dtlb`, `lgh_dcache` and `lgh_coh` have 59,000 to 224,000 cells after buffering, past the roughly 50,000 cells that route on one of these machines. They need a larger machine, or their large arrays laid out as separate blocks |
-| Seed sweep short of 200 seeds | The sweep of this release ran 60 to 66 seeds of each random test and build in the time available, all passing (`make regress`, which resumes where it stopped) |
+| Seed sweep not run on this revision | The last sweep (c75a893) ran 60 to 66 seeds of each random test and build, all passing. The new random tests (wmo_random_2, wmo_random_4, wmo_atomics) are in `make regress` and have run on seed 1 only |
+| Coverage not measured on this revision | `make coverage` was last run on c75a893. The RVWMO cover points (a kept load and a squash by each of the three reasons) are reached in `unit-wmo` and asserted in the bound checker, but their counts in the coverage database are not measured |
+| The pipeline model takes past five minutes under load | Without scrubs it took 357 s of processor time at a load average of about 14, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
+| The equivalence of mutant m026 was not proved again on the split update pipe | `dv/mutants/eqy/m026.eqy` reads the new update-pipe files, but the eqy run did not finish in the time available (`make mutants-prove`) |
 | A clean CI run takes 41.5 minutes on two cores | The target is 30 minutes. Two full Verilator builds of the top, the mutant copies that rebuild the top-level model, and the six proofs take about 75 minutes of processor time from an empty compiler cache |
 | Netlist runs cover two units, on netlists of earlier revisions | The whole-block netlist and the `lgh_lq` and `lgh_sq` netlists need more memory under Verilator than these machines have, and Icarus ran out of memory on the whole block, so the reset check runs unit by unit. Neither check was run again on the netlists of this release |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
