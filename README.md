@@ -117,7 +117,7 @@ the requirements is listed, and the misses are repeated in the known issues.
 | Formal proofs | every proof passes | 6 of 6: store-buffer order, snoop and response credits, MSHR file, LQ squash marks, update-pipe interlock and snoop wait, all by k-induction | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 55 rows: 52 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Protocol models | under 5 minutes each | Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block on the RTL of 9175059, each unit mapped on its own: worst setup -400.3 ps as synthesized and -800.0 ps after buffering (1,016,168 and 1,141,181 cells, 101 macros). Every unit pair in the report of paths between units has positive slack (worst +200.6 ps, from `lgh_amo` into the update pipe). The misses start at the flush port: into the SQ head copy (-800.0 ps, since restructured, `lgh_sq` alone +160.7 ps) and into the LQ squash request (-125.1 ps there, -365.6 ps in `lgh_lq` alone on the final RTL). The release before had -615.7 ps | `make synth` |
+| Clock | 425 MHz at the ASAP7 slow corner | Missed. Whole block on the RTL of 9175059, each unit mapped on its own: worst setup -400.3 ps as synthesized and -800.0 ps after buffering (1,016,168 and 1,141,181 cells, 101 macros). Every unit pair in the report of paths between units has positive slack (worst +200.6 ps, from `lgh_amo` into the update pipe). The misses start at the flush port: into the SQ head copy (-800.0 ps, since restructured, `lgh_sq` alone +113.0 ps on the final RTL) and into the LQ squash request (-125.1 ps there, -365.6 ps in `lgh_lq` alone on the final RTL). The release before had -615.7 ps | `make synth` |
 | Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 9175059, ideal clocks | `make synth` |
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass with the lgh_update_pipe and lgh_mshr netlists in the RTL top, on the RTL of c75a893, not run on this revision. The whole netlist and the LQ and SQ netlists exceed the memory of the machine under Verilator | `make gate` |
 | Reset from X | every control output known after reset | Every unit instance of the block netlist of 09f5b60 passes in Icarus, 37,550 of 37,891 reset flops. The coherence controller, which synthesis flattened into the top, passes in its own netlist. Not run on this revision | `make gate-reset` |
@@ -145,7 +145,7 @@ The units are listed in the following table.
 | `lgh_store_pipe` | 6,349 | 6,925 | 0 | 829.7 | +520.2 | +518.3 | +20.3 | 8d13c2d |
 | `lgh_lq` | 207,498 | 235,111 | 0 | 29,682.7 | -301.2 | -365.6 | +18.5 | 72e8fa5 |
 | `lgh_lq_wmo` | 4,996 | 5,264 | 0 | 534.0 | +434.4 | +384.8 | +43.4 | 039c1ca |
-| `lgh_sq` | 171,092 | 188,525 | 0 | 24,277.5 | +157.5 | +160.7 | +13.9 | ac7e79e |
+| `lgh_sq` | 174,626 | 192,255 | 0 | 24,695.0 | +109.8 | +113.0 | +13.9 | 72e8fa5 |
 | `lgh_sb` | 107,993 | 125,959 | 0 | 15,646.6 | +386.7 | +405.5 | +33.3 | 443a906 |
 | `lgh_ssp` | 48,526 | 55,441 | 8 | 8,439.9 | +138.4 | +314.4 | +18.5 | 46cf7b1 |
 | `lgh_dcache` | 58,274 | 70,746 | 93 | 29,165.1 | +593.9 | +555.2 | 0.0 | 8d13c2d |
@@ -160,8 +160,8 @@ Every unit but `lgh_lq` meets the clock alone after buffering. `lgh_lq`
 met it at +74.0 ps (a9122d4) until a load marked by its own writeback was
 reported a cycle earlier, which puts the flush compare and the writeback
 marks in front of the squash pick (-365.6 ps, listed in the known issues).
-`lgh_sq` went from -73.0 to +160.7 ps with a registered copy of its head
-entry, and `lgh_dtlb` from -45.7 to +102.6 ps with a registered context and
+`lgh_sq` went from -73.0 to +113.0 ps with a registered copy of its head
+entry and the RVWMO read-ordering search, and `lgh_dtlb` from -45.7 to +102.6 ps with a registered context and
 decoded entry spans and faults. `lgh_lq_wmo` is the RVWMO decision alone,
 with the ports at the LQ's budget.
 
@@ -195,7 +195,7 @@ Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Whole-block timing misses 425 MHz by 800 ps after buffering | Measured on 9175059 (`make synth`). Every unit pair in the report of paths between units meets the clock, but the paths from the flush port into the SQ head copy (-800.0 ps) and into the LQ squash request (-125.1 ps) fail. The SQ path was restructured afterwards (`lgh_sq` alone +160.7 ps on ac7e79e). The whole block was not synthesized again on the final RTL, because a run takes more than an hour on this machine. The release before had -615.7 ps. Timed before placement with ideal clocks and no wire delay |
+| Whole-block timing misses 425 MHz by 800 ps after buffering | Measured on 9175059 (`make synth`). Every unit pair in the report of paths between units meets the clock, but the paths from the flush port into the SQ head copy (-800.0 ps) and into the LQ squash request (-125.1 ps) fail. The SQ path was restructured afterwards (`lgh_sq` alone +113.0 ps on 72e8fa5). The whole block was not synthesized again on the final RTL, because a run takes more than an hour on this machine. The release before had -615.7 ps. Timed before placement with ideal clocks and no wire delay |
 | `lgh_lq` misses 425 MHz alone by 366 ps after buffering | The squash request now takes the marks of a load's own writeback in the cycle they are made, which is needed because the load's result reaches the core in that cycle, and the flush compare and those marks both run into the 64-entry oldest-mark pick (`make synth DESIGN=lgh_lq`, 72e8fa5). The pick can ignore the flush and be masked by it afterwards, because a flush removes a suffix of the queue, but that change was not made or measured |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run every unit pair met the clock, the worst at +200.6 ps |
 | Most units are too large to lay out here | `lgh_lq`, `lgh_sq`, `lgh_mshr`, `lgh_sb`, `lgh_update_pipe`, `lgh_dtlb`, `lgh_dcache` and `lgh_coh` have 59,000 to 224,000 cells after buffering, past the roughly 50,000 cells that route on one of these machines. They need a larger machine, or their large arrays laid out as separate blocks |
