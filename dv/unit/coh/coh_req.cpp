@@ -472,6 +472,15 @@ void Env::requesters_sample() {
              static_cast<unsigned long long>(load.line));
         return;
       }
+      // A refusal for a line whose entry no longer takes merges is not a
+      // capacity refusal
+      auto closed = mshrs_.find(load.line);
+      if (closed != mshrs_.end() && closed->second.install_accepted &&
+          closed->second.install_cycle < now_ && get_bits(t.lp_rsp_full_o, pipe, 1)) {
+        fail("load of line %llx refused as full while its MSHR entry takes no merges",
+             static_cast<unsigned long long>(load.line));
+        return;
+      }
       load.state = LqState::kRetry;
       load.wake_mark = retire_events_;
       load.forced = false;
