@@ -203,7 +203,7 @@ Every failing test, missed target and open weakness is listed below.
 | Coverage not measured on this revision | `make coverage` was last run on c75a893. The RVWMO cover points (a kept load and a squash by each of the three reasons) are reached in `unit-wmo` and asserted in the bound checker, but their counts in the coverage database are not measured |
 | The pipeline model takes past five minutes under load | Without scrubs it took 357 s of processor time at a load average of about 14, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
 | The equivalence of mutant m026 was not proved again on the split update pipe | `dv/mutants/eqy/m026.eqy` reads the new update-pipe files, but the eqy run did not finish in the time available (`make mutants-prove`) |
-| A clean CI run was not measured on two cores | The last two-core run (c75a893) took 41.5 minutes. The run on eight cores of this revision took 28.1 minutes and 194 minutes of processor time, so a two-core run would take well over an hour, inside the 120-minute limit |
+| A clean CI run was not measured on two cores | The last two-core run (c75a893) took 41.5 minutes. The run on eight cores of this revision took 28.1 minutes and 194 minutes of processor time, so a two-core run would take about 100 minutes by processor time alone, close to the 120-minute limit |
 | Netlist runs cover two units, on netlists of earlier revisions | The whole-block netlist and the `lgh_lq` and `lgh_sq` netlists need more memory under Verilator than these machines have, and Icarus ran out of memory on the whole block, so the reset check runs unit by unit. Neither check was run again on the netlists of this release |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
 | Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
