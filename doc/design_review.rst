@@ -53,7 +53,7 @@ test or run.
      - High
      - The per-byte search moved to LT on virtual addresses, and LM only
        confirms on PA.
-     - ``make synth DESIGN=lgh_load_pipe`` and ``DESIGN=lgh_sq`` (unit timing, positive slack); full-block timing not run
+     - ``make synth DESIGN=lgh_load_pipe`` and ``DESIGN=lgh_sq`` (unit timing, positive slack); ``make synth`` of the whole block, met before placement
    * - R5
      - An AMO's hold had no bound, and a snoop could take the line between
        the AMO's install and its operation.
@@ -315,8 +315,9 @@ timing rule. The reader worked litmus and same-line cases through the squash
 rule. Three faults were confirmed and the plan was changed, and three more
 reports were already covered by the plan. The rows are listed below in the
 form of section 2. The squash model of the protocol models checks the final
-rule and shows a counterexample for each broken first rule (``make model``,
-``lgh_wmo`` and ``lgh_wmo_broken_w1`` to ``_w3``).
+rule and fails on each broken first rule (``make model``, ``lgh_wmo`` and
+``lgh_wmo_broken_w1`` to ``_w3``). W2 and W3 give a counterexample, and W1
+never reaches the relaxed outcome of message passing.
 
 .. list-table::
    :header-rows: 1
@@ -440,8 +441,8 @@ of Z1 to Z3 when its fault is put back (``make model``, ``lgh_cas`` and
      - Low
      - Every Q read and Q write is one 16-byte event in rf, co and fr, and
        the cycle check decides (specification section 17.5).
-     - ``make test-ref``, rows "torn pair of plain loads accepted" and
-       "torn AMOCAS.Q read rejected"
+     - ``make test-ref``, cases "torn pair seen by two plain loads"
+       (accepted) and "torn read by one amocas.q" (rejected)
 
 The reader also checked the cases below against the plan and found that
 they hold. Each has the test or run listed.

@@ -529,7 +529,7 @@ sets in one cycle
 Snoop and the block's own request on one    The snoop is never queued behind
 line                                        the request
 Snoop during an outstanding Put             Answered from the writeback
-                                            buffer (section 6.5)
+                                            buffer (section 6.4)
 Snoop and an arrived grant not yet          The snoop cannot arrive: the home
 installed                                   holds the line until CompAck
 Snoop and an AMO performing on the line     The snoop waits for the AMO's
@@ -639,12 +639,13 @@ rspo msg     4        WbData       PutM data, two beats (``dirty`` set)
 coh state    0 to 3   I, S, E, M   Coherence state
 ===========  =======  ===========  ====================================================
 
-The transaction field of a request is the MSHR index (0 to 15) for a Get and
-the writeback-buffer index (0 to 7) for a Put. Data, UpgradeAck and PutAck
-carry the transaction of the request they answer. A snoop answer carries the
-``tag`` and the line of its snoop. CompAck carries the MSHR index in ``tag``
-and the line. WbData carries the writeback-buffer index in ``tag`` and the
-line. The line address is PA[55:6].
+The transaction field of a request is the MSHR index for a Get and the
+writeback-buffer index for a Put, which run from 0 to 15 and from 0 to 7 at
+the full sizes (section 1.1). Data, UpgradeAck and PutAck carry the
+transaction of the request they answer. A snoop answer carries the ``tag``
+and the line of its snoop. CompAck carries the MSHR index in ``tag`` and the
+line. WbData carries the writeback-buffer index in ``tag`` and the line. The
+line address is PA[55:6].
 
 6.3 Beats
 ---------

@@ -496,9 +496,9 @@ sq_lp_fwd_lm_o             Load pipes    *comb* PA confirm and data select of
 
 Two of these cross the boundary combinationally. The store pipe reads
 ``sq_sp_info_sa_o`` in SA because the operation of an issued store is known
-only in the SQ, and the AGU in SA needs it. The read is a 48-to-1 selection of
-18 bits from flops and is given 500 ps. The forwarding confirm is part of the
-LT and LM forwarding search of section 4.
+only in the SQ, and the AGU in SA needs it. The read selects 18 bits from the
+flops of one SQ entry (48 to 1 at the full size) and is given 500 ps. The
+forwarding confirm is part of the LT and LM forwarding search of section 4.
 
 An entry written with ``hold`` keeps its address invalid and waits for its bit
 of ``ssp_sq_wait_i`` to be clear. It then becomes pending for replay, as an
@@ -539,11 +539,12 @@ The SB drains its head and the entries behind it on ``sb_up_drain_*``.
 with ``shared`` set when the line is in S. The SB then rewinds to that entry
 and ignores the drains behind it. ``up_sb_done_u4`` names a drain or install
 that wrote an entry. The head's ownership request goes to the MSHR file on
-``sb_mshr_*`` with ``head`` set. While the head waits, up to eight younger
-entries each send one ownership probe on ``sb_up_probe_*`` into the update
-pipe, which asks the MSHR file for a non-binding GetM or Upgrade only when the
-line is not held in M or E. ``sb_up_head_*`` always shows the head entry, so
-that an install flagged ``sb_head`` can perform its store.
+``sb_mshr_*`` with ``head`` set. While the head waits, up to ``SB_PROBE_N``
+younger entries (eight at the full size) each send one ownership probe on
+``sb_up_probe_*`` into the update pipe, which asks the MSHR file for a
+non-binding GetM or Upgrade only when the line is not held in M or E.
+``sb_up_head_*`` always shows the head entry, so that an install flagged
+``sb_head`` can perform its store.
 
 ``lgh_amo`` attempts an atomic directly in the update pipe on
 ``amo_up_req_valid_o``. It collects the operand entries of an AMOCAS in its
@@ -686,9 +687,10 @@ when the entry exists. The store side takes the third entry, or the highest
 when fewer than three are offered. An atomic, SB or prefetch request for a
 line that a load pipe asks for in the same cycle is refused, whatever the
 load's answer. A prefetch, a probe and an SB or atomic request that is not
-for the SB head open an entry only while at least four entries are free. The
-count takes every entry that is not busy, offered or not, because an entry
-offered in the previous cycle and not taken is free again. Counting only the
+for the SB head open an entry only while at least ``PF_MSHR_FREE`` entries
+are free (four at the full size). The count takes every entry that is not
+busy, offered or not, because an entry offered in the previous cycle and not
+taken is free again. Counting only the
 offered entries would hold back a prefetch after every cycle with a request.
 
 The update pipe is built from ``lgh_update_pipe_arb`` (U0 and the scrub
@@ -720,11 +722,14 @@ Signal                          Arrival      Reason
 9. Storage
 ==========
 
-The L1 data banks and the three tag copies are held in ``fakeregfile_64x64``
-macros behind ``lgh_ram_1r1w`` (64 data macros and 18 tag macros). The macro
-has 64 rows, one read port and one write port with a per-bit mask. Every other
+The L1 data banks, their check bits and the three tag copies are held in
+``fakeregfile_64x64`` macros behind ``lgh_ram_1r1w``. The default build has
+64 data macros, 8 check-bit macros and 21 tag macros, and the minimal build,
+whose tags carry no check bits, has 64 data and 18 tag macros. The macro has
+64 rows, one read port and one write port with a per-bit mask. Every other
 array is held in flops, because its accesses do not fit those ports. The large
-arrays are listed below with the accesses that rule out the macro.
+arrays are listed below at the full sizes, with the accesses that rule out the
+macro.
 
 ========================  ===============  =================================  =================================
 Storage                   Size (bits)      Accesses in one cycle              Reason for flops
@@ -765,24 +770,23 @@ L1 state and pseudo-LRU   64 x 16, 64 x 7  Three reads (two load pipes, U1),  Th
 
 A signal that leaves a unit for another is taken from a flop or from a short
 decode of flops (a compare, a valid gate, a select between registered
-sources), and the logic of a cycle stays inside one unit (the Lagginhorn-LSU
-Architecture, section 12). The constraints give every unit port 706 ps outside
-the unit, and a unit synthesis (``make synth DESIGN=<unit>``) times the unit
-alone against them and reports the worst slack through each port bus. The
-arrival of an output is the clock period less the 706 ps output delay and that
-slack, and an output fed from an input includes the 706 ps input delay. A path
-that must cross a boundary combinationally is a crossing. Its budget is the
-producer's arrival at its port and the remainder of the 2,353 ps cycle for the
-consumer, and it closes when the consumer's slack on that input is at least the
-arrival less 706 ps. The whole-block synthesis (``make synth`` for
-``lgh_lsu``) maps every unit on its own and joins the netlists, and
-``syn/sta.tcl`` follows its near-critical
+sources), and the logic of a cycle stays inside one unit. The constraints
+give every unit port 706 ps outside the unit, and a unit synthesis
+(``make synth DESIGN=<unit>``) times the unit alone against them and reports
+the worst slack through each port bus. The arrival of an output is the clock
+period less the 706 ps output delay and that slack, and an output fed from an
+input includes the 706 ps input delay. A path that must cross a boundary
+combinationally is a crossing. Its budget is the producer's arrival at its
+port and the remainder of the 2,353 ps cycle for the consumer, and it closes
+when the consumer's slack on that input is at least the arrival less 706 ps.
+The whole-block synthesis (``make synth`` for ``lgh_lsu``) maps every unit on
+its own and joins the netlists, and ``syn/sta.tcl`` follows its near-critical
 paths pin by pin and reports the worst setup path across each unit boundary,
 so a chain of crossings through several units is timed as one path. The
-figures below come from the unit syntheses. The whole-block slacks of the
-signals not yet registered come from the whole-block run on d9a004a,
-before the LQ squash pick and Zacas and Zabha changed the RTL. On the final
-RTL the worst path between two units has +179.5 ps after buffering.
+figures below come from the unit syntheses at the full sizes. The whole-block
+slacks of the signals not yet registered come from the whole-block run on
+d9a004a, before the LQ squash pick and Zacas and Zabha changed the RTL. On
+the final RTL the worst path between two units has +179.5 ps after buffering.
 
 Every signal between the units is listed below under its name in ``lgh_lsu``,
 grouped by the producing unit. A crossing gives the arrival and the remainder

@@ -61,9 +61,10 @@ verified with a C++ Verilator testbench.
     (`PREFETCH_EN`).
 
 The specification is `doc/interface.rst`. The internal interfaces, with the
-timing of every signal between units, are in `doc/internals.rst`, the protocol models in `doc/protocol_model.rst`, the test
-plan in `doc/test_plan.rst`, and the review of the architecture in
-`doc/design_review.rst`. The register header is `rtl/lgh_regs.h`.
+timing of every signal between units, are in `doc/internals.rst`, the
+protocol models in `doc/protocol_model.rst`, the reference model and its
+checkers in `doc/reference_model.rst`, the test plan in `doc/test_plan.rst`,
+and the review of the architecture in `doc/design_review.rst`. The register header is `rtl/lgh_regs.h`.
 
 ## Use
 
@@ -79,7 +80,7 @@ make -j N --output-sync=target lint test elab formal mutants
 | `lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default and minimal builds, at the full and the reduced sizes |
 | `test` | Reference-model self-test, the unit tests (`unit-dtlb`, `unit-up`, `unit-sq`, `unit-lq`, `unit-coh`, `unit-wmo`, `unit-ssp`, `unit-prefetch`) and the top-level tests (`test-top`) on both builds, every test a make job of its own |
 | `elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `formal` | SymbiYosys proofs of store-buffer order, the coherence credit counters, the MSHR file, the load queue's squash marks and the update pipe's set interlock and snoop wait |
+| `formal` | SymbiYosys proofs of store-buffer order, the coherence credit counters, the MSHR file, the load queue's squash marks, the update pipe's set interlock and snoop wait, and the LQ's RVWMO decision |
 | `mutants` | The enabled rows of the mutant table `dv/mutants/mutants.tsv` |
 | `regress` | Every random top-level test on both builds over 200 seeds, one make job per run (outside CI) |
 | `coverage` | Line, branch and cover-point coverage of the top-level and unit tests on both builds (outside CI) |
@@ -120,7 +121,7 @@ and the misses are repeated in the known issues.
 | Cover points of the test plan | every point hit | 47 of 47 on each build, on 93c60db. `c_by_set` is reached by `unit-wmo` only | `make coverage` |
 | RVWMO relaxation in message passing | r2=0 appears with the reader in RVWMO mode, never with FENCE r,r and FENCE w,w | Appears (wmo_mp); never with fences or with an acquire (wmo_mp_fences, wmo_mp_acquire), on both builds | `make test-top` |
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
-| Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (163 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, all by k-induction | `make formal` |
+| Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (163 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 75 rows: 72 killed, m018 and m074 waived with their reasons in the table (m074 sets a flag that the term after its branch sets again in every state the design reaches), and m026 proved equivalent on c75a893. Run on 9681b67 beside other work in 50 minutes with four jobs | `make mutants` |
 | Protocol models | under 5 minutes each | AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 285c225 (this release), each unit mapped on its own: worst setup -580.2 ps as synthesized and +19.5 ps after buffering (1,037,049 and 1,162,897 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before had -800.0 ps after buffering | `make synth` |
