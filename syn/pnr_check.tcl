@@ -85,6 +85,19 @@ close $drc_file
 # Timing
 # ----------------------------------------------------------------------------
 
+# A clock whose port is missing has no source, and no register is then timed.
+# A slack of about 1e42 ps means that no path was timed at all. Both fail. A
+# unit without registers (the AGU) keeps its clock virtual, so that its ports
+# are timed against it.
+set unclocked {}
+if {[llength [all_registers]] > 0} {
+  foreach clock [all_clocks] {
+    if {[llength [get_property $clock sources]] == 0} {
+      lappend unclocked [get_property $clock name]
+    }
+  }
+}
+
 set results {}
 foreach corner {WC BC} {
   foreach check {max min} {
@@ -110,15 +123,29 @@ puts $out [format "%-26s %s" "Router DRC violations" $drc_count]
 if {[llength $unrouted] > 0 || $drc_count > 0} {
   incr failures
 }
+if {[llength [all_clocks]] == 0 || [llength $unclocked] > 0} {
+  incr failures
+}
 foreach {corner check slack} $results {
   set name [expr {$check eq "max" ? "setup" : "hold"}]
-  puts $out [format "%-26s %.1f ps" "Worst $name slack ($corner)" $slack]
-  if {$slack < 0} {
+  if {$slack > 1e20} {
+    puts $out [format "%-26s %s" "Worst $name slack ($corner)" "no path"]
     incr failures
+  } else {
+    puts $out [format "%-26s %.1f ps" "Worst $name slack ($corner)" $slack]
+    if {$slack < 0} {
+      incr failures
+    }
   }
 }
 foreach net [lrange $unrouted 0 19] {
   puts $out "unrouted: $net"
+}
+if {[llength [all_clocks]] == 0} {
+  puts $out "no clock defined"
+}
+foreach clock $unclocked {
+  puts $out "no source: clock $clock"
 }
 close $out
 

@@ -45,7 +45,9 @@ cov-build: $(foreach top,$(COV_TOPS),$(COV_BUILD)/$(top)/Vlgh_lsu) \
 # Top-level testbench
 # ----------------------------------------------------------------------------
 
+# The data of the previous model is removed with it
 $(COV_BUILD)/%/Vlgh_lsu: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TB_FILELIST) $(COV_HOOK)
+	@rm -rf $(COV_BUILD)/$*/data
 	@$(call cov_bind,$(COV_BUILD)/$*/lgh_cov_bind.sv,lgh_lsu)
 	+verilator $(TB_VFLAGS) --build $(COV_VFLAGS) $(if $(filter minimal,$*),$(TB_MINIMAL)) \
 	  -Mdir $(COV_BUILD)/$* -f $(TB_FILELIST) $(TB_CHECKERS) \
@@ -235,18 +237,27 @@ coverage: $(COV_RUNS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-report
 
 # Each build is reported with the unit data, which has no build of its own.
-# The data already written is merged and reported, and nothing is run.
+# The data already written is merged and reported, and nothing is run. A top
+# takes the data of the jobs now listed from its own folder, and every job
+# must have written some.
 COV_UNIT_DATA = $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/data)
 
 cov-report:
 	@status=0; \
+	$(foreach top,$(COV_TOPS),jobs_$(top)='$(call tb_jobs,$(top))';) \
 	for top in $(COV_TOPS); do \
 	  out=$(COV_BUILD)/report-$$top; \
 	  rm -rf $$out && mkdir -p $$out; \
-	  data="$$(find $(COV_BUILD)/$$top/data $(COV_UNIT_DATA) -name '*.dat' 2>/dev/null | sort)"; \
-	  if [ -z "$$data" ]; then \
+	  listed=jobs_$$top; data=""; \
+	  for job in $${!listed}; do \
+	    files="$$(find $(COV_BUILD)/$$top/data -name "$$job-*.dat" 2>/dev/null | sort || true)"; \
+	    [ -n "$$files" ] || { echo "FAIL coverage: no coverage data of $$top $$job"; status=1; }; \
+	    data="$$data $$files"; \
+	  done; \
+	  if [ -z "$${data// /}" ]; then \
 	    echo "FAIL coverage: no coverage data was written for $$top"; status=1; continue; \
 	  fi; \
+	  data="$$data $$(find $(COV_UNIT_DATA) -name '*.dat' 2>/dev/null | sort)"; \
 	  verilator_coverage --write $$out/merged.dat $$data; \
 	  verilator_coverage --write-info $$out/merged.info $$out/merged.dat; \
 	  verilator_coverage --annotate $$out/annotated $$out/merged.dat > /dev/null; \

@@ -69,7 +69,8 @@ def read_cover_points(path):
 
 # Each exclusion names a file, a line or range, the kind of point, the
 # expected source text and a reason. A line that no longer holds the text
-# fails the run, so an exclusion never drifts onto other code.
+# fails the run, so an exclusion never drifts onto other code. The kind none
+# marks a file that must have no points at all, such as a package.
 def read_exclusions(path):
     exclusions = []
     with open(path) as table:
@@ -81,8 +82,8 @@ def read_exclusions(path):
                 fail(f"{path}:{number} needs 'file lines kind | source text | reason'")
             head, text, reason = (part.strip() for part in record.split("|"))
             parts = head.split()
-            if len(parts) != 3 or parts[2] not in ("line", "branch", "all"):
-                fail(f"{path}:{number} needs 'file lines kind' with kind line, branch or all")
+            if len(parts) != 3 or parts[2] not in ("line", "branch", "all", "none"):
+                fail(f"{path}:{number} needs 'file lines kind' with kind line, branch, all or none")
             file, span, kind = parts
             first, _, last = span.partition("-")
             first, last = int(first), int(last or first)
@@ -117,7 +118,10 @@ def main():
     # Exclusions
     excluded_lines = 0
     excluded_branches = 0
+    pointless = {file for file, _, _, kind, _ in exclusions if kind == "none"}
     for file, first, last, kind, _ in exclusions:
+        if kind == "none":
+            continue
         matched = 0
         for line in range(first, last + 1):
             if kind in ("line", "all") and line in lines[file]:
@@ -133,17 +137,24 @@ def main():
             fail(f"exclusion {file}:{first} matches no coverage point")
 
     # Per file
-    files = sorted(set(glob.glob(os.path.join(RTL_DIR, "*.sv"))) | {f for f in lines if is_rtl(f)})
+    files = set(glob.glob(os.path.join(RTL_DIR, "*.sv"))) | {f for f in lines if is_rtl(f)}
+    files = sorted(files | pointless)
     print(f"{'file':34} {'lines':>15} {'branches':>15}")
     totals = [0, 0, 0, 0]
+    empty = []
     for file in files:
         line_hit = sum(1 for count in lines[file].values() if count > 0)
         line_total = len(lines[file])
         branch_hit = sum(1 for count in branches[file].values() if count > 0)
         branch_total = len(branches[file])
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
+        if file in pointless and (line_total or branch_total):
+            fail(f"{file} is excluded as having no points, but has {line_total} lines "
+                 f"and {branch_total} branches")
         if not line_total and not branch_total:
             print(f"{file:34} {'no points':>15} {'no points':>15}")
+            if file not in pointless:
+                empty.append(file)
             continue
         line_text = f"{line_hit}/{line_total} {percent(line_hit, line_total):5.1f}%"
         branch_text = f"{branch_hit}/{branch_total} {percent(branch_hit, branch_total):5.1f}%"
@@ -183,6 +194,9 @@ def main():
     print(f"COVERAGE cover points {len(declared) - len(never)}/{len(declared)} hit")
     for file, number in never:
         print(f"FAIL coverage: cover point {file}:{number} never hit")
+    for file in empty:
+        print(f"FAIL coverage: {file} has no points and no exclusion of kind none")
+        status = 1
     if not declared:
         print("FAIL coverage: no cover property found")
         status = 1

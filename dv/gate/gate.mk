@@ -122,11 +122,12 @@ $(GATE_WHOLE_DIR)/Vlgh_lsu: $(GATE_WHOLE_DIR)/netlist.v $(TB_SRCS) $(TB_HDRS) $(
 GATE_BIN = $(if $(filter 1,$(GATE_WHOLE)),$(GATE_WHOLE_DIR),$(GATE_BUILD)/default)/Vlgh_lsu
 
 gate: $(GATE_BIN)
+	@test -n "$(strip $(GATE_TESTS))" || { echo "FAIL gate: GATE_TESTS is empty"; exit 1; }
 	@status=0; \
 	for job in $(GATE_TESTS); do \
 	  bash $(TB_RUN) run $< $$job 1 "$(TB_PLUSARGS)"; \
 	  log=$(dir $(GATE_BIN))logs-top/$$job.log; \
-	  if [ "$$(cat $$log.status)" = 0 ] && grep -q '^PASS' $$log; then \
+	  if [ "$$(cat $$log.status)" = 0 ] && grep -q "^PASS $${job%-*} seed $${job##*-}\$$" $$log; then \
 	    echo "PASS gate $$job"; \
 	  else \
 	    echo "FAIL gate $$job, see $$log"; status=1; \
@@ -161,8 +162,9 @@ gate-reset: gate-setup
 	@rm -rf $(GATE_RESET_DIR) && mkdir -p $(GATE_RESET_DIR)
 	@python3 $(GATE_DIR)/gate_reset.py --netlist $(GATE_NETLIST) --top $(GATE_TOP) $(GATE_SPLIT) \
 	  --output $(GATE_RESET_DIR)
-	@status=0; \
+	@status=0; benches=0; \
 	for bench in $$(find $(GATE_RESET_DIR) -name bench.v | sort); do \
+	  benches=$$((benches + 1)); \
 	  dir=$$(dirname $$bench); name=$${dir#$(GATE_RESET_DIR)}; name=$${name#/}; \
 	  netlist=$$dir/netlist.v; [ -f $$netlist ] || netlist=$(GATE_NETLIST); \
 	  if ! iverilog -g2012 -o $$dir/sim -s lgh_gate_reset_tb $$bench $$netlist $(GATE_MACRO) \
@@ -178,4 +180,5 @@ gate-reset: gate-setup
 	    echo "FAIL gate-reset $(GATE_TOP) $$name"; status=1; \
 	  fi; \
 	done; \
+	[ $$benches -gt 0 ] || { echo "FAIL gate-reset $(GATE_TOP): no bench was written"; status=1; }; \
 	exit $$status

@@ -16,6 +16,9 @@ MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\(")
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+|reg\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\\S+|[A-Za-z_$][\w$]*)\s*;")
 INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_$][\w$]*)\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\(")
 STATE_FLOP = re.compile(r"^DFFASRHQN")
+TIE_CELL = re.compile(r"^TIE(HI|LO)")
+PIN = re.compile(r"\.(RESETN|SETN|H|L)\(\s*(.*?)\s*\)")
+CONSTANT = re.compile(r"^1'[bh][01]$")
 CONTROL = re.compile(r"(_valid_o|_ready_o|_credit_o|_irq_error_o|_disp_lq_o|_disp_sq_o)$")
 
 CLOCK = "clk_i"
@@ -36,13 +39,19 @@ def fail(message):
 
 
 # A flop is control state when its reset or set pin is driven by the reset
-# port. Yosys maps every other flop to the same cell with both pins tied off.
+# port. Yosys maps every other flop to the same cell with both pins tied off,
+# to a literal or to the output of a tie cell. A pin driven by any other net,
+# such as a buffered reset, fails the run, because the flop would otherwise
+# drop out of the check unnoticed.
 def read_netlist(path):
     ports = defaultdict(list)
     instances = defaultdict(list)
     spans = {}
+    ties = defaultdict(set)
+    untied = []
     current = None
-    flop = None
+    cell = None
+    pins = {}
     try:
         handle = open(path)
     except OSError as error:
@@ -60,12 +69,16 @@ def read_netlist(path):
                 spans[current][1] = number
                 current = None
                 continue
-            if flop is not None:
-                if re.search(r"\.(RESETN|SETN)\(\s*" + RESET + r"\s*\)", line):
-                    instances[current].append(flop)
-                    flop = None
-                elif line.strip().startswith(");"):
-                    flop = None
+            if cell is not None:
+                pins.update(PIN.findall(line))
+                if line.strip().startswith(");"):
+                    if TIE_CELL.match(cell[0]):
+                        ties[current].update(pins[pin] for pin in ("H", "L") if pin in pins)
+                    elif RESET in (pins.get("RESETN"), pins.get("SETN")):
+                        instances[current].append(cell)
+                    else:
+                        untied.append((current, cell[1], pins.get("RESETN"), pins.get("SETN")))
+                    cell = None
                 continue
             match = PORT.match(line)
             if match:
@@ -74,10 +87,21 @@ def read_netlist(path):
                 continue
             match = INSTANCE.match(line)
             if match and match.group(1) not in KEYWORDS:
-                if STATE_FLOP.match(match.group(1)):
-                    flop = (match.group(1), match.group(2))
+                if STATE_FLOP.match(match.group(1)) or TIE_CELL.match(match.group(1)):
+                    cell = (match.group(1), match.group(2))
+                    pins = {}
                 else:
                     instances[current].append((match.group(1), match.group(2)))
+
+    # Flops without the reset port must have both pins tied
+    loose = [(module, name, reset_net, set_net) for module, name, reset_net, set_net in untied
+             if not all(net is not None and (CONSTANT.match(net) or net in ties[module])
+                        for net in (reset_net, set_net))]
+    for module, name, reset_net, set_net in loose[:REPORT_LIMIT]:
+        print(f"{module.strip()} {name.strip()}: RESETN {reset_net}, SETN {set_net}")
+    if loose:
+        fail(f"{len(loose)} asynchronous-reset flops have a reset or set pin on neither {RESET} "
+             f"nor a constant")
     return ports, instances, spans
 
 

@@ -106,6 +106,7 @@ $(MODEL_BUILD)/lgh_cas_broken_z3.cex: MODEL_EXPECT := the atomics unit takes the
 
 # A broken variant passes only when the checker stops on its own error
 $(MODEL_BUILD)/%.cex: $(MODEL_BUILD)/%.bin
+	@test -n '$(MODEL_EXPECT)' || { echo "$*: no MODEL_EXPECT names its error"; exit 1; }
 	if ./$< > $@.tmp 2>&1; then tail -n 40 $@.tmp; echo "$*: no error found"; exit 1; fi
 	grep -q '$(MODEL_EXPECT)' $@.tmp || (tail -n 40 $@.tmp; exit 1)
 	grep -E "states, .* rules fired" $@.tmp

@@ -78,6 +78,10 @@ done < <(awk -F'\t' '$9 ~ /^equivalent/ { split($9, word, " "); print $1, word[3
 # ----------------------------------------------------------------------------
 
 if [ "$#" -gt 0 ]; then
+  unknown=$(for id in "$@"; do
+    awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' <<<"$rows" || echo "$id"
+  done | tr '\n' ' ')
+  [ -z "$unknown" ] || fail "ids not in $table: $unknown"
   selected=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<<"$rows")
 elif [ "$all" -eq 1 ]; then
   selected=$rows
@@ -85,6 +89,8 @@ else
   [ -f "$enabled" ] || fail "no list of enabled units $enabled"
   units=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$enabled" | tr -s ' \t\n' ' ')
   selected=$(awk -F'\t' -v units=" $units " 'index(units, " " $6 " ")' <<<"$rows")
+  left=$(awk -F'\t' -v units=" $units " '!index(units, " " $6 " ")' <<<"$rows" | wc -l)
+  echo "mutants: left out $left rows of units not in $enabled"
 fi
 [ -n "$selected" ] || fail "no mutants selected"
 
@@ -160,7 +166,7 @@ base_run() {
   fi
   seconds=$(($(date +%s) - start))
   echo "${MUTANT_TIMEOUT:-$((10 * seconds + 60))}" >"$out/base-${target//:/-}.limit"
-  printf '%-6s %-12s %-8s %-10s %-10s %5ss\n' base - - "$target" passed "$seconds"
+  printf '%-6s %-12s %-8s %-10s %-12s %5ss\n' base - - "$target" passed "$seconds"
   rm -rf "$copy/build"
 }
 
@@ -206,7 +212,9 @@ locate() {
 }
 
 # A failing test is a kill, including its own cycle watchdog. A build error or
-# the wall-clock limit of timeout is not.
+# a wall-clock limit is not, whether of timeout here or of a top-level test,
+# whose summary exits 3. make exits 2 on any failed recipe, so that code is
+# read from the error line of make.
 mutant_run() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 unit=$6 kind=$7 target=$8 status=$9
   local copy=$out/$id note= start seconds at original result
@@ -236,6 +244,7 @@ mutant_run() {
         124 | 137) result=timeout ;;
         *) result=killed ;;
       esac
+      if grep -q '^make.*\] Error 3$' "$copy/mutant.log"; then result=timeout; fi
     fi
   fi
   seconds=$(($(date +%s) - start))
@@ -243,11 +252,11 @@ mutant_run() {
   case $result:$status in
     survived:waived*) result=waived note="${status#waived }" ;;
     survived:equivalent*) result=equivalent note="${status#equivalent }" ;;
-    killed:waived* | killed:equivalent*) note="killed although marked $status" ;;
+    killed:waived* | killed:equivalent*) result="wrong status" note="killed although marked $status" ;;
   esac
   [ "$result" = survived ] || rm -rf "$copy/build"
 
-  printf '%-6s %-12s %-8s %-10s %-10s %5ss  %s\n' "$id" "$unit" "$kind" "$target" "$result" "$seconds" "$note"
+  printf '%-6s %-12s %-8s %-10s %-12s %5ss  %s\n' "$id" "$unit" "$kind" "$target" "$result" "$seconds" "$note"
   printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$seconds" "$note" >"$out/$id.result"
 }
 
@@ -280,7 +289,7 @@ for id in $(cut -f1 <<<"$selected"); do
 done
 
 summary=
-for result in killed survived no-build "line gone" timeout waived equivalent error; do
+for result in killed survived no-build "line gone" timeout "wrong status" waived equivalent error; do
   summary+="${summary:+, }${total[$result]:-0} $result"
 done
 echo "mutants: $summary"

@@ -42,6 +42,32 @@ run_one() {
 # Job list
 # ----------------------------------------------------------------------------
 
+# Every line must be well formed, and the listed names must equal those the
+# binary registers, so that no test is dropped or run unlisted
+check_list() {
+  local list=$1 binary=$2 build=$3
+  local status=0 bad registered listed
+  bad=$(awk 'NF && $1 !~ /^#/ && (NF < 4 || $2 !~ /^[0-9]+$/ || ($3 != "pass" && $3 != "fail") ||
+                                  ($4 != "all" && $4 != "default" && $4 != "minimal")) {
+               print FILENAME ":" FNR ": " $0 }' "$list")
+  if [ -n "$bad" ]; then
+    echo "FAIL $build: lines of $list need name, seed, pass or fail, and all, default or minimal"
+    sed 's/^/  /' <<<"$bad"
+    status=1
+  fi
+  if ! registered=$("$binary" +list 2>&1) || [ -z "$registered" ]; then
+    echo "FAIL $build: $binary cannot list its tests"
+    return 1
+  fi
+  listed=$(awk 'NF && $1 !~ /^#/ { print $1 }' "$list" | sort -u)
+  registered=$(sort -u <<<"$registered")
+  bad=$(comm -23 <(echo "$registered") <(echo "$listed") | paste -sd ' ')
+  [ -z "$bad" ] || { echo "FAIL $build: tests missing from $list: $bad"; status=1; }
+  bad=$(comm -13 <(echo "$registered") <(echo "$listed") | paste -sd ' ')
+  [ -z "$bad" ] || { echo "FAIL $build: tests of $list that $binary lacks: $bad"; status=1; }
+  return $status
+}
+
 # Jobs: name, seed, scale, expectation
 list_jobs() {
   local list=$1 build=$2 mode=$3 only=${4:-}
@@ -62,33 +88,46 @@ list_jobs() {
 # Summary
 # ----------------------------------------------------------------------------
 
+# A known failure must have run to its own FAIL line. A known failure that
+# passes fails the run, so that its entry is taken off the list. The exit
+# code is 3 when a test ran out of time, which the mutant runs must not count
+# as a kill.
 summary() {
   local logs=$1 list=$2 build=$3 mode=$4 only=${5:-}
-  local passed=0 failed=0 known=0 status=0
+  local passed=0 failed=0 known=0 unexpected=0 timeouts=0 status=0
   local name seed scale expect log code
+  check_list "$list" "$(dirname "$logs")/Vlgh_lsu" "$build" || status=1
   while read -r name seed scale expect; do
     log=$logs/$name-$seed.log
     code=$(cat "$log.status" 2>/dev/null || echo 255)
     grep '^MEASURE' "$log" 2>/dev/null | sed "s/^MEASURE /MEASURE $build /"
-    if [ "$code" = 0 ] && grep -q "^PASS $name" "$log"; then
+    if [ "$code" = 0 ] && grep -q "^PASS $name seed $seed\$" "$log"; then
+      if [ "$expect" = fail ]; then
+        unexpected=$((unexpected + 1))
+        status=1
+        echo "UNEXPECTED PASS $build $name seed $seed, listed as a known failure in $list"
+        continue
+      fi
       passed=$((passed + 1))
-      [ "$expect" = fail ] && echo "UNEXPECTED PASS $build $name seed $seed"
       echo "PASS $build $name seed $seed"
       continue
     fi
     failed=$((failed + 1))
-    if [ "$expect" = fail ] && [ "$code" -lt 124 ]; then
+    if [ "$expect" = fail ] && [ "$code" = 1 ] && grep -q "^FAIL $name seed $seed\$" "$log"; then
       known=$((known + 1))
       echo "KNOWN FAIL $build $name seed $seed (log $log)"
     else
       status=1
+      case $code in 124 | 137) timeouts=$((timeouts + 1)) ;; esac
       echo "FAIL $build $name seed $seed, exit $code (log $log)"
     fi
     grep -E '^  (FAIL|exception)' "$log" | head -8 | sed 's/^/  /'
   done < <(list_jobs "$list" "$build" "$mode" "$only")
-  [ $((passed + failed)) -gt 0 ] || { echo "FAIL $build: no test ran"; status=1; }
+  [ $((passed + failed + unexpected)) -gt 0 ] || { echo "FAIL $build: no test ran"; status=1; }
   echo "$build: $passed passed, $failed failed"
   [ "$known" -gt 0 ] && echo "$build: $known of the failures are known failures in $list"
+  [ "$unexpected" -gt 0 ] && echo "$build: $unexpected known failures of $list passed"
+  [ "$timeouts" -gt 0 ] && { echo "$build: $timeouts of the failures ran out of time"; status=3; }
   return $status
 }
 
@@ -108,13 +147,14 @@ known_failure() {
 sweep() {
   local logs=$1 list=$2 build=$3 first=$4 count=$5
   shift 5
-  local status=0 name seed log code passed failed known missing seeds
+  local status=0 name seed log code passed failed known missing seeds unexpected
   if [ "$count" -lt 1 ] || [ "$#" -eq 0 ]; then
     echo "FAIL $build: the sweep has no seeds or no tests"
     return 1
   fi
+  check_list "$list" "$(dirname "$logs")/Vlgh_lsu" "$build" || status=1
   for name in "$@"; do
-    passed=0 failed=0 known=0 missing=0 seeds=""
+    passed=0 failed=0 known=0 missing=0 seeds="" unexpected=""
     for ((seed = first; seed < first + count; seed++)); do
       log=$logs/$name-$seed.log
       if [ ! -f "$log.status" ]; then
@@ -122,12 +162,18 @@ sweep() {
         continue
       fi
       code=$(cat "$log.status")
-      if [ "$code" = 0 ] && grep -q "^PASS $name" "$log"; then
+      if [ "$code" = 0 ] && grep -q "^PASS $name seed $seed\$" "$log"; then
+        if known_failure "$list" "$build" "$name" "$seed"; then
+          status=1
+          unexpected="$unexpected $seed"
+          continue
+        fi
         passed=$((passed + 1))
         continue
       fi
       failed=$((failed + 1))
-      if [ "$code" -lt 124 ] && known_failure "$list" "$build" "$name" "$seed"; then
+      if [ "$code" = 1 ] && grep -q "^FAIL $name seed $seed\$" "$log" &&
+         known_failure "$list" "$build" "$name" "$seed"; then
         known=$((known + 1))
         seeds="$seeds $seed(known)"
       else
@@ -140,6 +186,7 @@ sweep() {
       "$build" "$name" "$passed" "$failed" "$missing"
     [ "$known" -gt 0 ] && printf ', %d known' "$known"
     [ -n "$seeds" ] && printf ', failing seeds%s' "$seeds"
+    [ -n "$unexpected" ] && printf ', known failures that passed%s' "$unexpected"
     printf '\n'
     [ "$missing" -eq 0 ] || status=1
   done

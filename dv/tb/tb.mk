@@ -83,10 +83,12 @@ $(TB_BUILD)/$(1)/logs-top/%.log.status: $(TB_BUILD)/$(1)/Vlgh_lsu force
 endef
 $(foreach config,$(TB_CONFIGS),$(eval $(call tb_config_rules,$(config))))
 
+# The highest summary code is kept, so that a time-out (3) reaches the caller
 test-top: $(foreach config,$(TB_CONFIGS),$(call tb_status,$(config)))
 	@status=0; \
 	for config in $(TB_CONFIGS); do \
-	  bash $(TB_RUN) summary $(TB_BUILD)/$$config/logs-top $(TB_LIST) $$config top || status=1; \
+	  bash $(TB_RUN) summary $(TB_BUILD)/$$config/logs-top $(TB_LIST) $$config top || \
+	    { code=$$?; [ $$code -le $$status ] || status=$$code; }; \
 	done; \
 	exit $$status
 

@@ -660,6 +660,15 @@ int main(int argc, char** argv) {
   }
   if (seeds.empty()) seeds.push_back(1);
 
+  // Unknown test names
+  const std::vector<Test> known = tests();
+  for (const std::string& name : names) {
+    if (std::none_of(known.begin(), known.end(), [&](const Test& test) { return name == test.name; })) {
+      printf("FAIL no test named %s\n", name.c_str());
+      return 1;
+    }
+  }
+
   int failures = 0;
   int runs = 0;
   for (const Test& test : tests()) {
