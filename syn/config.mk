@@ -74,6 +74,13 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.60
 export MACRO_PLACE_HALO   = 2 2
 
+# The update pipe is laid out module by module, and four of its modules have
+# more port bits than pin slots at two tracks apart on the edge of their core.
+# Their pins are placed one track apart.
+ifneq ($(filter lgh_update_pipe_%,$(DESIGN)),)
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+endif
+
 # ----------------------------------------------------------------------------
 # Machine
 # ----------------------------------------------------------------------------
