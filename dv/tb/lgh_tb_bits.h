@@ -206,8 +206,6 @@ std::enable_if_t<!std::is_integral<W>::value, Bits> Sample(const W& signal, unsi
 // Port structs
 // ----------------------------------------------------------------------------
 
-constexpr unsigned kFullPosW = 7;
-
 struct Pos {
   bool    wrap = false;
   uint8_t idx  = 0;
@@ -222,11 +220,12 @@ struct Pos {
     }
     return next;
   }
-  // Wrap bit above the index. The unit benches take the full-size width.
-  uint64_t Raw(unsigned width = kFullPosW) const {
+  // Wrap bit above the index, at the width of the caller's queue, which
+  // narrows at the reduced sizes
+  uint64_t Raw(unsigned width) const {
     return (static_cast<uint64_t>(wrap) << (width - 1)) | idx;
   }
-  static Pos FromRaw(uint64_t raw, unsigned width = kFullPosW) {
+  static Pos FromRaw(uint64_t raw, unsigned width) {
     return {static_cast<bool>((raw >> (width - 1)) & 1),
             static_cast<uint8_t>(raw & ((1u << (width - 1)) - 1))};
   }

@@ -518,7 +518,7 @@ void Bench::Step() {
       packer.Put(1, 0);
       packer.Put(8, disp_rob[slot]);
       packer.Put(16, 0);
-      sq_pos.Set(slot * kPosW, kPosW, disp_sq[slot].Raw());
+      sq_pos.Set(slot * kPosW, kPosW, disp_sq[slot].Raw(kPosW));
     }
     dut_->core_lq_disp_valid_i = valid;
     lgh::Drive(&dut_->core_lq_disp_i, disp);
@@ -527,11 +527,12 @@ void Bench::Step() {
 
   dut_->core_lq_commit_i      = static_cast<uint8_t>((commit << 3) | Pick(4));
   dut_->core_lq_flush_valid_i = flush;
-  dut_->core_lq_flush_i       = static_cast<uint16_t>((flush_lq.Raw() << kPosW) | Pick(128));
+  dut_->core_lq_flush_i       = static_cast<uint16_t>((flush_lq.Raw(kPosW) << kPosW) | Pick(128));
 
   {
     Bits idx(kPipes * kPosW);
-    for (int pipe = 0; pipe < kPipes; pipe++) idx.Set(pipe * kPosW, kPosW, info_idx[pipe].Raw());
+    for (int pipe = 0; pipe < kPipes; pipe++)
+      idx.Set(pipe * kPosW, kPosW, info_idx[pipe].Raw(kPosW));
     lgh::Drive(&dut_->lp_lq_info_idx_la_i, idx);
   }
 
@@ -541,7 +542,7 @@ void Bench::Step() {
       const Writeback& w = wb[pipe];
       Packer packer(&bits, (pipe + 1) * kWbW);
       packer.Put(1, w.valid);
-      packer.Put(kPosW, w.lq.Raw());
+      packer.Put(kPosW, w.lq.Raw(kPosW));
       packer.Put(2, w.outcome);
       packer.Put(4, w.wake);
       packer.Put(6, w.tag);
@@ -570,7 +571,7 @@ void Bench::Step() {
     Packer packer(&bits, kViolW);
     packer.Put(1, viol_valid);
     packer.Put(kPosW, Pick(128));
-    packer.Put(kPosW, viol_younger.Raw());
+    packer.Put(kPosW, viol_younger.Raw(kPosW));
     packer.Put(53, viol_word);
     packer.Put(8, viol_mask);
     packer.Put(53, viol_word2);
@@ -623,7 +624,7 @@ void Bench::Step() {
   dut_->mshr_lq_retire_i      = MshrEvent(ev.retire, Pick(16), rng_());
   dut_->coh_lq_wb_retire_i    = ev.wb_retire;
   dut_->up_lq_drain_done_u4_i = static_cast<uint8_t>((ev.drain << 4) | Pick(16));
-  dut_->sq_lq_order_i         = static_cast<uint8_t>((order_valid << 7) | order_sq.Raw());
+  dut_->sq_lq_order_i         = static_cast<uint8_t>((order_valid << 7) | order_sq.Raw(kPosW));
   dut_->sq_lq_ord_done_i      = ev.order_done;
   dut_->up_lq_scrub_done_u4_i = ev.scrub;
 
@@ -666,7 +667,7 @@ void Bench::Step() {
     const Bits pos = lgh::Sample(dut_->lq_disp_pos_o, kSlots * kPosW);
     Pos expected = tail_;
     for (int slot = 0; slot < kSlots; slot++) {
-      if (Pos::FromRaw(pos.Get(slot * kPosW, kPosW)) != expected) {
+      if (Pos::FromRaw(pos.Get(slot * kPosW, kPosW), kPosW) != expected) {
         Fail("lq_disp_pos_o slot " + std::to_string(slot));
         std::exit(1);
       }
@@ -690,7 +691,7 @@ void Bench::Step() {
       const Entry& entry = entries_[info_idx[pipe].idx];
       Unpacker unpacker(info, (pipe + 1) * kInfoW);
       const uint8_t rob_id = static_cast<uint8_t>(unpacker.Take(8));
-      const Pos sq_older   = Pos::FromRaw(unpacker.Take(kPosW));
+      const Pos sq_older   = Pos::FromRaw(unpacker.Take(kPosW), kPosW);
       if (rob_id != entry.rob_id || sq_older != entry.sq_older) {
         Fail("lq_lp_info_la_o pipe " + std::to_string(pipe));
         std::exit(1);
@@ -1002,8 +1003,8 @@ void Bench::Step() {
       Unpacker unpacker(bits, (pipe + 1) * kReplayW);
       Replay got;
       got.valid    = unpacker.Take(1);
-      got.lq       = Pos::FromRaw(unpacker.Take(kPosW));
-      got.sq_older = Pos::FromRaw(unpacker.Take(kPosW));
+      got.lq       = Pos::FromRaw(unpacker.Take(kPosW), kPosW);
+      got.sq_older = Pos::FromRaw(unpacker.Take(kPosW), kPosW);
       got.va       = unpacker.Take(64);
       got.size     = static_cast<uint8_t>(unpacker.Take(kSizeW));
       got.sign     = unpacker.Take(1);
@@ -1018,10 +1019,10 @@ void Bench::Step() {
              std::to_string(exp_replay_[pipe].valid ? exp_replay_[pipe].lq.idx : -1));
         const Replay& want = exp_replay_[pipe];
         std::printf("  got  sq %llx va %llx size %d sign %d xlat %llx fill %d mshr %d\n",
-                    (unsigned long long)got.sq_older.Raw(), (unsigned long long)got.va, got.size,
+                    (unsigned long long)got.sq_older.Raw(kPosW), (unsigned long long)got.va, got.size,
                     got.sign, (unsigned long long)got.xlat, got.fill, got.mshr);
         std::printf("  want sq %llx va %llx size %d sign %d xlat %llx fill %d mshr %d\n",
-                    (unsigned long long)want.sq_older.Raw(), (unsigned long long)want.va,
+                    (unsigned long long)want.sq_older.Raw(kPosW), (unsigned long long)want.va,
                     want.size, want.sign, (unsigned long long)want.xlat, want.fill, want.mshr);
         std::exit(1);
       }
@@ -1031,7 +1032,7 @@ void Bench::Step() {
   {
     const bool valid = dut_->lq_core_squash_valid_o;
     const uint8_t rob_id = static_cast<uint8_t>(dut_->lq_core_squash_o >> kPosW);
-    const Pos lq = Pos::FromRaw(dut_->lq_core_squash_o & 0x7f);
+    const Pos lq = Pos::FromRaw(dut_->lq_core_squash_o & 0x7f, kPosW);
     if (valid != exp_squash_valid_ ||
         (valid && (rob_id != exp_squash_rob_ || lq != exp_squash_lq_))) {
       Fail("lq_core_squash_o");
