@@ -137,7 +137,9 @@ amo_upgrade_inv         An Inv that reaches the block while the Upgrade of an
                         AMO on an S line is open. The InvAck must leave within
                         48 cycles, and the AMO result must match the
                         reference model
-misaligned              Misaligned accesses (faults in this release)
+misaligned              Misaligned accesses across words, lines and pages,
+                        performed in the default build and faulting in the
+                        minimal build
 measure_load_to_use     Load-to-use on a hit and with SQ forwarding, and in
                         the default build of a split load whose halves both
                         hit (at most 10 cycles)
@@ -281,9 +283,8 @@ which RVWMO allows.
 Note that the two runs of ``wmo_squash_count`` differ in timing even on a
 block that treats both modes alike, because the first RVWMO phase starts one
 cycle later behind its context change. On such a block seed 1 gave 4615
-squashes in TSO mode and 4484 in RVWMO mode. With the RVWMO decision in the
-LQ, seed 1 gives 4600 and 4275 in the default build and 5773 and 5171 in the
-minimal build.
+squashes in TSO mode and 4484 in RVWMO mode. The counts of the block as it
+is are given in the README with the other measured results.
 
 3.2 Zacas and Zabha
 -------------------
@@ -338,7 +339,8 @@ zacas_q_forward        Loads of 1 to 8 bytes in either doubleword of an         
 zacas_late_data        Groups whose entries get their data 24 to 48 cycles       Z3
                        after dispatch in a shuffled order, after the commit,
                        while 40 younger stores fill the SQ behind them. Q
-                       groups start at SQ indexes 44 to 47 and 0, so that
+                       groups start at the last four SQ indexes (44 to 47 at
+                       the full size) and 0, so that
                        three of them wrap the end of the SQ, and a D group
                        ends at index 0
 zacas_ecc_fail         Default build. A single-bit error is placed in the        Z4
@@ -452,7 +454,6 @@ c_by_line                   An RVWMO squash whose only cause is an older load
                             without its value on the invalidated line
 c_by_set                    An RVWMO squash whose only cause is an older load
                             without its value in the lost set
-                            (``unit-wmo``)
 c_by_order                  An RVWMO squash whose only cause is an older
                             FENCE with r in its successor set, FENCE.TSO, or
                             AMO, LR or SC with aq
@@ -508,6 +509,9 @@ Unit                         Case and test
 ===========================  ==================================================
 ECC                          Single-bit data error under a load, corrected,
                              scrubbed and counted (``ecc_single_data``)
+ECC                          Single-bit data error injected into the next
+                             update-pipe write, corrected without effect on a
+                             value and logged as corrected (``ecc_correct``)
 ECC                          Double-bit data error in an S or E line and in an
                              M line (``ecc_double_clean``, ``ecc_double_dirty``)
 ECC                          Single-bit tag error in the update pipe's copy of
@@ -541,7 +545,10 @@ Misaligned split             An Inv of either line between the halves, a split
                              ``misalign_inv_second``, ``misalign_forward``,
                              ``misalign_flush``)
 Store-set predictor          Trained loop with the predictor off and on
-                             (``ssp_loop``), release by address, flush and
+                             (``ssp_loop``), the same with four iterations in
+                             flight and store addresses out of order
+                             (``ssp_loop_deep``, specification section 14.6),
+                             release by address, flush and
                              commit (``ssp_release``), the sweep after reset
                              (``ssp_sweep``), random runs (``ssp_tso_2``,
                              ``ssp_tso_4``) and the unit test ``unit-ssp``
@@ -590,7 +597,8 @@ shares the job slots of one make. The following rules keep the run short:
 ================
 
 ``make formal`` runs one SymbiYosys job for each harness in ``dv/formal``. A
-harness instantiates one unit at its full size, resets it in the first cycle
+harness instantiates one unit at its full size (the RVWMO decision at 8 LQ and
+6 SQ entries), resets it in the first cycle
 and leaves every other input free, except where it assumes an obligation of a
 neighbor (section 8.3). A job passes only when every property holds in every
 reachable state, proven by k-induction at the stated depth or by PDR. A failed
@@ -833,8 +841,10 @@ default    98.8 %    97.6 %     46 of 47
 minimal    96.3 %    95.1 %     36 of 47
 =========  ========  =========  ============
 
-Only ``unit-wmo`` reaches ``c_by_set``, an RVWMO squash whose only cause is
-an older load in the lost set (1,438 hits). The minimal build has no ECC, so
+At the top level only ``wmo_lost_set`` reaches ``c_by_set``, an RVWMO squash
+whose only cause is an older load in the lost set. The figures above were
+taken before that test was added, when only ``unit-wmo`` reached it (1,438
+hits). The minimal build has no ECC, so
 no set is lost there, and ``c_lost_way`` and ``c_victim_released`` are
 reached only by the ECC cases of ``unit-up``. The store-set predictor and the
 prefetcher are not built there either, so their points are reached only by
@@ -909,6 +919,22 @@ cover_takeover       c_takeover                   Sixteen store misses behind a
                                                   although probe GetMs are still
                                                   open at the head
                                                   (specification section 15.4)
+wmo_lost_set         c_by_set                     Default build, in RVWMO mode,
+                                                  on six sets. An older load
+                                                  misses behind a slow home
+                                                  while a younger load of
+                                                  another line of its set hits.
+                                                  The fill of the older load
+                                                  finds a way of the set with an
+                                                  uncorrectable update-pipe tag.
+                                                  The younger load must be
+                                                  squashed and the older one
+                                                  must not, one loss is logged,
+                                                  the lost line is fetched again
+                                                  and the run passes the
+                                                  axiomatic checker
+                                                  (specification sections 10.7
+                                                  and 16.3)
 ===================  ===========================  ==============================
 
 The unit tests also reach ``c_wb_data_split_by_snoop`` and ``c_takeover``
@@ -927,16 +953,22 @@ test checks that every operation completes.
 
 Both checks run outside CI on netlists that are never committed.
 
-``make gate`` runs ``basic`` and ``tso_random_2`` (seed 1) on the default
-build with synthesized unit netlists in place of their RTL. The units are
-listed in ``GATE_UNITS`` (by default ``lgh_update_pipe`` and ``lgh_mshr``),
-and each netlist is made by ``make synth DESIGN=<unit>``. The submodules of a netlist are renamed with the unit as
-prefix, so that they cannot clash with the RTL. The combinational cells come
-from the ASAP7 RVT models. The flops (``DFFHQx4`` and ``DFFASRHQNx1``) come
-from local models, because Verilator does not read the sequential UDPs of the
-library. The register-file macro is modelled after the RAM wrapper, and a
-read of the row being written returns X. The checkers bound inside the
-replaced units are left out.
+``make gate`` runs the tests of ``GATE_TESTS`` (``basic`` and
+``tso_random_2``, seed 1) on a netlist under Verilator. With ``GATE_WHOLE=1``
+the whole RTL top is replaced by the block netlist of ``make synth-netlist``
+at the sizes of the build. It fits in memory at the reduced sizes
+(``SIZES=reduced``), and each unit is verilated as a block of its own. The
+netlist keeps no record of its sizes, so every top port and probed signal is
+first compared with the RTL top at the sizes of the build. Without
+``GATE_WHOLE``, the unit netlists of ``GATE_UNITS`` (by default
+``lgh_update_pipe`` and ``lgh_mshr``, each from ``make synth DESIGN=<unit>``)
+replace their RTL in the default build, with their submodules renamed with
+the unit as prefix. The combinational cells come from the ASAP7 RVT models.
+The flops (``DFFHQx4`` and ``DFFASRHQNx1``) come from local models, because
+Verilator does not read the sequential UDPs of the library. The register-file
+macro is modelled after the RAM wrapper, and a read of the row being written
+returns X. The checkers that bind to a replaced unit are left out, so on the
+whole netlist the verdict is that of the testbench and its reference model.
 
 ``make gate-reset`` simulates a netlist under Icarus with the library cell
 models, so that every flop and macro row starts at X. The reset is held for
@@ -948,33 +980,26 @@ cycles. The check fails when any of the following is X in those cycles:
    netlist top, or a payload output while its valid is high.
 3. A one-bit or control output of a unit inside the top.
 
-Icarus runs out of memory on the whole block, so the block netlist
-(``GATE_TOP=lgh_lsu``, the default) is checked unit by unit, each unit
-instance of the top with its own submodules. A unit netlist is checked whole
-with ``GATE_TOP=<unit>``, and the netlist path can be given with
-``GATE_NETLIST``. Synthesis flattens ``lgh_coh`` into the top, so its own
-flops are checked on the netlist of ``make synth DESIGN=lgh_coh``.
+At the full sizes Icarus runs out of memory on the block netlist
+(``GATE_TOP=lgh_lsu``, the default), which is then checked unit by unit, each
+unit instance of the top with its own submodules. With ``GATE_WHOLE=1`` at
+the reduced sizes the block is checked whole. Its units then see each other's
+outputs in place of idle inputs, and payload registers that load every cycle
+take X from the RAM rows and the flops without reset, so after the reset only
+the control outputs of the block must stay known (item 2). A unit netlist is
+checked whole with ``GATE_TOP=<unit>``, and the netlist path can be given with
+``GATE_NETLIST``.
 
-The results are listed below.
+The results of this release are listed below.
 
 =============  ======================================================  ======
 Check          Netlist                                                 Result
 =============  ======================================================  ======
-gate           ``lgh_update_pipe`` and ``lgh_mshr`` in the RTL top,    Pass
-               ``basic`` and ``tso_random_2``
-gate           ``lgh_update_pipe`` alone in the RTL top, the same      Pass
-               tests
-gate-reset     Block, 17 unit instances one by one, 37,550 of the      Pass
-               37,891 reset flops
-gate-reset     ``lgh_coh``, 1,456 reset flops                          Pass
-gate-reset     ``lgh_lq``, ``lgh_update_pipe``, ``lgh_sq`` and         Pass
-               ``lgh_mshr``, each whole
+gate           Whole block at the reduced sizes, 466,503 cells and     Pass
+               101 macros, ``basic`` and ``tso_random_2``, with the
+               cycle counts of the RTL at those sizes
+gate-reset     The same netlist whole, 26,953 reset flops              Pass
 =============  ======================================================  ======
-
-With ``lgh_lq`` and ``lgh_sq`` added as well, Verilator needed more than
-5 GB while it was still reading the netlists, and the build was stopped on
-the shared machine. The whole block is larger still, so it is not simulated
-under Verilator.
 
 11. Seed Sweep
 ==============
@@ -1000,8 +1025,9 @@ Variable            Meaning                                     Default
 
 The random tests are ``tso_random_2``, ``tso_random_4``, ``tso_atomics``,
 ``ecc_random_tso``, ``ecc_tag_tso``, ``misalign_tso``, ``ssp_tso_2``,
-``ssp_tso_4``, ``pf_tso_streams``, ``wmo_random_2``, ``wmo_random_4`` and
-``wmo_atomics``. A failing seed counts as a known
+``ssp_tso_4``, ``pf_tso_streams``, ``wmo_random_2``, ``wmo_random_4``,
+``wmo_atomics``, ``zabha_lanes_2``, ``zabha_lanes_4``, ``cas_lock_2``,
+``cas_lock_4``, ``cas_pairs_2`` and ``cas_pairs_4``. A failing seed counts as a known
 failure only when ``dv/tb/tests.list`` lists that test and seed with the
 expectation ``fail`` for the build. Every other failure makes the target
 fail.
