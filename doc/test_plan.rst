@@ -572,7 +572,9 @@ build only. ``make mutants`` applies each row of the units listed in
 ``dv/mutants/enabled.txt`` to its own copy of the tree and runs the test
 there. A row is killed when its test fails, including by its own watchdog. A
 row that survives needs a new test or an equivalence proof with eqy, named in
-its status. At most two rows may be waived, each with its reason.
+its status, and ``make mutants`` runs every such proof first
+(``make mutants-prove``). A row marked equivalent or waived that its test
+kills fails the run. At most two rows may be waived, each with its reason.
 
 7. Continuous Integration
 =========================

@@ -12,17 +12,20 @@ MUTANT_JOBS   ?= 1
 .PHONY: mutants mutants-draw mutants-prove
 
 # The unmutated builds come first, so that every copy finds its unchanged
-# objects in the compiler cache
-mutants: $(UNIT_BINS) tb-build
+# objects in the compiler cache. A row marked equivalent counts only with its
+# proof passing in the same run.
+mutants: $(UNIT_BINS) tb-build mutants-prove
 	+@MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS)
 
 # Never in CI, because the table must be committed before any run
 mutants-draw:
 	@bash $(MUTANT_DIR)/draw.sh -s $(MUTANT_SEED) $(if $(MUTANT_COUNT),-n $(MUTANT_COUNT))
 
-# Equivalence proofs of the rows marked equivalent, outside CI because each
-# eqy run takes several minutes
+# Equivalence proofs of the rows marked equivalent. A row marked equivalent
+# by any other means fails.
 mutants-prove:
+	@! awk -F'\t' '$$9 ~ /^equivalent/ && $$9 !~ /^equivalent eqy / { print "no eqy proof for " $$1; found = 1 } \
+	  END { exit !found }' $(MUTANT_DIR)/mutants.tsv
 	@for id in $$(awk -F'\t' '$$9 ~ /^equivalent eqy / { print $$1 }' $(MUTANT_DIR)/mutants.tsv); do \
 	  MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/prove.sh $$id || exit 1; \
 	done

@@ -27,6 +27,12 @@ IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$
   exit 1
 }
 
+# The proof must read the mutated file into the gate design
+grep -q "gate/${file#rtl/}" "$config" || {
+  echo "prove.sh: $config does not read gate/${file#rtl/}" >&2
+  exit 1
+}
+
 # Gold is rtl/ as it stands, gate is the same tree with the one line replaced
 work=$out/eqy-$id
 rm -rf "$work"

@@ -336,7 +336,6 @@ Every failing test, missed target and open weakness is listed below.
 | The seed sweep reached 44 of its 200 seeds | Seeds 1 to 44 of every random test passed on both builds (1,607 runs). The remaining seeds need about 9 more hours of a machine with three free cores (`make regress REGRESS_START=45 REGRESS_SEEDS=156`) |
 | The LQ proof is close to its time limit under load | It took 163 s in the clean CI run of this release, but 1,125 s of its 1,800 s limit in a run beside other work, and it reached the limit once beside a whole-block synthesis and mutant runs |
 | The pipeline model takes past five minutes under load | Without scrubs it took 357 s of processor time at a load average of about 14, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
-| The equivalence of mutant m026 was not proved again on the split update pipe | `dv/mutants/eqy/m026.eqy` reads the new update-pipe files, but the eqy run did not finish in the time available (`make mutants-prove`) |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
 | Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
 | An injection register write in the cycle that an armed injection is decided can be lost | The arrays decide an injection one cycle before the array write, and the clear of the armed flag in the next cycle also removes an arming written in the deciding cycle. The following write is then not injected (review finding L8) |
