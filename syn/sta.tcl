@@ -10,6 +10,13 @@ set report  $::env(SYN_REPORT)
 set detail  $::env(SYN_DETAIL)
 set fanout  $::env(SYN_MAX_FANOUT)
 
+# The lists are read from the flow, and a query that fails leaves one empty
+foreach name {SYN_LEFS WC_LIB_FILES BC_LIB_FILES DONT_USE_CELLS} {
+  if {[string trim $::env($name)] eq ""} {
+    error "$name is empty"
+  }
+}
+
 # ----------------------------------------------------------------------------
 # Libraries and netlist
 # ----------------------------------------------------------------------------
@@ -86,8 +93,12 @@ proc cell_figures {} {
 # in their own path groups, because a search over every group can return the
 # asynchronous group alone.
 proc slack_figures {} {
+  set figures [dict create setup {} internal {} hold {} recovery {} removal {} \
+                 setup_rows {} unit_rows {} cross_rows {} port_rows {}]
+  if {[llength [all_clocks]] == 0} {
+    return $figures
+  }
   set clock [get_name [lindex [all_clocks] 0]]
-  set figures [dict create]
 
   set setup_rows {}
   foreach path [find_timing_paths -path_delay max -corner WC -path_group $clock \
@@ -272,16 +283,65 @@ set buffer_slack [slack_figures]
 set input_rows   [input_failures [dict get $buffer_slack port_rows]]
 
 # ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+
+# Every figure of the report must have been measured, or the run fails once
+# the report is written. A clock whose port is missing has no source, and no
+# register is then timed. A unit without registers (the AGU) keeps its clock
+# virtual and has no flop to flop or reset paths.
+set registers [expr {[llength [all_registers]] > 0}]
+set resets    [expr {[llength [all_registers -async_pins]] > 0}]
+set problems  {}
+if {[llength [all_clocks]] == 0} {
+  lappend problems "no clock is defined"
+} elseif {$registers} {
+  foreach clock [all_clocks] {
+    if {[llength [get_property $clock sources]] == 0} {
+      lappend problems "clock [get_name $clock] has no source"
+    }
+  }
+}
+
+set checks {setup setup hold hold}
+if {$registers} {
+  lappend checks internal "flop to flop setup"
+}
+if {$resets} {
+  lappend checks recovery recovery removal removal
+}
+foreach {stage figures} [list synthesis $synth_slack buffered $buffer_slack] {
+  foreach {key name} $checks {
+    if {[dict get $figures $key] eq {}} {
+      lappend problems "no $name path in the $stage netlist"
+    }
+  }
+}
+
+# An SDC that lost its input or output delays leaves those ports untimed
+foreach {option ports name} [list -from [all_inputs -no_clocks] "from an input port" \
+                                  -to   [all_outputs]          "to an output port"] {
+  if {[llength $ports] > 0 && [llength [find_timing_paths -path_delay max -corner WC \
+        $option $ports -group_path_count 1 -endpoint_path_count 1]] == 0} {
+    lappend problems "no setup path $name"
+  }
+}
+
+foreach {key name} {setup_rows   "worst setup paths"
+                    unit_rows    "slack per unit"
+                    cross_rows   "slack across unit boundaries"
+                    port_rows    "slack per port bus"} {
+  if {[llength [dict get $buffer_slack $key]] == 0} {
+    lappend problems "the table of $name is empty"
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
 
-# A design whose paths cross no boundary has no crossing table, and the run
-# fails rather than write a report without it.
 set synth_cross  [dict get $synth_slack cross_rows]
 set buffer_cross [dict get $buffer_slack cross_rows]
-if {[dict size $buffer_cross] == 0} {
-  error "no setup path crosses a unit boundary, so the crossing table is empty"
-}
 
 set out [open $report w]
 puts $out "Synthesis timing of $design"
@@ -302,7 +362,8 @@ puts $out [format "%-28s %18s  %18s" "Area" \
 if {[llength [all_clocks]] == 0} {
   puts $out [format "%-28s %18s" "Clock period" "no clock"]
 } else {
-  puts $out [format "%-28s %18s" "Clock period" [format "%.0f ps" [get_property [get_clocks clk] period]]]
+  puts $out [format "%-28s %18s" "Clock period" \
+               [format "%.0f ps" [get_property [lindex [all_clocks] 0] period]]]
 }
 foreach {name key} {"Worst setup slack (WC)" setup
                     "Flop to flop setup (WC)" internal
@@ -378,6 +439,14 @@ foreach row $input_rows {
   puts $out [format "%-28s  %-26s  %9d  %10.1f  %-60s  %s" $bus $unit $count $slack \
                $startpoint $endpoint]
 }
+if {[llength $problems] > 0} {
+  puts $out ""
+  puts $out "Failed checks"
+  puts $out ""
+  foreach problem $problems {
+    puts $out $problem
+  }
+}
 close $out
 
 # ----------------------------------------------------------------------------
@@ -393,3 +462,11 @@ if {[llength [all_registers -clock_pins]] > 0} {
 }
 report_checks -path_delay min -corner BC -fields {fanout cap slew} \
   -digits 1 >> $detail
+
+if {[llength $problems] > 0} {
+  foreach problem $problems {
+    puts "sta: $problem"
+  }
+  puts "synthesis timing of $design failed"
+  exit 1
+}

@@ -93,15 +93,21 @@ test-top: $(foreach config,$(TB_CONFIGS),$(call tb_status,$(config)))
 	exit $$status
 
 # One test of one configuration, as the mutant rows of units without a unit
-# test run it (TB_TEST=name, TB_CONFIG=default)
+# test run it (TB_TEST=name, TB_CONFIG=default). A test listed with several
+# seeds runs its first seed of that build. The summary reads a copy of the
+# list without the other seeds, so that their status files are not judged.
 TB_TEST     ?=
 TB_CONFIG   ?= default
 test-top-one: $(TB_BUILD)/$(TB_CONFIG)/Vlgh_lsu
 	@test -n "$(TB_TEST)" || { echo "test-top-one needs TB_TEST"; exit 1; }
-	@job=$$(awk -v name="$(TB_TEST)" '$$1 == name { print $$1 "-" $$2; exit }' $(TB_LIST)); \
-	test -n "$$job" || { echo "test $(TB_TEST) is not in $(TB_LIST)"; exit 1; }; \
+	@list=$(TB_BUILD)/$(TB_CONFIG)/tests-$(TB_TEST).list; \
+	awk -v name="$(TB_TEST)" -v config="$(TB_CONFIG)" \
+	  '$$1 == name && ($$4 == "all" || $$4 == config) && kept++ { next } { print }' $(TB_LIST) > $$list; \
+	job=$$(awk -v name="$(TB_TEST)" -v config="$(TB_CONFIG)" \
+	  '$$1 == name && ($$4 == "all" || $$4 == config) { print $$1 "-" $$2 }' $$list); \
+	test -n "$$job" || { echo "test $(TB_TEST) of build $(TB_CONFIG) is not in $(TB_LIST)"; exit 1; }; \
 	bash $(TB_RUN) run $< $$job 1 "$(TB_PLUSARGS)"; \
-	bash $(TB_RUN) summary $(TB_BUILD)/$(TB_CONFIG)/logs-top $(TB_LIST) $(TB_CONFIG) top "$(TB_TEST)"
+	bash $(TB_RUN) summary $(TB_BUILD)/$(TB_CONFIG)/logs-top $$list $(TB_CONFIG) top "$(TB_TEST)"
 
 test-soak: tb-build
 	@status=0; \

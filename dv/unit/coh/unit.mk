@@ -25,6 +25,8 @@ COH_HEADERS   := $(COH_UNIT_DIR)/coh_env.h \
                  $(COH_UNIT_DIR)/coh_bits.h
 COH_PLUSARGS  := +verilator+rand+reset+2
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-coh
 UNIT_BINS += $(COH_BUILD_DIR)/Vlgh_coh_tb
 
@@ -36,6 +38,7 @@ $(COH_BUILD_DIR)/Vlgh_coh_tb: $(COH_SOURCES) $(COH_CPP) $(COH_HEADERS)
 
 unit-coh: $(COH_BUILD_DIR)/Vlgh_coh_tb
 	@for seed in $(COH_SEEDS); do \
-	  $(COH_BUILD_DIR)/Vlgh_coh_tb $(COH_PLUSARGS) +verilator+seed+$$seed $(COH_RANDOM) $$seed || exit 1; \
+	  $(call unit_run,unit-coh seed $$seed,$(COH_BUILD_DIR)/Vlgh_coh_tb $(COH_PLUSARGS) \
+	    +verilator+seed+$$seed $(COH_RANDOM) $$seed); \
 	done
-	@$(COH_BUILD_DIR)/Vlgh_coh_tb $(COH_PLUSARGS) $(COH_DIRECTED) 1
+	@$(call unit_run,unit-coh directed,$(COH_BUILD_DIR)/Vlgh_coh_tb $(COH_PLUSARGS) $(COH_DIRECTED) 1)

@@ -12,6 +12,8 @@ DTLB_SOURCES    := rtl/lgh_pkg.sv \
                    rtl/chk/lgh_dtlb_chk.sv \
                    $(DTLB_UNIT_DIR)/lgh_dtlb_tb.sv
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-dtlb
 UNIT_BINS += $(DTLB_BUILD_DIR)/Vlgh_dtlb_tb
 
@@ -23,6 +25,6 @@ $(DTLB_BUILD_DIR)/Vlgh_dtlb_tb: $(DTLB_SOURCES) $(DTLB_UNIT_DIR)/dtlb_test.cpp
 
 unit-dtlb: $(DTLB_BUILD_DIR)/Vlgh_dtlb_tb
 	@for seed in $(DTLB_SEEDS); do \
-	  $(DTLB_BUILD_DIR)/Vlgh_dtlb_tb $$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    || exit 1; \
+	  $(call unit_run,unit-dtlb seed $$seed,$(DTLB_BUILD_DIR)/Vlgh_dtlb_tb $$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed); \
 	done

@@ -20,6 +20,8 @@ SB_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/chk/lgh_sb_chk.sv \
                 rtl/chk/lgh_sb_order_sva.sv
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-lq
 UNIT_BINS += $(LQ_BUILD_DIR)/lq/Vlgh_lq $(LQ_BUILD_DIR)/sb/Vlgh_sb
 
@@ -37,6 +39,6 @@ $(LQ_BUILD_DIR)/sb/Vlgh_sb: $(SB_SOURCES) $(LQ_UNIT_DIR)/sb_test.cpp dv/tb/lgh_t
 
 unit-lq: $(LQ_BUILD_DIR)/lq/Vlgh_lq $(LQ_BUILD_DIR)/sb/Vlgh_sb
 	@for seed in $(LQ_SEEDS); do \
-	  $(LQ_BUILD_DIR)/lq/Vlgh_lq $$seed || exit 1; \
-	  $(LQ_BUILD_DIR)/sb/Vlgh_sb $$seed || exit 1; \
+	  $(call unit_run,unit-lq lq seed $$seed,$(LQ_BUILD_DIR)/lq/Vlgh_lq $$seed); \
+	  $(call unit_run,unit-lq sb seed $$seed,$(LQ_BUILD_DIR)/sb/Vlgh_sb $$seed); \
 	done

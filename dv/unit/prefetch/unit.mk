@@ -10,6 +10,8 @@ PF_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/lgh_prefetch.sv \
                 rtl/chk/lgh_prefetch_chk.sv
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-prefetch
 
 $(PF_BUILD_DIR)/Vlgh_prefetch: $(PF_SOURCES) $(PF_UNIT_DIR)/prefetch_test.cpp
@@ -20,6 +22,6 @@ $(PF_BUILD_DIR)/Vlgh_prefetch: $(PF_SOURCES) $(PF_UNIT_DIR)/prefetch_test.cpp
 
 unit-prefetch: $(PF_BUILD_DIR)/Vlgh_prefetch
 	@for seed in $(PF_SEEDS); do \
-	  $(PF_BUILD_DIR)/Vlgh_prefetch $$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    || exit 1; \
+	  $(call unit_run,unit-prefetch seed $$seed,$(PF_BUILD_DIR)/Vlgh_prefetch $$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed); \
 	done

@@ -20,6 +20,8 @@ SQ_SOURCES    := rtl/lgh_pkg.sv \
                  rtl/chk/lgh_sq_rd_order_sva.sv \
                  $(SQ_UNIT_DIR)/lgh_sq_tb.sv
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-sq
 UNIT_BINS += $(SQ_BUILD_DIR)/Vlgh_sq_tb
 
@@ -31,5 +33,5 @@ $(SQ_BUILD_DIR)/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp
 
 unit-sq: $(SQ_BUILD_DIR)/Vlgh_sq_tb
 	@for seed in $(SQ_SEEDS); do \
-	  $(SQ_BUILD_DIR)/Vlgh_sq_tb $$seed || exit 1; \
+	  $(call unit_run,unit-sq seed $$seed,$(SQ_BUILD_DIR)/Vlgh_sq_tb $$seed); \
 	done

@@ -14,6 +14,8 @@ SSP_SOURCES   := rtl/lgh_pkg.sv \
                  rtl/chk/lgh_ssp_chk.sv \
                  $(SSP_UNIT_DIR)/lgh_ssp_tb.sv
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-ssp
 
 $(SSP_BUILD_DIR)/Vlgh_ssp_tb: $(SSP_SOURCES) $(SSP_UNIT_DIR)/ssp_test.cpp
@@ -24,6 +26,6 @@ $(SSP_BUILD_DIR)/Vlgh_ssp_tb: $(SSP_SOURCES) $(SSP_UNIT_DIR)/ssp_test.cpp
 
 unit-ssp: $(SSP_BUILD_DIR)/Vlgh_ssp_tb
 	@for seed in $(SSP_SEEDS); do \
-	  $(SSP_BUILD_DIR)/Vlgh_ssp_tb $$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    || exit 1; \
+	  $(call unit_run,unit-ssp seed $$seed,$(SSP_BUILD_DIR)/Vlgh_ssp_tb $$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed); \
 	done

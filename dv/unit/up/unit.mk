@@ -26,6 +26,8 @@ UP_SOURCES       := rtl/lgh_pkg.sv \
                     rtl/chk/lgh_amo_chk.sv \
                     $(UP_UNIT_DIR)/lgh_up_tb.sv
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-up
 UNIT_BINS += $(UP_BUILD_DIR)/Vlgh_up_tb
 
@@ -45,6 +47,6 @@ $(UP_ECC_BUILD_DIR)/Vlgh_up_tb: $(UP_SOURCES) $(UP_UNIT_DIR)/ecc_test.cpp
 
 unit-up: $(UP_BUILD_DIR)/Vlgh_up_tb $(UP_ECC_BUILD_DIR)/Vlgh_up_tb
 	@for seed in $(UP_SEEDS); do \
-	  $(UP_BUILD_DIR)/Vlgh_up_tb $$seed || exit 1; \
+	  $(call unit_run,unit-up seed $$seed,$(UP_BUILD_DIR)/Vlgh_up_tb $$seed); \
 	done
-	$(UP_ECC_BUILD_DIR)/Vlgh_up_tb
+	@$(call unit_run,unit-up ecc,$(UP_ECC_BUILD_DIR)/Vlgh_up_tb)

@@ -16,6 +16,8 @@ WMO_SOURCES   := rtl/lgh_pkg.sv \
 
 UNIT_BINS += $(WMO_BUILD_DIR)/Vlgh_wmo_tb
 
+include dv/unit/unit_run.mk
+
 .PHONY: unit-wmo
 
 $(WMO_BUILD_DIR)/Vlgh_wmo_tb: $(WMO_SOURCES) $(WMO_UNIT_DIR)/wmo_test.cpp
@@ -27,5 +29,5 @@ $(WMO_BUILD_DIR)/Vlgh_wmo_tb: $(WMO_SOURCES) $(WMO_UNIT_DIR)/wmo_test.cpp
 
 unit-wmo: $(WMO_BUILD_DIR)/Vlgh_wmo_tb
 	@for seed in $(WMO_SEEDS); do \
-	  $(WMO_BUILD_DIR)/Vlgh_wmo_tb $$seed || exit 1; \
+	  $(call unit_run,unit-wmo seed $$seed,$(WMO_BUILD_DIR)/Vlgh_wmo_tb $$seed); \
 	done
