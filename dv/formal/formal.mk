@@ -1,23 +1,46 @@
 # ----------------------------------------------------------------------------
 # formal.mk
-# SymbiYosys proofs of the LSU queues and pipes
+# SymbiYosys proofs and covers of the LSU queues and pipes
 # ----------------------------------------------------------------------------
 
-FORMAL_DIR   := dv/formal
-FORMAL_BUILD := build/formal
-FORMAL_JOBS  := lgh_sb lgh_coh_snoop lgh_coh_rspo lgh_mshr lgh_lq lgh_update_pipe lgh_lq_wmo
-FORMAL_LIMIT := 1800
+FORMAL_DIR         := dv/formal
+FORMAL_BUILD       := $(BUILD)/formal
+FORMAL_JOBS        := lgh_sb lgh_coh_snoop lgh_coh_rspo lgh_mshr lgh_lq lgh_update_pipe lgh_lq_wmo
+FORMAL_TASKS       := prove cover
+FORMAL_LIMIT       := 1800
+
+# An unreachable cover makes the solver show its absence at every depth,
+# which can take far longer than finding a trace. Covers stop sooner.
+FORMAL_COVER_LIMIT := 600
 
 .PHONY: formal
 
-formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_JOBS)))
+formal: $(foreach job,$(FORMAL_JOBS),$(foreach task,$(FORMAL_TASKS),$(FORMAL_BUILD)/$(job)_$(task).status))
 	@cat $^
 
-# sby exits non-zero on a failed, undecided or erroneous proof and timeout on
-# a run past the limit. The status check also rejects anything but PASS.
-$(FORMAL_BUILD)/%.status: $(FORMAL_DIR)/%.sby $(wildcard $(FORMAL_DIR)/*_fv.sv) $(wildcard rtl/*.sv)
+# Files a job reads, from the [files] section of its .sby
+formal_files = $(patsubst $(CURDIR)/%,%,$(abspath $(addprefix $(FORMAL_DIR)/,$(shell \
+    awk '/^\[/ { files = ($$0 == "[files]"); next } files && NF && !/^#/ { print $$NF }' \
+    $(FORMAL_DIR)/$(1).sby))))
+
+$(foreach job,$(FORMAL_JOBS),$(eval \
+    $(foreach task,$(FORMAL_TASKS),$(FORMAL_BUILD)/$(job)_$(task).status): $(call formal_files,$(job))))
+
+# sby exits non-zero on a failed, undecided or erroneous proof, on a cover
+# that is not reached, and timeout on a run past the limit. The status check
+# also rejects anything but PASS. A cover task whose harness holds no cover
+# statement passes in sby, so at least one reached cover is required.
+define formal_run
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $@
-	cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) sby -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby
-	@grep -q "^PASS" $(FORMAL_BUILD)/$*/status
-	@echo "$*: $$(cat $(FORMAL_BUILD)/$*/status)" > $@
+	cd $(FORMAL_DIR) && timeout $(3) sby -f -d $(abspath $(FORMAL_BUILD))/$(1)_$(2) $(1).sby $(2)
+	@grep -q "^PASS" $(FORMAL_BUILD)/$(1)_$(2)/status
+	$(if $(filter cover,$(2)),@grep -q "reached cover statement" $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt)
+	@echo "$(1) $(2): $$(cat $(FORMAL_BUILD)/$(1)_$(2)/status)" > $@
+endef
+
+$(FORMAL_BUILD)/%_prove.status: $(FORMAL_DIR)/%.sby
+	$(call formal_run,$*,prove,$(FORMAL_LIMIT))
+
+$(FORMAL_BUILD)/%_cover.status: $(FORMAL_DIR)/%.sby
+	$(call formal_run,$*,cover,$(FORMAL_COVER_LIMIT))

@@ -155,4 +155,20 @@ module lgh_coh_rspo_fv
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      c_compack_reserved : cover (reserve);
+      c_compack_sent : cover (compack_out);
+      c_credits_spent : cover (reserved_q == count_t'(GRANT));
+      c_credit_reused : cover (compack_out && send_seq_q == mshr_idx_t'(GRANT));
+      c_snoop_data_sent : cover (rspo_valid && rspo.msg == RSPO_SNOOP_DATA);
+      c_wb_data_sent : cover (rspo_valid && rspo.msg == RSPO_WB_DATA);
+      c_compack_waits : cover (u_rspo.count_q != '0 && rspo_valid && !compack_out);
+    end
+  end
+
 endmodule

@@ -1,13 +1,23 @@
 # ----------------------------------------------------------------------------
 # lgh_coh_snoop.sby
-# Snoop buffer credit proof by PDR
+# Snoop buffer credit proof and covers
 # ----------------------------------------------------------------------------
 
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 12
+# Reached covers leave witness files only, because VCD doubles the time
+cover: vcd off
 
 [engines]
-abc pdr
+prove: abc pdr
+# Boolector finds the credit return trace about ten times faster than yices
+cover: smtbmc boolector
 
 [script]
 read_slang --top lgh_coh_snoop_fv lgh_pkg.sv lgh_coh_snoop.sv lgh_coh_snoop_fv.sv

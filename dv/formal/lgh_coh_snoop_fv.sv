@@ -255,4 +255,28 @@ module lgh_coh_snoop_fv
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  logic released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) released_q <= 1'b0;
+    else if (u_snoop.release_entry) released_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_snoop_accepted : cover (snoop_i);
+      c_snoop_issued : cover (coh_up_snp_valid && ready_i);
+      c_buffer_full : cover (valid_entries == '1);
+      c_atomic_wait : cover (|u_snoop.entry_on_atomic_line);
+      c_answer_queued : cover (|u_snoop.entry_queued);
+      c_data_answer : cover (beat_valid && beat.msg == RSPO_SNOOP_DATA && beat.beat);
+      c_entry_released : cover (u_snoop.release_entry);
+      c_credit_returned : cover (released_q && coh_home_snp_credit);
+    end
+  end
+
 endmodule

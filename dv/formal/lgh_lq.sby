@@ -1,14 +1,23 @@
 # ----------------------------------------------------------------------------
 # lgh_lq.sby
-# Load queue squash proof by k-induction
+# Load queue squash proof and covers
 # ----------------------------------------------------------------------------
 
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 1
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 6
+# Reached covers leave witness files only, because VCD doubles the time
+cover: vcd off
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --top lgh_lq_fv lgh_pkg.sv lgh_age_prefix.sv lgh_lq_wmo.sv lgh_lq_split.sv lgh_lq_wake.sv lgh_lq_squash.sv lgh_lq.sv lgh_lq_fv.sv

@@ -450,4 +450,22 @@ module lgh_lq_fv
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      c_squash_request : cover (squash_valid);
+      c_load_marked : cover (watch_mark_q);
+      c_marked_squashed : cover (watch_due_q && squash_valid && squash_offset == watch_offset);
+      c_marked_committed : cover (watch_mark_q && watch_offset < ptr_t'(commit_i.ld_count));
+      c_marked_flushed : cover (watch_mark_q && flush_valid_i && watch_offset >= flush_offset);
+      c_writeback_marked : cover (watch_wb_hit && !watch_exempt);
+      c_fill_executed : cover (watch_filled);
+      c_wmo_marked : cover (mode_q && watch_mark_q);
+      c_wmo_kept : cover (watch_keep);
+    end
+  end
+
 endmodule

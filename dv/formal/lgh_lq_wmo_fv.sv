@@ -182,4 +182,29 @@ module lgh_lq_wmo_fv
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  logic set_only;
+
+  always_comb begin
+    set_only = 1'b0;
+    for (int load = 0; load < LQ_ENTRIES; load++) begin
+      if (squash[load] && !(|(armed_i[load] & line_hit_i[load]))) set_only = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_squash : cover (squash != '0);
+      c_squash_unordered : cover (squash != '0 && !rd_order_i.valid);
+      c_squash_ordered : cover (squash != '0 && rd_order_i.valid);
+      c_squash_set_only : cover (set_only);
+      c_wmo_kept : cover (rvwmo_i && (tso_mark & ~squash) != '0);
+      c_oldest_found : cover (rd_order.valid);
+      c_oldest_wrapped : cover (rd_order.valid && int'(rd_order.sq.idx) < int'(sq_head_q));
+    end
+  end
+
 endmodule

@@ -1,14 +1,23 @@
 # ----------------------------------------------------------------------------
 # lgh_mshr.sby
-# MSHR file proof by k-induction
+# MSHR file proof and covers
 # ----------------------------------------------------------------------------
 
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 1
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 12
+# Reached covers leave witness files only, because VCD doubles the time
+cover: vcd off
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --top lgh_mshr_fv lgh_pkg.sv lgh_mshr_alloc.sv lgh_mshr.sv lgh_mshr_fv.sv

@@ -459,4 +459,38 @@ module lgh_mshr_fv
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  logic load_merged;
+  logic load_refused;
+
+  always_comb begin
+    load_merged  = 1'b0;
+    load_refused = 1'b0;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      if (u_mshr.busy[entry] && joins[entry] != '0) load_merged = 1'b1;
+    end
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      if (lp_rsp[pipe].full) load_refused = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_entry_opened : cover (|u_mshr.alloc_load);
+      c_load_merged : cover (load_merged);
+      c_load_refused : cover (load_refused);
+      c_store_takeover : cover (u_mshr.sb_takeover);
+      c_upgrade_sent : cover (get_accept && req.msg == REQ_UPGRADE);
+      c_prefetch_sent : cover (get_accept && u_mshr.spec_q[req.txn[MSHR_IDX_W-1:0]]);
+      c_upgrade_lost :
+      cover (rspi_valid_i && rspi_i.msg == RSPI_DATA && out_msg_q[rspi_entry] == REQ_UPGRADE);
+      c_install_taken : cover (install_accept);
+      c_entry_retired : cover (retire.valid);
+      c_merged_retired : cover (retire.valid && merged_q[retire.mshr] != '0);
+    end
+  end
+
 endmodule

@@ -234,4 +234,23 @@ module lgh_sb_fv
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      c_store_allocated : cover (u_sb.alloc);
+      c_store_merged : cover (u_sb.merge);
+      c_buffer_full : cover (to_tail == ptr_t'(SB_N));
+      c_drain_taken : cover (sb_up_drain_valid && up_sb_drain_ready);
+      c_drain_failed : cover (fail_now);
+      c_drain_dropped : cover (fail_now && u1_q.valid && u1_q.drain);
+      c_drain_done : cover (up_sb_done_u4.valid);
+      c_owner_request : cover (sb_mshr_req_valid && mshr_ready_i);
+      c_owner_install : cover (install_start && sb_up_head_valid && writable_i);
+      c_install_done : cover (up_sb_done_u4.valid && !u4_q.drain);
+    end
+  end
+
 endmodule

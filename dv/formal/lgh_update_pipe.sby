@@ -1,14 +1,23 @@
 # ----------------------------------------------------------------------------
 # lgh_update_pipe.sby
-# Update pipe set interlock and snoop wait by k-induction
+# Update pipe interlock and snoop wait proof and covers
 # ----------------------------------------------------------------------------
 
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 8
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 8
+# Reached covers leave witness files only, because VCD doubles the time
+cover: vcd off
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang --top lgh_update_pipe_fv lgh_pkg.sv lgh_ecc_enc.sv lgh_ecc_dec.sv lgh_ecc_scrub.sv lgh_amo_alu.sv lgh_update_pipe_arb.sv lgh_update_pipe_lookup.sv lgh_update_pipe_check.sv lgh_update_pipe_exec.sv lgh_update_pipe_resp.sv lgh_update_pipe.sv lgh_update_pipe_fv.sv

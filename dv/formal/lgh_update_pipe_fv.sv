@@ -201,4 +201,40 @@ module lgh_update_pipe_fv
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  logic snoop_set_busy;
+  logic pipe_full;
+
+  always_comb begin
+    snoop_set_busy = 1'b0;
+    pipe_full      = 1'b1;
+    for (int stage = 1; stage <= WRITE_STAGE; stage++) begin
+      if (stage_q[stage].valid && stage_q[stage].set == coh_up_snp_i.line[SET_W-1:0]) begin
+        snoop_set_busy = 1'b1;
+      end
+      if (!stage_q[stage].valid) pipe_full = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_snoop_taken : cover (coh_up_snp_valid_i && up_coh_snp_ready);
+      c_snoop_set_busy : cover (snoop_waits && snoop_set_busy);
+      c_snoop_wait_limit : cover (snoop_wait_q == WAIT_W'(SNOOP_WAIT));
+      c_atomic_taken : cover (amo_up_req_valid_i && up_amo_req_ready);
+      c_install_taken : cover (mshr_up_install_valid_i && up_mshr_install_ready);
+      c_drain_taken : cover (sb_up_drain_valid_i && up_sb_drain_ready);
+      c_drain_failed : cover (up_sb_fail_u2.valid);
+      c_drain_dropped : cover (stage_q[1].valid && stage_q[1].drain && up_sb_fail_u2.valid);
+      c_drain_held : cover (sb_up_drain_valid_i && !up_sb_drain_ready && up_mshr_install_ready);
+      c_probe_taken : cover (sb_up_probe_valid_i && up_sb_probe_ready);
+      c_prefetch_taken : cover (pf_up_req_valid_i && up_pf_req_ready);
+      c_reserve_refused : cover (up_dc_tag_rd_u0.valid && !admit);
+      c_pipe_full : cover (admit && pipe_full);
+    end
+  end
+
 endmodule
