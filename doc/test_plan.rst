@@ -603,29 +603,37 @@ harness instantiates one unit at its full size (the RVWMO decision at 8 LQ and
 6 SQ entries), resets it in the first cycle
 and leaves every other input free, except where it assumes an obligation of a
 neighbor (section 8.3). A job passes only when every property holds in every
-reachable state, proven by k-induction at the stated depth or by PDR. A failed
-or undecided job, or one that runs past ``FORMAL_LIMIT`` (1,800 s), fails the
-target. The properties of the MSHR file, the load queue and the update pipe
+reachable state, proven by k-induction at the stated depth or by PDR, and
+when its cover task reaches every cover statement of the harness within the
+cover depth. The covers name the activity that the proof is about (for the
+MSHR file an entry opened, merged and retired), so that an assumption that
+rules it out fails the job instead of leaving a vacuous proof. A failed or
+undecided task, a cover not reached, or a task that runs past its limit
+(``FORMAL_LIMIT``, 1,800 s, for a proof and ``FORMAL_COVER_LIMIT``, 600 s,
+for a cover task) fails the target. A job runs again when any file of its
+script changes. The properties of the MSHR file, the load queue and the update pipe
 are also asserted in every top-level build by bound checkers in ``rtl/chk``.
 
 8.1 Jobs
 --------
 
-The jobs are listed below with the CPU time of each, as SymbiYosys reports it
-under ``make formal``.
+The jobs are listed below with the processor time of each task under
+``make formal -j2`` at a load average of 7 to 9. The cover task runs with
+yices, except for ``lgh_coh_snoop``, which uses boolector.
 
-===================  ======================  ================  ======  =========
-Job                  Unit                    Engine            Depth   CPU (s)
-===================  ======================  ================  ======  =========
-``lgh_sb``           Store buffer            smtbmc yices      8       94
-``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     51
-``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      2
-``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       53
-``lgh_lq``           Load queue              smtbmc bitwuzla   1       629
-``lgh_update_pipe``  Update pipe             smtbmc yices      8       39
-``lgh_lq_wmo``       RVWMO decision, 8 LQ    smtbmc yices      4       7
+===================  ======================  ================  ======  =====  =======  =======
+Job                  Unit                    Proof engine      Depth   Cover  Proof    Cover
+                                                                       depth  CPU (s)  CPU (s)
+===================  ======================  ================  ======  =====  =======  =======
+``lgh_sb``           Store buffer            smtbmc yices      8       20     57       2
+``lgh_coh_snoop``    Snoop buffer credits    abc pdr           PDR     12     66       2
+``lgh_coh_rspo``     CompAck queue credits   smtbmc yices      12      20     2        1
+``lgh_mshr``         MSHR file               smtbmc bitwuzla   1       12     19       10
+``lgh_lq``           Load queue              smtbmc bitwuzla   1       6      188      20
+``lgh_update_pipe``  Update pipe             smtbmc yices      8       8      27       21
+``lgh_lq_wmo``       RVWMO decision, 8 LQ    smtbmc yices      4       5      2        1
                      and 6 SQ entries
-===================  ======================  ================  ======  =========
+===================  ======================  ================  ======  =====  =======  =======
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
 assert induction invariants (``i_*``) that tie the port-side models to the
