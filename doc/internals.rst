@@ -725,9 +725,10 @@ Signal                          Arrival      Reason
 The L1 data banks, their check bits and the three tag copies are held in
 ``fakeregfile_64x64`` macros behind ``lgh_ram_1r1w``. The default build has
 64 data macros, 8 check-bit macros and 21 tag macros, and the minimal build,
-whose tags carry no check bits, has 64 data and 18 tag macros. The macro has
-64 rows, one read port and one write port with a per-bit mask. Every other
-array is held in flops, because its accesses do not fit those ports. The large
+whose tags carry no check bits, has 64 data and 18 tag macros. The store-set
+predictor holds its SSIT in 8 more macros (four copies of two), so the default
+build has 101. The macro has 64 rows, one read port and one write port with a
+per-bit mask. Every other array is held in flops, because its accesses do not fit those ports. The large
 arrays are listed below at the full sizes, with the accesses that rule out the
 macro.
 

@@ -35,7 +35,7 @@ define formal_run
 	@rm -f $@
 	cd $(FORMAL_DIR) && timeout $(3) sby -f -d $(abspath $(FORMAL_BUILD))/$(1)_$(2) $(1).sby $(2)
 	@grep -q "^PASS" $(FORMAL_BUILD)/$(1)_$(2)/status
-	$(if $(filter cover,$(2)),@grep -q "reached cover statement" $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt)
+	$(if $(filter cover,$(2)),@grep -q "Reached cover statement" $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt)
 	@echo "$(1) $(2): $$(cat $(FORMAL_BUILD)/$(1)_$(2)/status)" > $@
 endef
 

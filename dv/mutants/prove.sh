@@ -27,11 +27,18 @@ IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$
   exit 1
 }
 
-# The proof must read the mutated file into the gate design
-grep -q "gate/${file#rtl/}" "$config" || {
+# The proof must read the mutated file into the gate design, and must not
+# take the module of that file as a black box
+module=$(basename "$file" .sv)
+gate_read=$(awk '/^\[/ { gate = ($0 == "[gate]"); next } gate && /^read_/' "$config")
+grep -q "gate/${file#rtl/}" <<<"$gate_read" || {
   echo "prove.sh: $config does not read gate/${file#rtl/}" >&2
   exit 1
 }
+if grep -Eq -- "--blackboxed-module +$module( |$)" "$config"; then
+  echo "prove.sh: $config takes the mutated module $module as a black box" >&2
+  exit 1
+fi
 
 # Gold is rtl/ as it stands, gate is the same tree with the one line replaced
 work=$out/eqy-$id

@@ -43,10 +43,13 @@ run_one() {
 # ----------------------------------------------------------------------------
 
 # Every line must be well formed, and the listed names must equal those the
-# binary registers, so that no test is dropped or run unlisted
+# binary registers, so that no test is dropped or run unlisted. A sweep runs
+# a copy of the binary taken at its start, so it names the tests it sweeps,
+# and only those must be both listed and registered.
 check_list() {
   local list=$1 binary=$2 build=$3
-  local status=0 bad registered listed
+  shift 3
+  local status=0 bad registered listed swept
   bad=$(awk 'NF && $1 !~ /^#/ && (NF < 4 || $2 !~ /^[0-9]+$/ || ($3 != "pass" && $3 != "fail") ||
                                   ($4 != "all" && $4 != "default" && $4 != "minimal")) {
                print FILENAME ":" FNR ": " $0 }' "$list")
@@ -61,6 +64,14 @@ check_list() {
   fi
   listed=$(awk 'NF && $1 !~ /^#/ { print $1 }' "$list" | sort -u)
   registered=$(sort -u <<<"$registered")
+  if [ "$#" -gt 0 ]; then
+    swept=$(printf '%s\n' "$@" | sort -u)
+    bad=$(comm -23 <(echo "$swept") <(echo "$listed") | paste -sd ' ')
+    [ -z "$bad" ] || { echo "FAIL $build: swept tests missing from $list: $bad"; status=1; }
+    bad=$(comm -23 <(echo "$swept") <(echo "$registered") | paste -sd ' ')
+    [ -z "$bad" ] || { echo "FAIL $build: swept tests that $binary lacks: $bad"; status=1; }
+    return $status
+  fi
   bad=$(comm -23 <(echo "$registered") <(echo "$listed") | paste -sd ' ')
   [ -z "$bad" ] || { echo "FAIL $build: tests missing from $list: $bad"; status=1; }
   bad=$(comm -13 <(echo "$registered") <(echo "$listed") | paste -sd ' ')
@@ -127,7 +138,7 @@ summary() {
   echo "$build: $passed passed, $failed failed"
   [ "$known" -gt 0 ] && echo "$build: $known of the failures are known failures in $list"
   [ "$unexpected" -gt 0 ] && echo "$build: $unexpected known failures of $list passed"
-  [ "$timeouts" -gt 0 ] && { echo "$build: $timeouts of the failures ran out of time"; status=3; }
+  [ "$timeouts" -gt 0 ] && { echo "$build: $timeouts of the failures ran out of time or were killed"; status=3; }
   return $status
 }
 
@@ -152,7 +163,7 @@ sweep() {
     echo "FAIL $build: the sweep has no seeds or no tests"
     return 1
   fi
-  check_list "$list" "$(dirname "$logs")/Vlgh_lsu" "$build" || status=1
+  check_list "$list" "$(dirname "$logs")/Vlgh_lsu" "$build" "$@" || status=1
   for name in "$@"; do
     passed=0 failed=0 known=0 missing=0 seeds="" unexpected=""
     for ((seed = first; seed < first + count; seed++)); do

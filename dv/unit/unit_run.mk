@@ -10,6 +10,6 @@ UNIT_LIMIT ?= 300
 unit_run   ?= status=0; timeout --foreground --kill-after=30 $(UNIT_LIMIT) $(2) || status=$$?; \
               case $$status in \
                 0) ;; \
-                124 | 137) echo "FAIL $(1): ran out of time after $(UNIT_LIMIT) s"; exit 3 ;; \
+                124 | 137) echo "FAIL $(1): ran out of time after $(UNIT_LIMIT) s or was killed"; exit 3 ;; \
                 *) exit 1 ;; \
               esac

@@ -46,7 +46,7 @@ test-ref: $(REF_TEST)
 	  echo "test-ref: log in $(REF_BUILD)/test_ref.log"; \
 	  case $$status in \
 	    0) ;; \
-	    124 | 137) echo "FAIL test-ref: ran out of time after $(REF_LIMIT) s"; exit 3 ;; \
+	    124 | 137) echo "FAIL test-ref: ran out of time after $(REF_LIMIT) s or was killed"; exit 3 ;; \
 	    *) echo "FAIL test-ref: exit $$status"; exit 1 ;; \
 	  esac; \
 	  tail -n 1 $(REF_BUILD)/test_ref.log | grep -Eq '^PASS: [1-9][0-9]* checks, 0 failures$$' || \
