@@ -67,6 +67,10 @@ LGH_WB_N      8           2
 LGH_TLB_N     48          16
 ============  ==========  ==============  ==================================
 
+The LQ and SQ alone are laid out at 8 and 6 entries (``LGH_LQ_N=8`` and
+``LGH_SQ_N=6`` with the other reduced sizes), because at 16 and 12 entries
+they keep about 58,000 cells.
+
 2. Ports
 ========
 

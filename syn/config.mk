@@ -81,6 +81,12 @@ ifneq ($(filter lgh_update_pipe_%,$(DESIGN)),)
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The clock tree of the data cache is built without dummy loads. A dummy load
+# placed between the macro rows found no free site in detailed placement.
+ifeq ($(DESIGN),lgh_dcache)
+export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif
+
 # ----------------------------------------------------------------------------
 # Machine
 # ----------------------------------------------------------------------------
