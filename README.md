@@ -118,15 +118,15 @@ and the misses are repeated in the known issues.
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 220 cycles mean, 225 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
 | Line and branch coverage | 90% lines and 90% branches on each build | 99.1% lines and 98.9% branches in the default build, 98.6% and 98.3% in the minimal build, with no exclusion, on 93c60db whose RTL has the same function as this release's at the full sizes | `make coverage` |
-| Cover points of the test plan | every point hit | 47 of 47 on each build, on 93c60db. `c_by_set` is reached by `unit-wmo` only | `make coverage` |
+| Cover points of the test plan | every point hit | 47 of 47 on each build, on 93c60db, where `c_by_set` was reached by `unit-wmo` only. The later top-level test wmo_lost_set reaches it (6 hits on seed 1 in a coverage build of that test alone); `make coverage` was not run again | `make coverage` |
 | RVWMO relaxation in message passing | r2=0 appears with the reader in RVWMO mode, never with FENCE r,r and FENCE w,w | Appears (wmo_mp); never with fences or with an acquire (wmo_mp_fences, wmo_mp_acquire), on both builds | `make test-top` |
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
-| Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (163 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR | `make formal` |
-| Mutants | every enabled row killed, at most two waived | 75 rows: 72 killed, m018 and m074 waived with their reasons in the table (m074 sets a flag that the term after its branch sets again in every state the design reaches), and m026 proved equivalent on c75a893. Run on 9681b67 beside other work in 50 minutes with four jobs | `make mutants` |
+| Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (163 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
+| Mutants | every enabled row killed, at most two waived | 75 rows: 72 killed, m018 and m074 waived with their reasons in the table (m074 sets a flag that the term after its branch sets again in every state the design reaches), and m026 proved equivalent by eqy with the update pipe's stage modules as black boxes (25 s), a proof that `make mutants` now runs first. Run on 9681b67 beside other work in 50 minutes with four jobs, and again in every CI run | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 285c225 (this release), each unit mapped on its own: worst setup -580.2 ps as synthesized and +19.5 ps after buffering (1,037,049 and 1,162,897 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before had -800.0 ps after buffering | `make synth` |
 | Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 285c225, ideal clocks | `make synth` |
-| Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 in the default build and 103 of 105 in the minimal build. measure_throughput (1.30 loads per cycle), pf_streams and pf_fence_probes measure targets of the full sizes | `make test-top SIZES=reduced` |
+| Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 in the default build and 103 of 105 in the minimal build, before wmo_lost_set was added (not run at these sizes). measure_throughput (1.30 loads per cycle), pf_streams and pf_fence_probes measure targets of the full sizes | `make test-top SIZES=reduced` |
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the nine units laid out on this release: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, and `lgh_sb` at the reduced sizes. The MSHR file and coherence controller at the reduced sizes were stopped before the end of routing, and six units were not laid out | `make pnr DESIGN=<unit>` |
