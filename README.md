@@ -129,7 +129,7 @@ and the misses are repeated in the known issues.
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 in the default build and 103 of 105 in the minimal build, before wmo_lost_set was added (not run at these sizes). measure_throughput (1.30 loads per cycle), pf_streams and pf_fence_probes measure targets of the full sizes | `make test-top SIZES=reduced` |
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
-| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the nine units laid out on this release: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, and `lgh_sb` at the reduced sizes. The MSHR file and coherence controller at the reduced sizes were stopped before the end of routing, and six units were not laid out | `make pnr DESIGN=<unit>` |
+| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of this release's RTL: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. Missed by the data cache, whose clock tree left hold violations of up to -608.9 ps in two runs, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
 | Clean CI run | 30 minutes on the machine's cores | 12.8 minutes on eight cores for a clean clone of 9681b67 with an empty HOME and an empty compiler cache, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 7 proofs, 219 top-level test jobs and 75 mutant rows. Other work ran beside it in its first 5 minutes. It used at most 102 processor-minutes, so a two-core run needs at most about 55 minutes, well inside the 120-minute limit | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
 ### Synthesis by unit
@@ -282,47 +282,59 @@ buffering.
 The whole block is far past the 40,000 cells that route on one of these
 machines, so layout runs unit by unit with `make pnr DESIGN=<unit>` from the
 configuration and SDC in `syn/`, with the parameters of the unit's first
-instance in the default build. Units of more than about 50,000 cells are laid
-out at the reduced sizes of `SIZES=reduced` (specification section 1.1). The
+instance in the default build. A unit past about 40,000 cells whose size
+follows the queue sizes is laid out at the reduced sizes of `SIZES=reduced`
+(specification section 1.1). The LQ and SQ keep about 58,000 cells there, so
+they are laid out at 8 and 6 entries by adding
+`SIZE_DEFINES="LGH_LQ_N=8 LGH_SQ_N=6 LGH_SB_N=4 LGH_MSHR_N=4 LGH_WB_N=2 LGH_TLB_N=16"`
+to the command. The update pipe keeps 67,257 cells at the reduced sizes, so its
+five stage modules are laid out one by one (`DESIGN=lgh_update_pipe_arb` and
+so on, with `PNR_PARAMS="ECC_EN 1"` where the module has the parameter). The
 figures are read from the routed design by `syn/pnr_check.tcl`, with
 extracted parasitics and propagated clocks. Cells are counted after routing
 without tap and fill cells, and utilization includes the tap cells.
 
 The routed units are listed in the following table. Each has every net
-routed, no DRC violation after routing and no macro.
+routed and no DRC violation after routing.
 
-| Unit | Sizes | Cells | Core area (um2) | Utilization | Setup WC | Hold BC | DRC after routing | Revision |
+| Unit | Sizes | Cells | Macros | Core area (um2) | Utilization | Setup WC | Hold BC | Revision |
 |---|---|---|---|---|---|---|---|---|
-| `lgh_agu` | full | 2,041 | 459.6 | 47.1% | +112.9 ps | +30.0 ps | 0 | 75eb053 |
-| `lgh_amo` | full | 4,918 | 1,161.0 | 51.2% | +439.6 ps | +21.3 ps | 0 | 75eb053 |
-| `lgh_regs` | full | 5,569 | 1,414.6 | 46.2% | +734.7 ps | +20.2 ps | 0 | 75eb053+ |
-| `lgh_lq_wmo` | full | 6,051 | 1,243.4 | 48.6% | +248.1 ps | +102.2 ps | 0 | 75eb053+ |
-| `lgh_store_pipe` | full | 6,585 | 1,970.3 | 43.6% | +417.0 ps | +30.0 ps | 0 | 75eb053+ |
-| `lgh_dtlb_walk` | full | 8,751 | 2,476.2 | 42.8% | +130.5 ps | +29.2 ps | 0 | 75eb053+ |
-| `lgh_prefetch` | full | 23,610 | 6,974.1 | 43.3% | +764.6 ps | +30.3 ps | 0 | 75eb053+ |
-| `lgh_load_pipe` | full | 30,733 | 7,427.7 | 50.4% | +234.3 ps | +25.2 ps | 0 | 285c225 |
-| `lgh_sb` | SB 4 | 29,883 | 9,207.9 | 42.6% | +267.5 ps | +34.3 ps | 0 | 285c225 |
+| `lgh_agu` | full | 2,041 | 0 | 459.6 | 47.1% | +112.9 ps | +30.0 ps | 75eb053 |
+| `lgh_amo` | full | 4,918 | 0 | 1,161.0 | 51.2% | +439.6 ps | +21.3 ps | 75eb053 |
+| `lgh_regs` | full | 5,569 | 0 | 1,414.6 | 46.2% | +734.7 ps | +20.2 ps | 75eb053+ |
+| `lgh_lq_wmo` | full | 6,051 | 0 | 1,243.4 | 48.6% | +248.1 ps | +102.2 ps | 75eb053+ |
+| `lgh_store_pipe` | full | 6,585 | 0 | 1,970.3 | 43.6% | +417.0 ps | +30.0 ps | 75eb053+ |
+| `lgh_dtlb_walk` | full | 8,751 | 0 | 2,476.2 | 42.8% | +130.5 ps | +29.2 ps | 75eb053+ |
+| `lgh_prefetch` | full | 23,610 | 0 | 6,974.1 | 43.3% | +764.6 ps | +30.3 ps | 75eb053+ |
+| `lgh_load_pipe` | full | 30,733 | 0 | 7,427.7 | 50.4% | +234.3 ps | +25.2 ps | 285c225 |
+| `lgh_sb` | SB 4 | 29,883 | 0 | 9,207.9 | 42.6% | +267.5 ps | +34.3 ps | 285c225 |
+| `lgh_dtlb` | TLB 16 | 28,079 | 0 | 8,742.4 | 42.5% | +174.5 ps | +42.1 ps | 285c225 |
+| `lgh_lq` | LQ 8 | 32,469 | 0 | 9,265.0 | 44.3% | +150.5 ps | +30.4 ps | 285c225 |
+| `lgh_sq` | SQ 6, LQ 8 | 38,232 | 0 | 10,158.8 | 45.0% | +164.4 ps | +36.8 ps | 285c225 |
+| `lgh_mshr` | MSHR 4 | 36,935 | 0 | 9,463.6 | 45.3% | +306.6 ps | +27.0 ps | 285c225 |
+| `lgh_coh` | WB 2 | 36,204 | 0 | 9,680.2 | 49.1% | +199.2 ps | +30.0 ps | 285c225 |
+| `lgh_ssp` | LQ 16, SQ 12 | 22,080 | 8 | 10,560.0 | 42.7% | +315.5 ps | +16.4 ps | 285c225 |
+| `lgh_update_pipe_arb` | reduced | 14,825 | 0 | 2,924.7 | 56.5% | +213.4 ps | +22.0 ps | 285c225 |
+| `lgh_update_pipe_check` | reduced | 23,686 | 0 | 5,169.7 | 53.7% | +391.0 ps | +27.0 ps | 285c225 |
+| `lgh_update_pipe_resp` | reduced | 17,318 | 0 | 3,483.6 | 61.4% | +1,209.4 ps | +27.5 ps | 285c225 |
+| `lgh_update_pipe_lookup` | reduced | 19,278 | 0 | 4,490.9 | 47.0% | +110.1 ps | +81.8 ps | 285c225 |
+| `lgh_update_pipe_exec` | reduced | 13,807 | 0 | 2,237.7 | 57.1% | +122.7 ps | +30.0 ps | 285c225 |
 
 A revision marked 75eb053+ is 75eb053 with part of the reduced-size changes
 of 285c225. At the full sizes the RTL of all three revisions gives the same
-logic. Detailed routing took 45 to 60 minutes for each of the prefetcher and the
-load pipe at a load average of 10 to 18, and 40 minutes for the SB with four
-threads.
+logic, and no RTL file has changed since 285c225. The coherence controller's
+layout resumed from the clock tree of a run started earlier on the same RTL. Detailed routing took 10 to
+45 minutes a unit with two or three threads, two or three layouts at a time.
+The pins of the update pipe's modules are placed one track apart, because
+four of them have more port bits than pin slots at the default spacing.
 
-The other units have no finished layout, and the known issues list them. Their
-cells after synthesis and their best figures are listed in the following
-table.
+The units without a finished layout are listed in the following table, and
+the known issues list them. The update pipe's own logic between its stage
+modules (7,448 cells) is laid out in no run.
 
 | Unit | Sizes | Cells synthesized | Furthest step | Best figure |
 |---|---|---|---|---|
-| `lgh_mshr` | MSHR 4 | 32,882 | Detailed routing, 2,526 violations left after its second optimization pass (second run) | +17.5 ps setup WC after global route, no overflow |
-| `lgh_coh` | WB 2 | 28,798 | Global route | +53.3 ps setup WC after clock-tree synthesis |
-| `lgh_dtlb` | TLB 16 | 27,368 | Synthesis | - |
-| `lgh_lq` | LQ 16 | 59,070 | Synthesis | - |
-| `lgh_sq` | SQ 12 | 57,784 | Synthesis | - |
-| `lgh_ssp` | full, 8 macros | 48,526 | Not started | - |
-| `lgh_update_pipe` | full | 88,654 | Not started | - |
-| `lgh_dcache` | full, 93 macros | 58,274 | Not started | - |
+| `lgh_dcache` | full, 93 macros | 58,367 | Clock-tree synthesis (two runs) | Placed with every macro. The first run stopped when a dummy load of the clock tree found no site between the macros. The second, without dummy loads, built a tree of 640 to 670 ps insertion delay at the flops and up to 1,363 ps at the macros (748 ps skew), so hold repair left -608.9 ps at macro address pins fed from input ports, and one of its 1,251 hold buffers found no site |
 
 ## Known issues
 
@@ -332,7 +344,8 @@ Every failing test, missed target and open weakness is listed below.
 |---|---|
 | Whole-block timing is met only before placement, by +19.5 ps after buffering | Measured on 285c225 (`make synth`) with ideal clocks and no wire delay. The worst paths run from `core_lsu_flush_i` into the LQ squash request. The whole block is too large to place and route on these machines |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run on 285c225 every path between two units met the clock, the worst at +179.5 ps, from the atomics unit's reservation flag into the update pipe's scrub entry |
-| Eight units have no finished layout | `lgh_mshr` and `lgh_coh` at the reduced sizes reached detailed routing or global route with positive setup slack before the runs were stopped, `lgh_dtlb`, `lgh_lq` and `lgh_sq` were synthesized at the reduced sizes only (`lgh_lq` and `lgh_sq` still have about 58,000 cells), and `lgh_ssp`, `lgh_update_pipe` and `lgh_dcache` were not started. `lgh_update_pipe` has 88,654 cells at the full sizes, and its size at the reduced sizes was not measured. Each layout of 30,000 cells took 40 to 60 minutes of detailed routing here, at most two at a time |
+| The data cache has no finished layout | Two runs placed all 93 macros and stopped in clock-tree synthesis. The tree reached 640 to 670 ps of insertion delay at the flops and up to 1,363 ps at the macro clocks (748 ps skew), so hold repair left -608.9 ps at macro address pins fed from input ports, and a buffer of the repair found no site between the macros. The first run stopped on a dummy load of the tree that found no site (`make pnr DESIGN=lgh_dcache`) |
+| The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
 | The seed sweep reached 44 of its 200 seeds | Seeds 1 to 44 of every random test passed on both builds (1,607 runs). The remaining seeds need about 9 more hours of a machine with three free cores (`make regress REGRESS_START=45 REGRESS_SEEDS=156`) |
 | The LQ proof is close to its time limit under load | It took 163 s in the clean CI run of this release, but 1,125 s of its 1,800 s limit in a run beside other work, and it reached the limit once beside a whole-block synthesis and mutant runs |
 | The pipeline model takes past five minutes under load | Without scrubs it took 357 s of processor time at a load average of about 14, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
