@@ -107,13 +107,13 @@ and the misses are repeated in the known issues.
 | L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding, on both builds | `make test-top` (measure_load_to_use) |
 | Split load hitting in both lines | 10 cycles (specification section 13.6) | 10 cycles. It was 9 before the LQ took a load's outcome from the LW register: the second half is now picked from its LQ entry one cycle later | `make test-top` (measure_load_to_use) |
 | Sustained loads per cycle | 1.6 | 1.77 (1.78 in the minimal build) | `make test-top` (measure_throughput) |
-| Snoop arrival to first answer beat | 48 cycles at most | 39 cycles worst in the top-level tests on each build (lr_hold_limit). In the 1,607 runs of the seed sweep 39 cycles worst in the default build and 40 in the minimal build | `make test-top`, `make regress` |
+| Snoop arrival to first answer beat | 48 cycles at most | 39 cycles worst in the top-level tests on each build (lr_hold_limit). In the 2,894 runs of the seed sweep 43 cycles worst in the default build (tso_atomics seed 78) and 40 in the minimal build | `make test-top`, `make regress` |
 | LR hold-off of a snoop from its arrival | 32 cycles at most | 32 cycles in lr_hold_limit, where the hold ends at the limit and the SC fails, on both builds | `make test-top` (lr_hold_limit) |
 | Inv during an AMO's Upgrade from S | answered within 48 cycles | 7 cycles | `make test-top` (amo_upgrade_inv) |
 | Inv during an AMOCAS.Q's Upgrade from S, and a snoop to its line | answered within 48 cycles | 7 cycles for the Inv, 12 cycles worst for FwdGetM and FwdGetS, on both builds | `make test-top` (zacas_upgrade_inv, zacas_snoop) |
 | AMOCAS latency, commit to the last completion of its group | measured | On a line in M: 11 cycles for B to D and 15 for Q (an AMO of any size 9). On a miss with the home answering in 10 cycles: 42 to 43 cycles for B to D and 46 for Q (an AMO 40). Both builds, seed 1 | `make test-top` (measure_amocas) |
-| Top-level tests | all pass | 114 of 114 in the default build, 105 of 105 in the minimal build, none marked as a known failure, in the clean CI run of 9681b67 | `make test-top` |
-| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | Seeds 1 to 44 of all 18 random tests on both builds, 1,607 runs in all, every one passed, on 93c60db, whose RTL has the same function as this release's at the full sizes. The sweep was stopped there after 2.6 hours with three jobs. One seed of every test and build takes about 10 minutes of processor time, so the 200 seeds need about 11 hours with three jobs | `make regress` |
+| Top-level tests | all pass | 115 of 115 in the default build, 105 of 105 in the minimal build, none marked as a known failure, in the clean CI run of b7409fb | `make test-top` |
+| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | Seeds 1 to 80 of all 18 random tests on both builds, every run passed: seeds 1 to 44 on 93c60db (1,584 runs) and seeds 45 to 80 on cb98c79 (1,296 runs, and 14 runs of seed 81 when the sweep was stopped), whose RTL is that of this release. The second part took 2.8 hours with two jobs beside layout runs. One seed of every test and build takes about 10 minutes of processor time, so the 120 seeds left need about 7 hours with three jobs | `make regress` |
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 220 cycles mean, 225 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
@@ -121,7 +121,7 @@ and the misses are repeated in the known issues.
 | Cover points of the test plan | every point hit | 47 of 47 on each build, on 93c60db, where `c_by_set` was reached by `unit-wmo` only. The later top-level test wmo_lost_set reaches it (6 hits on seed 1 in a coverage build of that test alone); `make coverage` was not run again | `make coverage` |
 | RVWMO relaxation in message passing | r2=0 appears with the reader in RVWMO mode, never with FENCE r,r and FENCE w,w | Appears (wmo_mp); never with fences or with an acquire (wmo_mp_fences, wmo_mp_acquire), on both builds | `make test-top` |
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
-| Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (163 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
+| Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (255 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 75 rows: 72 killed, m018 and m074 waived with their reasons in the table (m074 sets a flag that the term after its branch sets again in every state the design reaches), and m026 proved equivalent by eqy with the update pipe's stage modules as black boxes (25 s), a proof that `make mutants` now runs first. Run on 9681b67 beside other work in 50 minutes with four jobs, and again in every CI run | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 285c225 (this release), each unit mapped on its own: worst setup -580.2 ps as synthesized and +19.5 ps after buffering (1,037,049 and 1,162,897 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before had -800.0 ps after buffering | `make synth` |
@@ -130,7 +130,7 @@ and the misses are repeated in the known issues.
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of this release's RTL: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. Missed by the data cache, whose clock tree left hold violations of up to -608.9 ps in two runs, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
-| Clean CI run | 30 minutes on the machine's cores | 12.8 minutes on eight cores for a clean clone of 9681b67 with an empty HOME and an empty compiler cache, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 7 proofs, 219 top-level test jobs and 75 mutant rows. Other work ran beside it in its first 5 minutes. It used at most 102 processor-minutes, so a two-core run needs at most about 55 minutes, well inside the 120-minute limit | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
+| Clean CI run | 30 minutes on the machine's cores | 16.4 minutes on eight cores for a clean clone of b7409fb with an empty HOME and an empty compiler cache, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 7 proofs with their cover tasks, 220 top-level test jobs, the m026 equivalence proof and 75 mutant rows. A run of 99d1cfc with two jobs took 30 minutes beside layout runs and a seed sweep, well inside the 120-minute limit | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
 ### Synthesis by unit
 
@@ -346,8 +346,9 @@ Every failing test, missed target and open weakness is listed below.
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run on 285c225 every path between two units met the clock, the worst at +179.5 ps, from the atomics unit's reservation flag into the update pipe's scrub entry |
 | The data cache has no finished layout | Two runs placed all 93 macros and stopped in clock-tree synthesis. The tree reached 640 to 670 ps of insertion delay at the flops and up to 1,363 ps at the macro clocks (748 ps skew), so hold repair left -608.9 ps at macro address pins fed from input ports, and a buffer of the repair found no site between the macros. The first run stopped on a dummy load of the tree that found no site (`make pnr DESIGN=lgh_dcache`) |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
-| The seed sweep reached 44 of its 200 seeds | Seeds 1 to 44 of every random test passed on both builds (1,607 runs). The remaining seeds need about 9 more hours of a machine with three free cores (`make regress REGRESS_START=45 REGRESS_SEEDS=156`) |
-| The LQ proof is close to its time limit under load | It took 163 s in the clean CI run of this release, but 1,125 s of its 1,800 s limit in a run beside other work, and it reached the limit once beside a whole-block synthesis and mutant runs |
+| The seed sweep reached 80 of its 200 seeds | Seeds 1 to 80 of every random test passed on both builds (2,880 runs, and 14 of seed 81) in two runs of the sweep. The remaining seeds need about 7 more hours of a machine with three free cores (`make regress REGRESS_START=81 REGRESS_SEEDS=120`) |
+| A test that stops on an assertion cannot be listed as a known failure | A known failure counts only when its log ends in the test's own FAIL line, which a stop on an assertion never prints, so such a test fails CI even when listed. No test is listed as a known failure today |
+| The LQ proof is close to its time limit under load | It took 255 s in the clean CI run of this release, but 1,125 s of its 1,800 s limit in an earlier run beside other work, and it reached the limit once beside a whole-block synthesis and mutant runs |
 | The pipeline model takes past five minutes under load | Without scrubs it took 357 s of processor time at a load average of about 14, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
 | Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
