@@ -21,11 +21,9 @@ mutants: $(UNIT_BINS) tb-build mutants-prove
 mutants-draw:
 	@bash $(MUTANT_DIR)/draw.sh -s $(MUTANT_SEED) $(if $(MUTANT_COUNT),-n $(MUTANT_COUNT))
 
-# Equivalence proofs of the rows marked equivalent. A row marked equivalent
-# by any other means fails.
+# Equivalence proofs of every row marked equivalent. prove.sh fails a row
+# whose proof is not an eqy script.
 mutants-prove:
-	@! awk -F'\t' '$$9 ~ /^equivalent/ && $$9 !~ /^equivalent eqy / { print "no eqy proof for " $$1; found = 1 } \
-	  END { exit !found }' $(MUTANT_DIR)/mutants.tsv
-	@for id in $$(awk -F'\t' '$$9 ~ /^equivalent eqy / { print $$1 }' $(MUTANT_DIR)/mutants.tsv); do \
+	@for id in $$(awk -F'\t' '$$9 ~ /^equivalent/ { print $$1 }' $(MUTANT_DIR)/mutants.tsv); do \
 	  MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/prove.sh $$id || exit 1; \
 	done

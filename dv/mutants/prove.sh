@@ -15,15 +15,22 @@ out=${MUTANT_BUILD:-$root/build/mutants}
   exit 2
 }
 id=$1
-config=$root/dv/mutants/eqy/$id.eqy
-[ -f "$config" ] || {
-  echo "prove.sh: no $config" >&2
+
+IFS=$'\t' read -r _ file line old new _ _ _ status < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "${file:-}" ] || {
+  echo "prove.sh: no row $id" >&2
   exit 1
 }
 
-IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "${file:-}" ] || {
-  echo "prove.sh: no row $id" >&2
+# The row names its proof, and eqy is the only prover run here
+read -r marked prover proof _ <<<"$status"
+[ "$marked" = equivalent ] && [ "$prover" = eqy ] && [ -n "${proof:-}" ] || {
+  echo "prove.sh: row $id is not marked 'equivalent eqy <file>'" >&2
+  exit 1
+}
+config=$root/$proof
+[ -f "$config" ] || {
+  echo "prove.sh: no $config" >&2
   exit 1
 }
 

@@ -67,7 +67,7 @@ waived=$(awk -F'\t' '$9 ~ /^waived/' <<<"$rows" | wc -l)
 [ "$waived" -le 2 ] || fail "$waived rows are waived, at most 2 may be"
 bad=$(awk -F'\t' '$9 ~ /^waived/ && $9 !~ /^waived [^ ]/ { print $1 }' <<<"$rows")
 [ -z "$bad" ] || fail "waivers without a reason: $bad"
-bad=$(awk -F'\t' '$9 !~ /^(open|killed|survived|waived .+|equivalent (eqy|mcy) [^ ]+)$/ { print $1 }' <<<"$rows")
+bad=$(awk -F'\t' '$9 !~ /^(open|killed|survived|waived .+|equivalent eqy [^ ]+)$/ { print $1 }' <<<"$rows")
 [ -z "$bad" ] || fail "unknown status: $bad"
 while read -r id proof; do
   [ -f "$root/$proof" ] || fail "$id names $proof, which does not exist"
