@@ -17,6 +17,8 @@ REF_TEST     := $(REF_BUILD)/test_ref
 REF_INCLUDE  := -I$(REF_DIR)
 REF_LIMIT    ?= 300
 
+include dv/run_limit.mk
+
 .PHONY: ref-lib test-ref
 
 ref-lib: $(REF_LIB)
@@ -34,20 +36,12 @@ $(REF_LIB): $(REF_OBJS)
 $(REF_TEST): $(REF_BUILD)/test_ref.o $(REF_LIB)
 	$(CXX) $(REF_CXXFLAGS) $^ -o $@
 
-# Keep the full report in the log and show only the verdict lines. The exit
-# status is taken without stopping the shell, so that the verdict lines of a
-# failing run are shown. A pass needs the final line over at least one check.
-# A run that outlives the limit exits 3, as the unit tests do.
+# Keep the full report in the log and show only the verdict lines, also of a
+# failing run. A pass needs the final line over at least one check.
+REF_SHOW     = grep -E '^(PASS|FAIL)' $(REF_BUILD)/test_ref.log || true; \
+               echo "test-ref: log in $(REF_BUILD)/test_ref.log";
+
 test-ref: $(REF_TEST)
-	@status=0; \
-	  timeout --foreground --kill-after=30 $(REF_LIMIT) $(REF_TEST) > $(REF_BUILD)/test_ref.log 2>&1 \
-	    || status=$$?; \
-	  grep -E '^(PASS|FAIL)' $(REF_BUILD)/test_ref.log || true; \
-	  echo "test-ref: log in $(REF_BUILD)/test_ref.log"; \
-	  case $$status in \
-	    0) ;; \
-	    124 | 137) echo "FAIL test-ref: ran out of time after $(REF_LIMIT) s or was killed"; exit 3 ;; \
-	    *) echo "FAIL test-ref: exit $$status"; exit 1 ;; \
-	  esac; \
+	@$(call limited_run,test-ref,$(REF_TEST) > $(REF_BUILD)/test_ref.log 2>&1,$(REF_LIMIT),$(REF_SHOW)); \
 	  tail -n 1 $(REF_BUILD)/test_ref.log | grep -Eq '^PASS: [1-9][0-9]* checks, 0 failures$$' || \
 	    { echo "FAIL test-ref: the log does not end in a PASS line over at least one check"; exit 1; }

@@ -25,7 +25,7 @@ COH_HEADERS   := $(COH_UNIT_DIR)/coh_env.h \
                  $(COH_UNIT_DIR)/coh_bits.h
 COH_PLUSARGS  := +verilator+rand+reset+2
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-coh
 UNIT_BINS += $(COH_BUILD_DIR)/Vlgh_coh_tb

@@ -12,7 +12,7 @@ DTLB_SOURCES    := rtl/lgh_pkg.sv \
                    rtl/chk/lgh_dtlb_chk.sv \
                    $(DTLB_UNIT_DIR)/lgh_dtlb_tb.sv
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-dtlb
 UNIT_BINS += $(DTLB_BUILD_DIR)/Vlgh_dtlb_tb

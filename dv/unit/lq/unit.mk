@@ -20,7 +20,7 @@ SB_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/chk/lgh_sb_chk.sv \
                 rtl/chk/lgh_sb_order_sva.sv
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-lq
 UNIT_BINS += $(LQ_BUILD_DIR)/lq/Vlgh_lq $(LQ_BUILD_DIR)/sb/Vlgh_sb

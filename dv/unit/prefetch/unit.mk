@@ -10,7 +10,7 @@ PF_SOURCES   := rtl/lgh_pkg.sv \
                 rtl/lgh_prefetch.sv \
                 rtl/chk/lgh_prefetch_chk.sv
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-prefetch
 

@@ -20,7 +20,7 @@ SQ_SOURCES    := rtl/lgh_pkg.sv \
                  rtl/chk/lgh_sq_rd_order_sva.sv \
                  $(SQ_UNIT_DIR)/lgh_sq_tb.sv
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-sq
 UNIT_BINS += $(SQ_BUILD_DIR)/Vlgh_sq_tb

@@ -14,7 +14,7 @@ SSP_SOURCES   := rtl/lgh_pkg.sv \
                  rtl/chk/lgh_ssp_chk.sv \
                  $(SSP_UNIT_DIR)/lgh_ssp_tb.sv
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-ssp
 

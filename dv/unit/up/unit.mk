@@ -26,7 +26,7 @@ UP_SOURCES       := rtl/lgh_pkg.sv \
                     rtl/chk/lgh_amo_chk.sv \
                     $(UP_UNIT_DIR)/lgh_up_tb.sv
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-up
 UNIT_BINS += $(UP_BUILD_DIR)/Vlgh_up_tb

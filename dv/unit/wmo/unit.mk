@@ -16,7 +16,7 @@ WMO_SOURCES   := rtl/lgh_pkg.sv \
 
 UNIT_BINS += $(WMO_BUILD_DIR)/Vlgh_wmo_tb
 
-include dv/unit/unit_run.mk
+include dv/run_limit.mk
 
 .PHONY: unit-wmo
 
