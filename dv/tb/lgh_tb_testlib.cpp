@@ -347,6 +347,16 @@ RegAccess Arm(uint64_t array, uint64_t check_flips) {
   return Write(kRegEccInject, 1 | array << 1 | check_flips << 8);
 }
 
+// Two flipped tag bits leave the overall parity intact
+LostLine PickLost(Random* random, uint64_t pa) {
+  const unsigned low  = static_cast<unsigned>(random->Range(0, kTagBits - 2));
+  const unsigned high = static_cast<unsigned>(random->Range(low + 1, kTagBits - 1));
+  return {pa, 1ull << low | 1ull << high, CodePosition(low) ^ CodePosition(high)};
+}
+
+// The tag is PA[55:12]
+uint64_t StoredLine(uint64_t pa, uint64_t flips) { return (pa ^ flips << 12) & ~63ull; }
+
 Phase Quiet(Harness* harness) { return Registers(harness, {Write(kRegControl, QuietControl())}); }
 
 Phase After(Harness* harness, std::vector<RegAccess> accesses, std::vector<ProgOp> ops) {
@@ -380,6 +390,16 @@ const SnoopRecord* FindSnoop(Harness& harness, Report* report, uint64_t line, ui
     report->Fail(harness.Cycle(), "no answered snoop of " + Hex(line << 6) + " after cycle " +
                                       std::to_string(after));
   return found;
+}
+
+const RequestRecord* FirstRequest(Harness& harness, unsigned hart, uint64_t line,
+                                  std::vector<uint8_t> messages, uint64_t after) {
+  for (const auto& record : harness.HomeNode().Requests()) {
+    if (record.hart != hart || record.line != line || record.cycle < after) continue;
+    for (uint8_t msg : messages)
+      if (record.msg == msg) return &record;
+  }
+  return nullptr;
 }
 
 TestConfig UpgradeRaceConfig(TestRun* run) {

@@ -137,6 +137,7 @@ constexpr uint64_t kStatusFixed     = 0x1;
 constexpr uint64_t kStatusUnfix     = 0x2;
 constexpr uint64_t kStatusTag       = 0x4;
 constexpr uint64_t kStatusPoison    = 0x8;
+constexpr uint64_t kStatusAll       = 0xf;
 constexpr uint64_t kInfoMask        = 0xff03;  // array and syndrome, not the way
 constexpr unsigned kTagBits         = 44;
 
@@ -158,6 +159,16 @@ uint64_t  CheckSyndrome(unsigned check, unsigned overall);
 uint64_t  QuietControl();
 RegAccess Arm(uint64_t array, uint64_t check_flips = 0);
 
+// A line whose update-pipe tag takes two flipped bits, an uncorrectable error
+struct LostLine {
+  uint64_t pa;
+  uint64_t flips;
+  uint64_t syndrome;
+};
+LostLine PickLost(Random* random, uint64_t pa);
+// The logged line address of an uncorrectable tag keeps the stored bits
+uint64_t StoredLine(uint64_t pa, uint64_t flips);
+
 // The prefetcher switched off, where a test sets line states by hand
 Phase Quiet(Harness* harness);
 // Register accesses ahead of the operations, which start only after them
@@ -174,6 +185,10 @@ Phase Downgrade(Harness* harness, uint64_t line, std::function<void(bool)> grant
 // The first snoop of hart 0 to a line that arrived at or after a cycle, or
 // nullptr with a failure
 const SnoopRecord* FindSnoop(Harness& harness, Report* report, uint64_t line, uint64_t after);
+// The first request of one of the messages for a line at or after a cycle, or
+// nullptr
+const RequestRecord* FirstRequest(Harness& harness, unsigned hart, uint64_t line,
+                                  std::vector<uint8_t> messages, uint64_t after = 0);
 
 // A home slow enough for an Inv to reach the block while its Upgrade waits
 TestConfig UpgradeRaceConfig(TestRun* run);

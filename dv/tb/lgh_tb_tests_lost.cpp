@@ -16,20 +16,10 @@ namespace lgh {
 namespace {
 
 // ----------------------------------------------------------------------------
-// Codes
+// Timing
 // ----------------------------------------------------------------------------
 
-constexpr uint64_t kStatusAll  = 0xf;
-constexpr unsigned kIndexShift = 12;  // tag is PA[55:12]
-constexpr int      kSettle     = 150;
-
-// Two flipped tag bits leave the overall parity intact
-uint64_t DoubleSyndrome(unsigned low, unsigned high) {
-  return CodePosition(low) ^ CodePosition(high);
-}
-
-// The logged line address of an uncorrectable tag keeps the stored bits
-uint64_t StoredLine(uint64_t pa, uint64_t flips) { return (pa ^ flips << kIndexShift) & ~63ull; }
+constexpr int kSettle = 150;
 
 // ----------------------------------------------------------------------------
 // Phases
@@ -98,32 +88,10 @@ void ExpectLoads(Report* report, Harness& harness, unsigned hart, uint64_t pa, s
                                         ", expected " + Hex(value));
 }
 
-// First request of one of the messages for a line, or nullptr
-const RequestRecord* FirstRequest(Harness& harness, unsigned hart, uint64_t line,
-                                  std::vector<uint8_t> messages, uint64_t after = 0) {
-  for (const auto& record : harness.HomeNode().Requests()) {
-    if (record.hart != hart || record.line != line || record.cycle < after) continue;
-    for (uint8_t msg : messages)
-      if (record.msg == msg) return &record;
-  }
-  return nullptr;
-}
 
 // ----------------------------------------------------------------------------
 // Shared start
 // ----------------------------------------------------------------------------
-
-struct LostLine {
-  uint64_t pa;
-  uint64_t flips;
-  uint64_t syndrome;
-};
-
-LostLine PickLost(Random* random, uint64_t pa) {
-  const unsigned low  = static_cast<unsigned>(random->Range(0, kTagBits - 2));
-  const unsigned high = static_cast<unsigned>(random->Range(low + 1, kTagBits - 1));
-  return {pa, 1ull << low | 1ull << high, DoubleSyndrome(low, high)};
-}
 
 // Hart 1 reads the line first, so that hart 0 installs it in S. The install
 // takes a two-bit flip in the update pipe's tag copy. With scrubs off, only

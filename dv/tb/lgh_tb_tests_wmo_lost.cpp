@@ -18,8 +18,6 @@ namespace {
 // Setup
 // ----------------------------------------------------------------------------
 
-constexpr uint64_t kStatusAll   = 0xf;
-constexpr unsigned kIndexShift  = 12;  // tag is PA[55:12]
 constexpr unsigned kRounds      = 6;
 constexpr unsigned kHomeLatency = 40;  // each hop of a Get, so a fill takes at least twice this
 constexpr uint64_t kRegion      = kData + 0x20'0000;
@@ -27,12 +25,10 @@ constexpr uint64_t kRegion      = kData + 0x20'0000;
 // One set per round. The older load misses, the younger load hits, and the
 // third line takes two flipped bits in the update pipe's tag copy.
 struct Round {
-  uint64_t older    = 0;
-  uint64_t younger  = 0;
-  uint64_t lost     = 0;
-  uint64_t flips    = 0;
-  uint64_t syndrome = 0;
-  size_t   race     = 0;  // phase of the two loads
+  uint64_t older   = 0;
+  uint64_t younger = 0;
+  LostLine lost    = {};
+  size_t   race    = 0;  // phase of the two loads
 
   // First result of each load, before any squash
   uint64_t older_result   = 0;
@@ -53,27 +49,8 @@ Round PickRound(Random* random, unsigned set) {
   Round round;
   round.older   = at(ways[0]);
   round.younger = at(ways[1]);
-  round.lost    = at(ways[2]);
-
-  // Two tag bits, so the overall parity holds and the syndrome is their positions
-  const unsigned low  = static_cast<unsigned>(random->Range(0, kTagBits - 2));
-  const unsigned high = static_cast<unsigned>(random->Range(low + 1, kTagBits - 1));
-  round.flips         = 1ull << low | 1ull << high;
-  round.syndrome      = CodePosition(low) ^ CodePosition(high);
+  round.lost    = PickLost(random, at(ways[2]));
   return round;
-}
-
-// The logged line address of an uncorrectable tag keeps the stored bits
-uint64_t StoredLine(const Round& round) {
-  return (round.lost ^ round.flips << kIndexShift) & ~63ull;
-}
-
-const RequestRecord* FirstGet(Harness& harness, uint64_t line, uint64_t after) {
-  for (const auto& record : harness.HomeNode().Requests())
-    if (record.hart == 0 && record.line == line && record.cycle >= after &&
-        (record.msg == kGetS || record.msg == kGetM))
-      return &record;
-  return nullptr;
 }
 
 void FirstResult(const Core& core, size_t phase, size_t index, uint64_t* cycle) {
@@ -122,7 +99,8 @@ bool TestLostSetOlderLoad(TestRun* run) {
   phases.push_back(Registers(&harness, {Write(kRegControl, QuietControl() & ~kControlScrub)}));
   for (auto& round : rounds) {
     std::printf("  older %s, younger %s, lost %s, tag flips %s\n", Hex(round.older).c_str(),
-                Hex(round.younger).c_str(), Hex(round.lost).c_str(), Hex(round.flips).c_str());
+                Hex(round.younger).c_str(), Hex(round.lost.pa).c_str(),
+                Hex(round.lost.flips).c_str());
 
     // The younger line is written by a store, because the checker takes every
     // initial value as 0
@@ -130,8 +108,8 @@ bool TestLostSetOlderLoad(TestRun* run) {
                                {StoreOp(round.younger, 8, random.Next() | 1), FenceOp(),
                                 LoadOp(round.younger, 8), FenceOp()},
                                tables));
-    phases.push_back(After(&harness, {Write(kRegEccFlip, round.flips), Arm(kArrayTagUpdate)},
-                           {LoadOp(round.lost, 8), FenceOp()}));
+    phases.push_back(After(&harness, {Write(kRegEccFlip, round.lost.flips), Arm(kArrayTagUpdate)},
+                           {LoadOp(round.lost.pa, 8), FenceOp()}));
     phases.push_back(Registers(&harness, {Read(kRegEccInject, 0, 1),
                                           Read(kRegEccStatus, 0, kStatusAll)}));
 
@@ -146,11 +124,13 @@ bool TestLostSetOlderLoad(TestRun* run) {
     // One loss logged, then cleared
     phases.push_back(Registers(&harness,
                                {Read(kRegEccStatus, kStatusUnfix | kStatusTag, kStatusAll),
-                                Read(kRegEccUcount, 1), Read(kRegEccAddr, StoredLine(round)),
-                                Read(kRegEccInfo, kArrayTagUpdate | round.syndrome << 8, kInfoMask),
+                                Read(kRegEccUcount, 1),
+                                Read(kRegEccAddr, StoredLine(round.lost.pa, round.lost.flips)),
+                                Read(kRegEccInfo, kArrayTagUpdate | round.lost.syndrome << 8,
+                                     kInfoMask),
                                 Write(kRegEccStatus, kStatusAll), Write(kRegEccUcount, ~0ull)}));
-    phases.push_back(MakePhase(Bare(), {LoadOp(round.lost, 8), LoadOp(round.younger, 8), FenceOp()},
-                               tables));
+    phases.push_back(MakePhase(
+        Bare(), {LoadOp(round.lost.pa, 8), LoadOp(round.younger, 8), FenceOp()}, tables));
   }
   core.SetProgram(phases);
 
@@ -167,7 +147,7 @@ bool TestLostSetOlderLoad(TestRun* run) {
   for (unsigned index = 0; index < kRounds; index++) {
     const Round&         round = rounds[index];
     const std::string    name  = "round " + std::to_string(index) + ": ";
-    const RequestRecord* get   = FirstGet(harness, round.older >> 6, 0);
+    const RequestRecord* get   = FirstRequest(harness, 0, round.older >> 6, {kGetS, kGetM});
     if (!get || !round.older_result || !round.younger_result) {
       report.Fail(harness.Cycle(), name + "the older load sent no Get or a load returned nothing");
       continue;
@@ -199,8 +179,8 @@ bool TestLostSetOlderLoad(TestRun* run) {
     if (older != squashes.end())
       report.Fail(older->second, name + "the older load of " + Hex(round.older) +
                                      " was squashed, with no older operation to order it");
-    if (!FirstGet(harness, round.lost >> 6, get->cycle + 1))
-      report.Fail(harness.Cycle(), name + "the lost line " + Hex(round.lost & ~63ull) +
+    if (!FirstRequest(harness, 0, round.lost.pa >> 6, {kGetS, kGetM}, get->cycle + 1))
+      report.Fail(harness.Cycle(), name + "the lost line " + Hex(round.lost.pa & ~63ull) +
                                        " was not fetched again after the loss");
   }
   return Finish(run, &harness, &report, ok);
