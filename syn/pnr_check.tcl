@@ -85,18 +85,10 @@ close $drc_file
 # Timing
 # ----------------------------------------------------------------------------
 
-# A clock whose port is missing has no source, and no register is then timed.
-# A slack of about 1e42 ps means that no path was timed at all. Both fail. A
-# unit without registers (the AGU) keeps its clock virtual, so that its ports
-# are timed against it.
-set unclocked {}
-if {[llength [all_registers]] > 0} {
-  foreach clock [all_clocks] {
-    if {[llength [get_property $clock sources]] == 0} {
-      lappend unclocked [get_property $clock name]
-    }
-  }
-}
+# An untimed clock fails, and so does a slack of about 1e42 ps, which means
+# that no path was timed at all
+source [file join [file dirname [info script]] clock_check.tcl]
+set clock_problems [clock_problems]
 
 set results {}
 foreach corner {WC BC} {
@@ -123,7 +115,7 @@ puts $out [format "%-26s %s" "Router DRC violations" $drc_count]
 if {[llength $unrouted] > 0 || $drc_count > 0} {
   incr failures
 }
-if {[llength [all_clocks]] == 0 || [llength $unclocked] > 0} {
+if {[llength $clock_problems] > 0} {
   incr failures
 }
 foreach {corner check slack} $results {
@@ -141,11 +133,8 @@ foreach {corner check slack} $results {
 foreach net [lrange $unrouted 0 19] {
   puts $out "unrouted: $net"
 }
-if {[llength [all_clocks]] == 0} {
-  puts $out "no clock defined"
-}
-foreach clock $unclocked {
-  puts $out "no source: clock $clock"
+foreach problem $clock_problems {
+  puts $out $problem
 }
 close $out
 

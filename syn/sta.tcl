@@ -287,21 +287,12 @@ set input_rows   [input_failures [dict get $buffer_slack port_rows]]
 # ----------------------------------------------------------------------------
 
 # Every figure of the report must have been measured, or the run fails once
-# the report is written. A clock whose port is missing has no source, and no
-# register is then timed. A unit without registers (the AGU) keeps its clock
-# virtual and has no flop to flop or reset paths.
+# the report is written. A unit without registers (the AGU) has no flop to
+# flop or reset paths.
+source [file join [file dirname [info script]] clock_check.tcl]
 set registers [expr {[llength [all_registers]] > 0}]
 set resets    [expr {[llength [all_registers -async_pins]] > 0}]
-set problems  {}
-if {[llength [all_clocks]] == 0} {
-  lappend problems "no clock is defined"
-} elseif {$registers} {
-  foreach clock [all_clocks] {
-    if {[llength [get_property $clock sources]] == 0} {
-      lappend problems "clock [get_name $clock] has no source"
-    }
-  }
-}
+set problems  [clock_problems]
 
 set checks {setup setup hold hold}
 if {$registers} {
