@@ -10,7 +10,7 @@ BUILD       ?= build
 TOP         := lgh_lsu
 FILELIST    := rtl/lgh_lsu.f
 CHECKLIST   := rtl/lgh_chk.f
-MIN_PARAMS  := -GSTORE_SET_EN=0 -GPREFETCH_EN=0 -GECC_EN=0 -GMISALIGN_EN=0
+MIN_PARAMS  := -GSTORE_SET_EN=0 -GPREFETCH_EN=0 -GECC_EN=0 -GMISALIGN_EN=0 -GSTORE_PIPE2_EN=0
 BUILDS      := default minimal
 params      = $(if $(filter minimal,$(1)),$(MIN_PARAMS),)
 

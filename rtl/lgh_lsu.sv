@@ -9,7 +9,9 @@ module lgh_lsu
     parameter bit STORE_SET_EN = STORE_SET_EN_DEFAULT,
     parameter bit PREFETCH_EN  = PREFETCH_EN_DEFAULT,
     parameter bit ECC_EN       = ECC_EN_DEFAULT,
-    parameter bit MISALIGN_EN  = MISALIGN_EN_DEFAULT
+    parameter bit MISALIGN_EN  = MISALIGN_EN_DEFAULT,
+    parameter bit STORE_PIPE2_EN = STORE_PIPE2_EN_DEFAULT,
+    localparam int unsigned SP_N = STORE_PIPE2_EN ? 2 : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,11 +29,11 @@ module lgh_lsu
     output logic      [LP_N-1:0] lsu_core_ld_ready_o,
 
     // Store address and data issue
-    input  logic      core_lsu_st_valid_i,
-    input  st_issue_t core_lsu_st_i,
-    output logic      lsu_core_st_ready_o,
-    input  logic      core_lsu_std_valid_i,
-    input  st_data_t  core_lsu_std_i,
+    input  logic      [SP_N-1:0] core_lsu_st_valid_i,
+    input  st_issue_t [SP_N-1:0] core_lsu_st_i,
+    output logic      [SP_N-1:0] lsu_core_st_ready_o,
+    input  logic      [SP_N-1:0] core_lsu_std_valid_i,
+    input  st_data_t  [SP_N-1:0] core_lsu_std_i,
 
     // Commit, flush and translation context
     input commit_t core_lsu_commit_i,
@@ -42,8 +44,8 @@ module lgh_lsu
     // Results
     output logic       [LP_N-1:0] lsu_core_ld_result_valid_o,
     output ld_result_t [LP_N-1:0] lsu_core_ld_result_o,
-    output logic                  lsu_core_st_done_valid_o,
-    output st_done_t              lsu_core_st_done_o,
+    output logic       [SP_N-1:0] lsu_core_st_done_valid_o,
+    output st_done_t   [SP_N-1:0] lsu_core_st_done_o,
     output logic                  lsu_core_ord_done_valid_o,
     output ord_done_t             lsu_core_ord_done_o,
     output logic                  lsu_core_squash_valid_o,
@@ -112,21 +114,21 @@ module lgh_lsu
   lp_fill_rd_t  [LP_N-1:0] lp_mshr_fill_rd_lm;
   xlen_t        [LP_N-1:0] mshr_lp_fill_data_lm;
 
-  // Store pipe
-  logic          sq_sp_replay_soon;
-  sq_replay_t    sq_sp_replay_sa;
-  sq_pos_t       sp_sq_info_idx_sa;
-  sq_info_t      sq_sp_info_sa;
-  tlb_lookup_t   sp_tlb_lookup_st;
-  tlb_result_t   tlb_sp_result_st;
-  tlb_miss_t     sp_tlb_miss_sm;
-  tlb_miss_rsp_t tlb_sp_miss_sm;
-  sp_sq_wr_t     sp_sq_wr_sm;
-  sp_bypass_t    sp_lp_bypass_sm;
-  sp_viol_t      sp_viol_sm;
-  sq_pos_t       sp_ssp_sq_st;
-  logic          ssp_sp_hold_sm;
-  logic [SQ_N-1:0] ssp_sq_wait;
+  // Store pipes. SQ replays enter pipe 0 alone.
+  logic                         sq_sp_replay_soon;
+  sq_replay_t                   sq_sp_replay_sa;
+  sq_pos_t       [SP_N-1:0]     sp_sq_info_idx_sa;
+  sq_info_t      [SP_N-1:0]     sq_sp_info_sa;
+  tlb_lookup_t   [SP_N-1:0]     sp_tlb_lookup_st;
+  tlb_result_t   [SP_N-1:0]     tlb_sp_result_st;
+  tlb_miss_t     [SP_N-1:0]     sp_tlb_miss_sm;
+  tlb_miss_rsp_t [SP_N-1:0]     tlb_sp_miss_sm;
+  sp_sq_wr_t     [SP_N-1:0]     sp_sq_wr_sm;
+  sp_bypass_t    [SP_N-1:0]     sp_lp_bypass_sm;
+  sp_viol_t      [SP_N-1:0]     sp_viol_sm;
+  sq_pos_t       [SP_N-1:0]     sp_ssp_sq_st;
+  logic          [SP_N-1:0]     ssp_sp_hold_sm;
+  logic          [SQ_N-1:0]     ssp_sq_wait;
 
   // Translation
   tlb_wake_t   tlb_wake;
@@ -236,7 +238,7 @@ module lgh_lsu
   pf_stat_t                     pf_regs_stat;
 
   // Store-set predictor
-  lq_vec_t                      lq_ssp_viol;
+  lq_vec_t      [SP_N-1:0]      lq_ssp_viol;
   ssp_wait_t    [LP_N-1:0]      ssp_lp_wait_la;
 
   // --------------------------------------------------------------------------
@@ -270,10 +272,10 @@ module lgh_lsu
       .lp_lq_wb_le_i         (lp_lq_wb_le),
       .up_lq_inv_u4_i        (up_inv_u4),
       .up_lq_lost_u4_i       (up_lost_u4),
-      .sp_lq_viol_sm_i       (sp_viol_sm),
-      .sp_lq_addr_sm_i       (sp_sq_wr_sm),
-      .core_lq_std_valid_i   (core_lsu_std_valid_i),
-      .core_lq_std_i         (core_lsu_std_i),
+      .sp_lq_viol_sm_i       (sp_viol_sm[0]),
+      .sp_lq_addr_sm_i       (sp_sq_wr_sm[0]),
+      .core_lq_std_valid_i   (core_lsu_std_valid_i[0]),
+      .core_lq_std_i         (core_lsu_std_i[0]),
       .tlb_lq_wake_i         (tlb_wake),
       .up_lq_installed_u4_i  (up_installed_u4),
       .mshr_lq_retire_i      (mshr_lq_retire),
@@ -286,7 +288,7 @@ module lgh_lsu
       .lq_mshr_free_o        (lq_mshr_free),
       .lq_core_squash_valid_o(lsu_core_squash_valid_o),
       .lq_core_squash_o      (lsu_core_squash_o),
-      .lq_ssp_viol_o         (lq_ssp_viol)
+      .lq_ssp_viol_o         (lq_ssp_viol[0])
   );
 
   // --------------------------------------------------------------------------
@@ -304,11 +306,11 @@ module lgh_lsu
       .core_sq_commit_i       (core_lsu_commit_i),
       .core_sq_flush_valid_i  (core_lsu_flush_valid_i),
       .core_sq_flush_i        (core_lsu_flush_i),
-      .core_sq_std_valid_i    (core_lsu_std_valid_i),
-      .core_sq_std_i          (core_lsu_std_i),
-      .sp_sq_info_idx_sa_i    (sp_sq_info_idx_sa),
-      .sq_sp_info_sa_o        (sq_sp_info_sa),
-      .sp_sq_wr_sm_i          (sp_sq_wr_sm),
+      .core_sq_std_valid_i    (core_lsu_std_valid_i[0]),
+      .core_sq_std_i          (core_lsu_std_i[0]),
+      .sp_sq_info_idx_sa_i    (sp_sq_info_idx_sa[0]),
+      .sq_sp_info_sa_o        (sq_sp_info_sa[0]),
+      .sp_sq_wr_sm_i          (sp_sq_wr_sm[0]),
       .tlb_sq_wake_i          (tlb_wake),
       .sq_sp_replay_soon_o    (sq_sp_replay_soon),
       .sq_sp_replay_sa_o      (sq_sp_replay_sa),
@@ -350,30 +352,33 @@ module lgh_lsu
         .sq_ssp_disp_pos_i    (sq_disp_pos),
         .core_ssp_flush_valid_i(core_lsu_flush_valid_i),
         .core_ssp_flush_sq_i  (core_lsu_flush_i.sq),
-        .sp_ssp_addr_sm_i     (sp_sq_wr_sm),
-        .sp_ssp_viol_sm_i     (sp_viol_sm),
-        .lq_ssp_viol_i        (lq_ssp_viol),
+        .sp_ssp_addr_sm_i     (sp_sq_wr_sm[0]),
+        .sp_ssp_viol_sm_i     (sp_viol_sm[0]),
+        .lq_ssp_viol_i        (lq_ssp_viol[0]),
         .lp_ssp_wb_lw_i       (lp_lq_wb_le),
         .lp_ssp_idx_la_i      (lp_lq_info_idx_la),
         .ssp_lp_wait_la_o     (ssp_lp_wait_la),
-        .sp_ssp_sq_st_i       (sp_ssp_sq_st),
-        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm),
+        .sp_ssp_sq_st_i       (sp_ssp_sq_st[0]),
+        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm[0]),
         .ssp_sq_wait_o        (ssp_sq_wait),
         .regs_ssp_enable_i    (regs_ctrl.predictor_en),
         .regs_ssp_cfg_i       (regs_ssp_cfg),
         .ssp_regs_stat_o      (ssp_regs_stat)
     );
+    if (SP_N > 1) begin : g_hold1
+      assign ssp_sp_hold_sm[1] = 1'b0;
+    end
   end else begin : g_no_ssp
     // Loads and stores never wait for a prediction, and the pc field stays
     // unused
     /* verilator lint_off UNUSEDSIGNAL */
-    lq_vec_t unused_ssp;
-    sq_pos_t unused_ssp_st;
+    lq_vec_t [SP_N-1:0] unused_ssp;
+    sq_pos_t [SP_N-1:0] unused_ssp_st;
     assign unused_ssp    = lq_ssp_viol;
     assign unused_ssp_st = sp_ssp_sq_st;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ssp_lp_wait_la = '0;
-    assign ssp_sp_hold_sm = 1'b0;
+    assign ssp_sp_hold_sm = '0;
     assign ssp_sq_wait    = '0;
     assign ssp_regs_stat  = '0;
   end
@@ -446,8 +451,8 @@ module lgh_lsu
         .lp_fwd_lm_o            (lp_fwd_lm[pipe]),
         .sq_lp_fwd_lm_i         (sq_lp_fwd_lm[pipe]),
         .sb_lp_fwd_lm_i         (sb_lp_fwd_lm[pipe]),
-        .sp_lp_bypass_sm_i      (sp_lp_bypass_sm),
-        .sp_lp_viol_sm_i        (sp_viol_sm),
+        .sp_lp_bypass_sm_i      (sp_lp_bypass_sm[0]),
+        .sp_lp_viol_sm_i        (sp_viol_sm[0]),
         .up_lp_inv_u4_i         (up_inv_u4),
         .up_lp_lost_u4_i        (up_lost_u4),
         .lp_mshr_req_lw_o       (lp_mshr_req_lw[pipe]),
@@ -466,33 +471,61 @@ module lgh_lsu
   // Store-address pipe
   // --------------------------------------------------------------------------
 
-  lgh_store_pipe #(
-      .MISALIGN_EN(MISALIGN_EN)
-  ) u_sp (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .core_sp_flush_valid_i (core_lsu_flush_valid_i),
-      .core_sp_flush_i       (core_lsu_flush_i),
-      .core_sp_ctx_i         (core_lsu_ctx_i),
-      .core_sp_issue_valid_i (core_lsu_st_valid_i),
-      .core_sp_issue_i       (core_lsu_st_i),
-      .sp_core_issue_ready_o (lsu_core_st_ready_o),
-      .sq_sp_replay_soon_i   (sq_sp_replay_soon),
-      .sq_sp_replay_sa_i     (sq_sp_replay_sa),
-      .sp_sq_info_idx_sa_o   (sp_sq_info_idx_sa),
-      .sq_sp_info_sa_i       (sq_sp_info_sa),
-      .sp_tlb_lookup_st_o    (sp_tlb_lookup_st),
-      .tlb_sp_result_st_i    (tlb_sp_result_st),
-      .sp_tlb_miss_sm_o      (sp_tlb_miss_sm),
-      .tlb_sp_miss_sm_i      (tlb_sp_miss_sm),
-      .sp_ssp_sq_st_o        (sp_ssp_sq_st),
-      .ssp_sp_hold_sm_i      (ssp_sp_hold_sm),
-      .sp_sq_wr_sm_o         (sp_sq_wr_sm),
-      .sp_lp_bypass_sm_o     (sp_lp_bypass_sm),
-      .sp_viol_sm_o          (sp_viol_sm),
-      .sp_core_done_valid_o  (lsu_core_st_done_valid_o),
-      .sp_core_done_o        (lsu_core_st_done_o)
-  );
+  for (genvar pipe = 0; pipe < SP_N; pipe++) begin : g_sp
+    logic       replay_soon;
+    sq_replay_t replay_sa;
+
+    // Pipe 1 takes issues alone
+    if (pipe == 0) begin : g_replay
+      assign replay_soon = sq_sp_replay_soon;
+      assign replay_sa   = sq_sp_replay_sa;
+    end else begin : g_issue_only
+      assign replay_soon = 1'b0;
+      assign replay_sa   = '0;
+    end
+
+    lgh_store_pipe #(
+        .MISALIGN_EN(MISALIGN_EN)
+    ) u_sp (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .core_sp_flush_valid_i (core_lsu_flush_valid_i),
+        .core_sp_flush_i       (core_lsu_flush_i),
+        .core_sp_ctx_i         (core_lsu_ctx_i),
+        .core_sp_issue_valid_i (core_lsu_st_valid_i[pipe]),
+        .core_sp_issue_i       (core_lsu_st_i[pipe]),
+        .sp_core_issue_ready_o (lsu_core_st_ready_o[pipe]),
+        .sq_sp_replay_soon_i   (replay_soon),
+        .sq_sp_replay_sa_i     (replay_sa),
+        .sp_sq_info_idx_sa_o   (sp_sq_info_idx_sa[pipe]),
+        .sq_sp_info_sa_i       (sq_sp_info_sa[pipe]),
+        .sp_tlb_lookup_st_o    (sp_tlb_lookup_st[pipe]),
+        .tlb_sp_result_st_i    (tlb_sp_result_st[pipe]),
+        .sp_tlb_miss_sm_o      (sp_tlb_miss_sm[pipe]),
+        .tlb_sp_miss_sm_i      (tlb_sp_miss_sm[pipe]),
+        .sp_ssp_sq_st_o        (sp_ssp_sq_st[pipe]),
+        .ssp_sp_hold_sm_i      (ssp_sp_hold_sm[pipe]),
+        .sp_sq_wr_sm_o         (sp_sq_wr_sm[pipe]),
+        .sp_lp_bypass_sm_o     (sp_lp_bypass_sm[pipe]),
+        .sp_viol_sm_o          (sp_viol_sm[pipe]),
+        .sp_core_done_valid_o  (lsu_core_st_done_valid_o[pipe]),
+        .sp_core_done_o        (lsu_core_st_done_o[pipe])
+    );
+  end
+
+  // Integration of pipe 1, unit by unit
+  if (SP_N > 1) begin : g_pipe1_interim
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_pipe1;
+    assign unused_pipe1 = ^{sp_sq_info_idx_sa[1], sp_tlb_lookup_st[1], sp_tlb_miss_sm[1],
+                            sp_sq_wr_sm[1], sp_lp_bypass_sm[1], sp_viol_sm[1], sp_ssp_sq_st[1],
+                            core_lsu_std_valid_i[1], core_lsu_std_i[1], lq_ssp_viol[1]};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign sq_sp_info_sa[1]    = '0;
+    assign tlb_sp_result_st[1] = '0;
+    assign tlb_sp_miss_sm[1]   = '0;
+    assign lq_ssp_viol[1]      = '0;
+  end
 
   // --------------------------------------------------------------------------
   // DTLB
@@ -506,10 +539,10 @@ module lgh_lsu
       .tlb_lp_result_lt_o   (tlb_lp_result_lt),
       .lp_tlb_miss_lm_i     (lp_tlb_miss_lm),
       .tlb_lp_miss_lm_o     (tlb_lp_miss_lm),
-      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st),
-      .tlb_sp_result_st_o   (tlb_sp_result_st),
-      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm),
-      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm),
+      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st[0]),
+      .tlb_sp_result_st_o   (tlb_sp_result_st[0]),
+      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm[0]),
+      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm[0]),
       .tlb_ptw_req_valid_o  (lsu_ptw_req_valid_o),
       .ptw_tlb_req_ready_i  (ptw_lsu_req_ready_i),
       .tlb_ptw_req_o        (lsu_ptw_req_o),
@@ -688,9 +721,9 @@ module lgh_lsu
       lsu_pf_access[pipe].store = 1'b0;
       lsu_pf_access[pipe].line  = lp_lq_wb_le[pipe].pa[PA_W-1:LINE_OFF_W];
     end
-    lsu_pf_access[LP_N].valid = sp_viol_sm.valid;
+    lsu_pf_access[LP_N].valid = sp_viol_sm[0].valid;
     lsu_pf_access[LP_N].store = 1'b1;
-    lsu_pf_access[LP_N].line  = sp_viol_sm.pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W];
+    lsu_pf_access[LP_N].line  = sp_viol_sm[0].pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W];
   end
 
   if (PREFETCH_EN) begin : g_prefetch
@@ -770,7 +803,8 @@ module lgh_lsu
       .STORE_SET_EN(STORE_SET_EN),
       .PREFETCH_EN (PREFETCH_EN),
       .ECC_EN      (ECC_EN),
-      .MISALIGN_EN (MISALIGN_EN)
+      .MISALIGN_EN (MISALIGN_EN),
+      .STORE_PIPE2_EN(STORE_PIPE2_EN)
   ) u_regs (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

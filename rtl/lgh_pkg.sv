@@ -113,6 +113,10 @@ package lgh_pkg;
   localparam bit PREFETCH_EN_DEFAULT  = 1'b1;
   localparam bit ECC_EN_DEFAULT       = 1'b1;
   localparam bit MISALIGN_EN_DEFAULT  = 1'b1;
+  localparam bit STORE_PIPE2_EN_DEFAULT = 1'b1;
+
+  // Store-address pipes of a build
+  localparam int unsigned SP_MAX_N = 2;
 
   // --------------------------------------------------------------------------
   // Basic types
@@ -795,12 +799,19 @@ package lgh_pkg;
     byte_mask_t second_mask;
   } sp_viol_t;
 
-  // Senior store moving from the SQ to the SB
+  // Senior store moving from the SQ to the SB. With pair set the entry
+  // behind the head leaves in the same cycle, in the same line, and its bytes
+  // win where the two overlap.
   typedef struct packed {
     word_addr_t  pa;
     vword_addr_t va;
     byte_mask_t  mask;
     xlen_t       data;
+    logic        pair;
+    word_addr_t  pair_pa;
+    vword_addr_t pair_va;
+    byte_mask_t  pair_mask;
+    xlen_t       pair_data;
   } sq_sb_t;
 
   // Oldest incomplete FENCE, AMO, LR or SC, for the oldest-load exemption

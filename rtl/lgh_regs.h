@@ -33,6 +33,7 @@
 #define LGH_FEATURE_RVWMO           (1ull << 4)
 #define LGH_FEATURE_ZABHA           (1ull << 5)
 #define LGH_FEATURE_ZACAS           (1ull << 6)
+#define LGH_FEATURE_STORE_PIPE2     (1ull << 7)
 #define LGH_FEATURE_ID_SHIFT        32
 #define LGH_FEATURE_ID              0x4c474831ull
 

@@ -9,7 +9,8 @@ module lgh_regs
     parameter bit STORE_SET_EN = 1'b1,
     parameter bit PREFETCH_EN  = 1'b1,
     parameter bit ECC_EN       = 1'b1,
-    parameter bit MISALIGN_EN  = 1'b1
+    parameter bit MISALIGN_EN  = 1'b1,
+    parameter bit STORE_PIPE2_EN = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -55,7 +56,8 @@ module lgh_regs
 
   localparam xlen_t FEATURE_VALUE = {
     FEATURE_ID,
-    25'd0,
+    24'd0,
+    STORE_PIPE2_EN,
     HAS_ZACAS,
     HAS_ZABHA,
     HAS_RVWMO,

@@ -145,6 +145,13 @@ module lgh_sb
   line_mask_t in_mask;
   line_data_t in_data;
 
+  // Pairs are not formed yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_pair;
+  assign unused_pair = ^{sq_sb_i.pair, sq_sb_i.pair_pa, sq_sb_i.pair_va, sq_sb_i.pair_mask,
+                         sq_sb_i.pair_data};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign in_line = sq_sb_i.pa[WORD_ADDR_W-1:LINE_LO];
   assign in_word = sq_sb_i.pa[WORD_SEL_W-1:0];
 

@@ -115,7 +115,12 @@ module lgh_sq_head
           pa: head_second ? head_entry_i.second_pa : head_entry_i.pa[PA_W-1:WORD_OFF_W],
           va: head_second ? head_entry_i.next_va : head_entry_i.va,
           mask: head_second ? head_entry_i.second_mask : head_entry_i.mask,
-          data: head_entry_i.data
+          data: head_entry_i.data,
+          pair: 1'b0,
+          pair_pa: '0,
+          pair_va: '0,
+          pair_mask: '0,
+          pair_data: '0
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

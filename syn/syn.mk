@@ -36,7 +36,7 @@ SYN_LAYOUT_DONT_USE := *x1p*_ASAP7* A*xp*_ASAP7* F*xp*_ASAP7* HA*xp*_ASAP7* \
 # Each unit instance of lgh_lsu is synthesized on its own by the stock flow,
 # in parallel make jobs, largest first. A row holds the module, the instance
 # and the parameters of the instance in the default build.
-SYN_UNITS          := sq lq mshr dtlb up sb ssp dc coh lp0 lp1 pf regs sp amo
+SYN_UNITS          := sq lq mshr dtlb up sb ssp dc coh lp0 lp1 pf regs sp0 sp1 amo
 
 syn_unit_lq        := lgh_lq          u_lq
 syn_unit_sq        := lgh_sq          u_sq
@@ -50,9 +50,11 @@ syn_unit_ssp       := lgh_ssp         g_ssp.u_ssp
 syn_unit_lp0       := lgh_load_pipe   g_lp[0].u_lp          MISALIGN_EN 1 ECC_EN 1 ECC_ARRAY 2
 syn_unit_lp1       := lgh_load_pipe   g_lp[1].u_lp          MISALIGN_EN 1 ECC_EN 1 ECC_ARRAY 3
 syn_unit_pf        := lgh_prefetch    g_prefetch.u_prefetch
-syn_unit_sp        := lgh_store_pipe  u_sp                  MISALIGN_EN 1
+syn_unit_sp0       := lgh_store_pipe  g_sp[0].u_sp          MISALIGN_EN 1
+syn_unit_sp1       := lgh_store_pipe  g_sp[1].u_sp          MISALIGN_EN 1
 syn_unit_regs      := lgh_regs        u_regs                STORE_SET_EN 1 PREFETCH_EN 1 \
-                                                            ECC_EN 1 MISALIGN_EN 1
+                                                            ECC_EN 1 MISALIGN_EN 1 \
+                                                            STORE_PIPE2_EN 1
 syn_unit_amo       := lgh_amo         u_amo
 
 syn_module         = $(word 1,$(syn_unit_$(1)))

@@ -44,6 +44,11 @@ constexpr unsigned Clog2(unsigned value) {
 
 constexpr unsigned kDispSlots   = 4;
 constexpr unsigned kLoadPipes   = 2;
+#ifdef LGH_TB_MINIMAL
+constexpr unsigned kStorePipes  = 1;
+#else
+constexpr unsigned kStorePipes  = 2;
+#endif
 constexpr unsigned kLqEntries   = LGH_LQ_N;
 constexpr unsigned kSqEntries   = LGH_SQ_N;
 constexpr unsigned kSbEntries   = LGH_SB_N;

@@ -34,6 +34,16 @@ void Zero(T* signal, unsigned width) {
   Drive(signal, Bits(width));
 }
 
+// Port 0 of a port array, the other ports idle
+Bits Widen(const Bits& port0, unsigned width) {
+  Bits wide(width);
+  for (unsigned lsb = 0; lsb < port0.Width(); lsb += 32) {
+    const unsigned chunk = std::min(32u, port0.Width() - lsb);
+    wide.Set(lsb, chunk, port0.Get(lsb, chunk));
+  }
+  return wide;
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -118,12 +128,12 @@ void Harness::ApplyInputs(unsigned hart, Vlgh_lsu* model) {
   Bits st(kStIssueW);
   Pack(&st, core.st);
   model->core_lsu_st_valid_i = core.st_valid;
-  Drive(&model->core_lsu_st_i, st);
+  Drive(&model->core_lsu_st_i, Widen(st, kStorePipes * kStIssueW));
 
   Bits std_data(kStDataW);
   Pack(&std_data, core.std);
   model->core_lsu_std_valid_i = core.std_valid;
-  Drive(&model->core_lsu_std_i, std_data);
+  Drive(&model->core_lsu_std_i, Widen(std_data, kStorePipes * kStDataW));
 
   Bits commit(kCommitW);
   Pack(&commit, core.commit_ld, core.commit_st);
@@ -179,8 +189,8 @@ DutOutputs Harness::ReadOutputs(const Vlgh_lsu* model) const {
     view.result_valid[pipe] = (model->lsu_core_ld_result_valid_o >> pipe) & 1;
     view.result[pipe]       = UnpackLdResult(results, pipe);
   }
-  view.st_ready       = model->lsu_core_st_ready_o;
-  view.st_done_valid  = model->lsu_core_st_done_valid_o;
+  view.st_ready       = model->lsu_core_st_ready_o & 1;
+  view.st_done_valid  = model->lsu_core_st_done_valid_o & 1;
   view.st_done        = UnpackStDone(Sample(model->lsu_core_st_done_o, kStDoneW));
   view.ord_done_valid = model->lsu_core_ord_done_valid_o;
   view.ord_done       = UnpackOrdDone(Sample(model->lsu_core_ord_done_o, kOrdDoneW));

@@ -12,7 +12,7 @@ TB_FILELIST := rtl/lgh_lsu.f
 TB_CHKLIST  := rtl/lgh_chk.f
 TB_PROBES   := $(TB_DIR)/lgh_tb_probe.vlt
 TB_CONFIGS  := default minimal
-TB_MINIMAL  := -GSTORE_SET_EN=0 -GPREFETCH_EN=0 -GECC_EN=0 -GMISALIGN_EN=0
+TB_MINIMAL  := -GSTORE_SET_EN=0 -GPREFETCH_EN=0 -GECC_EN=0 -GMISALIGN_EN=0 -GSTORE_PIPE2_EN=0
 
 TB_SRCS     := $(abspath $(wildcard $(TB_DIR)/*.cpp)) \
                $(abspath $(TB_REF_DIR)/lgh_tso_model.cpp \
