@@ -8,8 +8,8 @@ Lagginhorn-LSU Interface Specification
 Lagginhorn-LSU (``lgh_lsu``) is the load-store unit and the 32 KiB coherent L1
 data cache of one RV64 hart that runs under Ztso. The core dispatches loads,
 stores, atomics and fences into a 64-entry load queue (LQ) and a 48-entry store
-queue (SQ), issues up to two loads and one store address per cycle, and sends
-commit and flush. The block translates addresses through its own DTLB and an
+queue (SQ), issues up to two loads and two store addresses per cycle (one in a
+build without the second store-address pipe), and sends commit and flush. The block translates addresses through its own DTLB and an
 external page-table walker, executes loads speculatively and out of order,
 writes committed stores into the cache in program order through a 16-line
 store buffer (SB), and keeps the cache coherent with an L2 home node through a
@@ -174,20 +174,26 @@ a replay from the LQ.
 2.4 Store address and store data
 --------------------------------
 
-The store ports are listed below.
+The store ports are listed below. Each port is present once per
+store-address pipe, so ``S`` is 2 with ``STORE_PIPE2_EN`` set and 1 with it
+clear (section 18). Index ``i`` of a port array belongs to pipe ``i``.
 
-=====================  ===  ==========  =======================================
-Name                   Dir  Type        Meaning
-=====================  ===  ==========  =======================================
-core_lsu_st_valid_i    in   1           Store address issue valid
-core_lsu_st_i          in   st_issue_t  SQ position, base, offset, size
-lsu_core_st_ready_o    out  1           Issue accepted when valid
-core_lsu_std_valid_i   in   1           Store data valid
-core_lsu_std_i         in   st_data_t   SQ position and 64-bit data
-=====================  ===  ==========  =======================================
+=====================  ===  ===============  ==================================
+Name                   Dir  Type             Meaning
+=====================  ===  ===============  ==================================
+core_lsu_st_valid_i    in   S x 1            Store address issue valid
+core_lsu_st_i          in   S x st_issue_t   SQ position, base, offset, size
+lsu_core_st_ready_o    out  S x 1            Issue accepted when valid
+core_lsu_std_valid_i   in   S x 1            Store data valid
+core_lsu_std_i         in   S x st_data_t    SQ position and 64-bit data
+=====================  ===  ===============  ==================================
 
 Every SQ operation except FENCE and the operand entries of an AMOCAS group
-is issued exactly once on the store address port. The size field is 3 bits
+is issued exactly once on one of the store address ports. Either port takes
+every kind of operation, and two operations issued in one cycle may be in
+either age order. Port 0 lowers its ready in a cycle that it has reserved for
+an SQ replay (a store woken by the walker, or the second half of a store that
+crosses a page), and port 1 takes no replays. The size field is 3 bits
 wide. For an AMO, LR or SC the offset is zero. An AMO has the size B, H, W or
 D, an AMOCAS B, H, W, D or Q, and LR and SC W or D. Q (16 bytes) is used by
 AMOCAS alone. For SFENCE.VMA the base is rs1 and the size is D.
@@ -195,8 +201,10 @@ AMOCAS alone. For SFENCE.VMA the base is rs1 and the size is D.
 Store data is sent exactly once for every store, AMO and SC, for every entry
 of an AMOCAS group, and for SFENCE.VMA (the ASID in rs2). It is never sent for
 LR or FENCE. Store data and the store address may arrive in either order and
-in the same cycle. Store data is always accepted. The data of a store
-narrower than 8 bytes is in the low bytes of ``data``.
+in the same cycle. Store data is always accepted, on either data port and
+independently of the port that carried the address. The core must never
+send the data of one SQ entry on both data ports in one cycle. The data of a
+store narrower than 8 bytes is in the low bytes of ``data``.
 
 The data that each entry of an AMOCAS group carries is listed below. A value
 narrower than 8 bytes is in the low bytes.
@@ -265,8 +273,8 @@ Name                        Dir  Type             Meaning
 lsu_core_ld_result_valid_o  out  2 x 1            Load result valid
 lsu_core_ld_result_o        out  2 x ld_result_t  ROB ID, LQ position, data,
                                                   exception
-lsu_core_st_done_valid_o    out  1                Store address done valid
-lsu_core_st_done_o          out  st_done_t        ROB ID, SQ position,
+lsu_core_st_done_valid_o    out  S x 1            Store address done valid
+lsu_core_st_done_o          out  S x st_done_t    ROB ID, SQ position,
                                                   exception
 lsu_core_ord_done_valid_o   out  1                Ordering operation done
 lsu_core_ord_done_o         out  ord_done_t       ROB ID, SQ position, data,
@@ -283,8 +291,9 @@ load queue sends replays of even LQ positions to pipe 0 and of odd positions
 to pipe 1. The result may come after any number of replays. A result
 with ``exc.valid`` set is a fault, and ``data`` is then undefined.
 
-Every store address issue reports exactly once on the store completion port,
-with or without a fault, unless flushed first. A FENCE and an operand entry
+Every store address issue reports exactly once, with or without a fault,
+unless flushed first, on the store completion port of the pipe that took the
+issue. The reports of the two ports have no order between them. A FENCE and an operand entry
 of an AMOCAS group never report there.
 
 Every committed ordering operation reports exactly once on the ordering
@@ -426,7 +435,9 @@ adjacent in program order are merged in the store buffer and performed
 together, which TSO allows. A store's result is visible to the same hart's
 younger loads through forwarding from the moment its data and address are both
 in the SQ. A store held by the store-set predictor (section 14.2) has no
-address in the SQ until its replay.
+address in the SQ until its replay. With the second store-address pipe, two
+adjacent committed stores of one line can leave the SQ together and are
+performed in one line write (section 18.3).
 
 3.3 Ordering operations
 -----------------------
@@ -450,7 +461,9 @@ FENCE sets and of aq in RVWMO mode.
 With ``ctx.sv48`` set and privilege U or S, every access is translated by the
 DTLB. On a miss, the block sends the VPN and ASID to the walker and translates
 again with the answer. Up to eight walks are in flight, and a miss on a VPN and
-ASID already being walked joins that walk. Machine mode and bare mode are not
+ASID already being walked joins that walk. The DTLB takes a lookup from each
+load pipe and each store-address pipe in every cycle, and misses to one VPN and
+ASID in the same cycle share one walk. Machine mode and bare mode are not
 translated. The physical address is then the low 56 bits of the effective
 address.
 
@@ -496,7 +509,8 @@ In RVWMO mode section 16.3 replaces rules 1 and 2.
 5. A store address that overlaps a younger load that has executed squashes
    the oldest such load. This rule has no exemption.
 6. Committed stores are performed in program order, one store-buffer line at a
-   time.
+   time. A pair of stores that left the SQ together (section 18.3) is
+   adjacent in program order and performed in one line write.
 7. FENCE, SFENCE.VMA, AMO, LR and SC perform only when committed and when every
    older store has been performed. A committed operation is never flushed.
    Younger loads may execute earlier, and rules 1 and 2 keep them correct.
@@ -580,6 +594,33 @@ Two misses to one line                      Merged into one MSHR; the order of
                                             their results is free
 Commit and flush in one cycle               The commit applies to older
                                             entries first
+Two stores in SM in one cycle that overlap  The load takes, per byte, the
+a load in LT, either age order              younger of the two that is older
+                                            than the load, or is squashed by
+                                            rule 5. The two stores need
+                                            nothing between them
+Store-to-load violations found by both      The oldest violating load is
+store pipes in one cycle                    squashed. The predictor trains
+                                            on the violation whose load is
+                                            older and drops the other
+Two store data writes in one cycle          Both are taken, in any order
+                                            (never one entry on both ports)
+Load parked on an older store's data, and   The load wakes on data from
+the data arriving on either data port       either port, also when it arrives
+                                            in the cycle the load parks
+Pair departing while a load forwards from   The load takes the bytes from the
+either store                                SQ or the SB, never neither
+Two DTLB misses to one VPN and ASID in one  One walk serves both
+cycle
+Store-set hold and the held store's older   Released by the address write of
+store written by the other pipe             either pipe
+SQ replay on pipe 0 while pipe 1 issues     Both proceed in the same cycle
+Walker answer in the cycle a new miss       The joining miss takes the answer
+joins its walk                              or is woken by it
+A store or pair and the youngest SB entry   The store or pair coalesces into
+starting to drain in one cycle              the entry only if the entry has
+                                            not started to drain, and
+                                            otherwise takes a new entry
 ==========================================  ==================================
 
 6. Coherence Port
@@ -790,7 +831,8 @@ Offset  Name          Access  Contents
                               predictor, bit 1 prefetcher, bit 2 ECC, bit 3
                               misaligned split); bit 4 RVWMO mode, bit 5
                               Zabha and bit 6 Zacas, each set in every
-                              build; bits 63:32 ``0x4c474831``
+                              build; bit 7 second store-address pipe;
+                              bits 63:32 ``0x4c474831``
 0x08    CONTROL       RW      Bit 0 prefetcher enable, bit 1 predictor enable,
                               bit 2 scrub enable, bit 3 error interrupt enable
 0x10    ECC_STATUS    RW1C    Bit 0 corrected error, bit 1 uncorrectable
@@ -1151,9 +1193,10 @@ write still injected.
 11. Build Options
 =================
 
-Four parameters of ``lgh_lsu`` select options. The default build sets all of
+Five parameters of ``lgh_lsu`` select options. The default build sets all of
 them, and the minimal build clears all of them. Every option is built, so the
-default build reads 0xf in FEATURE bits 3:0 and the minimal build reads 0.
+default build reads 0xf in FEATURE bits 3:0 and 1 in bit 7, and the minimal
+build reads 0 in those bits.
 The store-buffer ownership probes and the poison flag of each line are part of
 the base design and are present in both builds.
 
@@ -1164,6 +1207,9 @@ STORE_SET_EN       No memory-dependence predictor
 PREFETCH_EN        No stride prefetcher
 ECC_EN             No check bits and no ECC registers
 MISALIGN_EN        Misaligned accesses fault
+STORE_PIPE2_EN     One store-address pipe, one store data port,
+                   one store completion port, and one store a
+                   cycle from the SQ to the SB (section 18)
 =================  ==========================================
 
 12. Performance
@@ -1179,7 +1225,13 @@ Load-to-use on a hit            4 cycles, including SQ and SB forwarding
 Snoop arrival to first beat     48 cycles at most
 Sustained loads                 1.6 per cycle, random 8-byte loads to an
                                 L1-resident footprint, one store committed per
-                                four loads
+                                four loads, in both builds
+Sustained stores                1.8 per cycle with ``STORE_PIPE2_EN``, a
+                                stream of 8-byte stores to consecutive
+                                addresses in L1-resident lines held in M,
+                                issued two a cycle with their data and
+                                committed as they complete. Measured and
+                                reported in the minimal build
 Clock                           425 MHz at the ASAP7 slow corner
 ==============================  ===============================================
 
@@ -1970,3 +2022,92 @@ AMOCAS takes one cycle more for each operand entry, from its hand-off to its
 update-pipe request, than an AMO on a line in the same state. Store data that
 comes late delays the hand-off itself. The measured figures are given in the
 README.
+
+18. Second Store-Address Pipe
+=============================
+
+With ``STORE_PIPE2_EN`` the block has two identical store-address pipes, two
+store data ports and two store completion ports (section 2.4), and the SQ can
+hand two senior stores a cycle to the SB. Without it the block has the single
+pipe and port of each kind, and one store leaves the SQ a cycle. Dispatch,
+commit, flush and every other port are the same in both builds.
+
+18.1 Issue and completion
+-------------------------
+
+Each pipe has its own address generation and its own DTLB lookup, and
+accepts a store, AMO, LR, SC, AMOCAS or SFENCE.VMA. SQ replays enter pipe 0
+only, one a cycle, and pipe 0 lowers its ready for the cycle it reserves for
+a replay. Pipe 1 is ready in every cycle after reset. The two pipes write the
+addresses of two different SQ entries in one cycle, because the core issues
+each entry once. Each pipe reports on its own completion port with the
+latency of section 2.6. An operation issued on pipe 1 completes, faults and
+orders exactly as on pipe 0.
+
+Each data port writes the data of one SQ entry, and the two ports together
+write two different entries in a cycle. The data of an AMOCAS operand entry
+may come on either port. Every wait for store data inside the block watches
+both ports. A load parked on an older store's data wakes on either port, also
+when the data arrives in the cycle the load parks.
+
+18.2 Ordering
+-------------
+
+Rule 5 is checked by each pipe as with one pipe. Each store in SM searches
+the LQ and the loads in the load pipes, and a load in LT sees the stores in SM
+of both pipes. When both pipes find violations in one cycle, the squash
+request names the oldest violating load of either search, and the store-set
+predictor trains once, on the violation whose load is older. The other
+violation is dropped from training, which at most costs a later repeat of
+that squash. Two stores in SM in one cycle need nothing between them, because
+their order is their SQ order.
+
+Every wait for a store address watches the address writes of both pipes: a
+load parked on a store named by the predictor, a store held behind an older
+store of its set (section 14.2), and the store-set predictor's last-fetched
+store table.
+
+18.3 Paired departures
+----------------------
+
+The SQ head and the entry behind it leave for the SB in the same cycle when
+all of the following hold, as registered at the start of the cycle:
+
+* both are committed stores, neither being an AMO, LR, SC, AMOCAS group
+  entry, FENCE or SFENCE.VMA,
+* neither is split across two words (section 13),
+* both hold their data,
+* both lie in one 64-byte line by physical and by virtual address.
+
+Otherwise one store leaves a cycle. The SB takes a pair as one write of two
+words into one entry, in which the younger store's bytes take precedence
+where the two overlap. The pair coalesces into the youngest SB entry when
+that entry holds the line and has not started to drain, or takes a new entry,
+as a single store does. A pair that finds the SB full waits as a single store
+does. Both stores of a pair are adjacent in program order, no uncommitted
+load lies between them, and they are performed in one line write, so rule 6
+holds. Both departing entries stay readable to every load that matched them
+in LT until that load has passed LM, so a load forwards each byte from the SQ
+or the SB in every cycle around a pair departure.
+
+18.4 Translation
+----------------
+
+The DTLB takes four lookups a cycle, one from each load pipe and each store
+pipe, and up to four misses. Misses to one VPN and ASID in the same cycle
+share one walker slot, and a miss to a VPN and ASID already being walked
+joins that walk. A miss that finds no free slot waits and looks up again,
+as with one store pipe. The walker's answer is written into every waiting LQ
+and SQ entry. A miss that joins a walk in the cycle its answer arrives is
+served by that answer.
+
+18.5 Budgets
+------------
+
+The store figure of section 12 is met on a stream of 8-byte stores to
+consecutive addresses, issued two a cycle with their data, because every
+pair of such stores lies in one line and leaves the SQ together, and the SB
+writes one line a cycle into the cache. The load figure of section 12 holds
+in both builds. A snoop can meet a drain held in U0 and a same-set interlock
+during the paired stream, which brings its worst latency to about 47 cycles,
+inside the bound of 48.

@@ -5,9 +5,10 @@
 
 MODEL_DIR   := dv/model
 MODEL_BUILD := build/model
-MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_pipe_scrub lgh_wmo lgh_cas
+MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_pipe_scrub lgh_wmo lgh_cas lgh_pair
 MODEL_BROKEN := lgh_wmo_broken_w1 lgh_wmo_broken_w2 lgh_wmo_broken_w3 \
-                lgh_cas_broken_z1 lgh_cas_broken_z2 lgh_cas_broken_z3
+                lgh_cas_broken_z1 lgh_cas_broken_z2 lgh_cas_broken_z3 \
+                lgh_pair_broken_drain lgh_pair_broken_order
 MODEL_CC    := cc
 MODEL_FLAGS := -O2 -mcx16
 
@@ -94,6 +95,20 @@ $(MODEL_BUILD)/lgh_cas_broken_z3.m: $(MODEL_DIR)/lgh_cas.m
 	sed -e 's/^  & group_has_data()$$/  \& sq[position[OP_CAS]].has_data/' $< > $@
 	grep -q '^  & sq\[position\[OP_CAS\]\]\.has_data$$' $@
 
+# The pair model with a merge that ignores the drain starting in the same
+# cycle, and with the older store of a pair written over the younger one
+$(MODEL_BUILD)/lgh_pair_broken_drain.m: $(MODEL_DIR)/lgh_pair.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(                  & sb\[youngest_at\]\.state = SB_OPEN\)$$/\1;/' \
+	    -e '/^                  & !(start & youngest_at = 0);$$/d' $< > $@
+	grep -q '^                  & sb\[youngest_at\]\.state = SB_OPEN;$$' $@
+
+$(MODEL_BUILD)/lgh_pair_broken_order.m: $(MODEL_DIR)/lgh_pair.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^      write_word(sb\[youngest_at\], head);$$/      write_word(sb[youngest_at], head + count - 1);/' \
+	    -e 's/^        write_word(sb\[youngest_at\], head + 1);$$/        write_word(sb[youngest_at], head);/' $< > $@
+	grep -q '^      write_word(sb\[youngest_at\], head + count - 1);$$' $@
+
 $(addprefix $(MODEL_BUILD)/,$(addsuffix .c,$(MODEL_BROKEN))): %.c: %.m
 	rumur --threads 1 --colour off --output $@ $<
 
@@ -103,6 +118,8 @@ $(MODEL_BUILD)/lgh_wmo_broken_w3.cex: MODEL_EXPECT := RVWMO mode returns an outc
 $(MODEL_BUILD)/lgh_cas_broken_z1.cex: MODEL_EXPECT := a younger load returns the value of the AMOCAS or a later one
 $(MODEL_BUILD)/lgh_cas_broken_z2.cex: MODEL_EXPECT := a younger load returns the value of the AMOCAS or a later one
 $(MODEL_BUILD)/lgh_cas_broken_z3.cex: MODEL_EXPECT := the atomics unit takes the data of every entry of its group
+$(MODEL_BUILD)/lgh_pair_broken_drain.cex: MODEL_EXPECT := the drained entry holds exactly the drained stores
+$(MODEL_BUILD)/lgh_pair_broken_order.cex: MODEL_EXPECT := the SB or the array holds the youngest departed store
 
 # A broken variant passes only when the checker stops on its own error
 $(MODEL_BUILD)/%.cex: $(MODEL_BUILD)/%.bin
