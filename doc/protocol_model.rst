@@ -3,10 +3,12 @@ Protocol Models
 ===============
 
 The coherence protocol and the update pipe are model-checked in Murphi with
-rumur before the coherence RTL is written. Four models are kept in
+rumur before the coherence RTL is written. Five models are kept in
 ``dv/model``. The squash model (``lgh_wmo.m``, section 6) checks the
 squash decision of RVWMO mode, and the AMOCAS model (``lgh_cas.m``, section
-7) checks the life of an AMOCAS group in the store queue. The message model (``lgh_msg.m``) holds two L1s and the home
+7) checks the life of an AMOCAS group in the store queue. The pair model
+(``lgh_pair.m``, section 8) checks paired departures from the SQ into the
+store buffer. The message model (``lgh_msg.m``) holds two L1s and the home
 node and checks the protocol of the Coherence Port and Protocol section of
 the architecture. The pipeline model (``lgh_pipe.m``) holds one L1's update
 pipe cycle by cycle, with its load queue and store buffer, against an
@@ -828,3 +830,91 @@ initial value of X, and line X starts in I.
        the operand entry, whose compare value has not come
      - The atomic would compare with a value it never received. With the
        fix, the hand-off waits for the compare value
+
+8. Paired Departure Model
+=========================
+
+8.1 Contents
+------------
+
+The pair model (``lgh_pair.m``) checks the paired departures of the Second
+Store-Address Pipe section of the Lagginhorn-LSU Interface Specification
+before the SQ and SB RTL is changed. It holds one hart with four stores, each
+to one of two words of one of two lines, so one run covers all 256 programs.
+The store buffer has two entries, and a word holds the number of the store
+that wrote it last.
+
+The model runs cycle by cycle. In each cycle the inputs choose the store that
+receives its data, whether the next store commits, whether the oldest SB
+entry starts to drain, and whether a drain in flight writes, is cancelled or
+waits. Every decision of the cycle reads the state at its start, as the
+registered head state and the registered SB state do in the RTL. The SQ head
+leaves alone, or with the store behind it when both are committed, both hold
+their data and both are in one line. A store or pair coalesces into the
+youngest SB entry when that entry holds the line, has not started to drain
+and does not start to drain in the same cycle, and otherwise takes a new
+entry. A drain carries a copy of the oldest entry as it was at the start of
+its cycle, and a cancelled drain reopens its entry. When every store is
+performed, the model returns to its start state.
+
+8.2 Properties
+--------------
+
+The checks are listed below.
+
+=========================  ==================================================
+Check                      Form
+=========================  ==================================================
+Order (rule 6)             A drain writes the stores that follow the last
+                           performed one, and the array always holds the
+                           stores of a prefix of program order
+Nothing lost               Every store that left the SQ is performed or in
+                           exactly one SB entry, and the entries hold
+                           consecutive stores
+Drained copy               The entry freed by a drain's write holds exactly
+                           the stores that the drain carried
+Forwarding                 For every word, the youngest SB entry holding it,
+                           or the array when none does, has the youngest
+                           store that left the SQ
+Deadlock                   rumur stuttering detection
+Progress                   From every state, a state is reachable in which
+                           every store is performed
+=========================  ==================================================
+
+Four covers show that the cases under test are reached: a pair leaving the
+SQ, a pair coalescing into the youngest entry, a pair taking a new entry, and
+a store meeting the youngest entry as it starts to drain.
+
+8.3 Left Out
+------------
+
+The model leaves out split stores, atomics, FENCE and SFENCE.VMA, which
+never pair, and loads, other harts and snoops. A load's view is checked
+through the value that it would find in the SB or the array, and the SQ keeps
+departing entries readable until loads that matched them have passed LM, as
+with one store a cycle. Physical and virtual lines are one line here.
+
+8.4 Results
+-----------
+
+The main run and the two broken runs are given in the following table, each
+measured with its ``make model`` target on the shared machine at a load
+average of about 25. The broken runs are made by one ``sed`` substitution
+each in ``model.mk``. In the first, a store coalesces into the youngest
+entry in the cycle that entry starts to drain. In the second, the older
+store of a pair is written over the younger one.
+
+=======================  ===========  ===========  ==========  ====================
+Run                      States       Rules fired  Processor   Result
+=======================  ===========  ===========  ==========  ====================
+lgh_pair                 107,552      689,888      about 10 s  No error found,
+                                                               every cover hit
+lgh_pair_broken_drain    30,071       87,025       about 1 s   Drained copy fails
+lgh_pair_broken_order    10,564       21,711       below 1 s   Forwarding fails
+=======================  ===========  ===========  ==========  ====================
+
+The first counterexample is the same-cycle race of the SB that the top-level
+tests of paired departures around a draining entry cover. The model confirms
+the rule that the RTL follows: the coalescing decision and the drain start
+read the same registered state, and an entry that starts to drain takes no
+store in that cycle.
