@@ -295,7 +295,9 @@ module lgh_lsu
   // Store queue
   // --------------------------------------------------------------------------
 
-  lgh_sq u_sq (
+  lgh_sq #(
+      .SP_N(SP_N)
+  ) u_sq (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .core_sq_disp_valid_i   (core_lsu_disp_valid_i),
@@ -306,11 +308,11 @@ module lgh_lsu
       .core_sq_commit_i       (core_lsu_commit_i),
       .core_sq_flush_valid_i  (core_lsu_flush_valid_i),
       .core_sq_flush_i        (core_lsu_flush_i),
-      .core_sq_std_valid_i    (core_lsu_std_valid_i[0]),
-      .core_sq_std_i          (core_lsu_std_i[0]),
-      .sp_sq_info_idx_sa_i    (sp_sq_info_idx_sa[0]),
-      .sq_sp_info_sa_o        (sq_sp_info_sa[0]),
-      .sp_sq_wr_sm_i          (sp_sq_wr_sm[0]),
+      .core_sq_std_valid_i    (core_lsu_std_valid_i),
+      .core_sq_std_i          (core_lsu_std_i),
+      .sp_sq_info_idx_sa_i    (sp_sq_info_idx_sa),
+      .sq_sp_info_sa_o        (sq_sp_info_sa),
+      .sp_sq_wr_sm_i          (sp_sq_wr_sm),
       .tlb_sq_wake_i          (tlb_wake),
       .sq_sp_replay_soon_o    (sq_sp_replay_soon),
       .sq_sp_replay_sa_o      (sq_sp_replay_sa),
@@ -517,11 +519,9 @@ module lgh_lsu
   if (SP_N > 1) begin : g_pipe1_interim
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_pipe1;
-    assign unused_pipe1 = ^{sp_sq_info_idx_sa[1], sp_tlb_lookup_st[1], sp_tlb_miss_sm[1],
-                            sp_sq_wr_sm[1], sp_lp_bypass_sm[1], sp_viol_sm[1], sp_ssp_sq_st[1],
-                            core_lsu_std_valid_i[1], core_lsu_std_i[1], lq_ssp_viol[1]};
+    assign unused_pipe1 = ^{sp_tlb_lookup_st[1], sp_tlb_miss_sm[1], sp_lp_bypass_sm[1],
+                            sp_viol_sm[1], sp_ssp_sq_st[1], lq_ssp_viol[1]};
     /* verilator lint_on UNUSEDSIGNAL */
-    assign sq_sp_info_sa[1]    = '0;
     assign tlb_sp_result_st[1] = '0;
     assign tlb_sp_miss_sm[1]   = '0;
     assign lq_ssp_viol[1]      = '0;

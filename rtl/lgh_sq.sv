@@ -5,7 +5,9 @@
 
 module lgh_sq
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     // The bound checker also reads the reset in its disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -25,16 +27,16 @@ module lgh_sq
     input flush_t  core_sq_flush_i,
 
     // Store data
-    input logic     core_sq_std_valid_i,
-    input st_data_t core_sq_std_i,
+    input logic     [SP_N-1:0] core_sq_std_valid_i,
+    input st_data_t [SP_N-1:0] core_sq_std_i,
 
-    // Store pipe
-    input  sq_pos_t    sp_sq_info_idx_sa_i,
-    output sq_info_t   sq_sp_info_sa_o,
-    input  sp_sq_wr_t  sp_sq_wr_sm_i,
-    input  tlb_wake_t  tlb_sq_wake_i,
-    output logic       sq_sp_replay_soon_o,
-    output sq_replay_t sq_sp_replay_sa_o,
+    // Store pipes, with replays on pipe 0
+    input  sq_pos_t    [SP_N-1:0] sp_sq_info_idx_sa_i,
+    output sq_info_t   [SP_N-1:0] sq_sp_info_sa_o,
+    input  sp_sq_wr_t  [SP_N-1:0] sp_sq_wr_sm_i,
+    input  tlb_wake_t             tlb_sq_wake_i,
+    output logic                  sq_sp_replay_soon_o,
+    output sq_replay_t            sq_sp_replay_sa_o,
 
     // Store-set waits
     input logic [SQ_N-1:0] ssp_sq_wait_i,
@@ -134,6 +136,7 @@ module lgh_sq
   sq_count_t                   free_q;
   logic                        disp_ready_q;
   sq_head_t                    head_entry_q;
+  sq_head_t                    behind_entry_q;
 
   logic       [      SQ_N-1:0] valid_q;
   logic       [      SQ_N-1:0] wrap_q;
@@ -187,25 +190,30 @@ module lgh_sq
   // Flush, write and wake decode
   // --------------------------------------------------------------------------
 
-  logic [SQ_N-1:0] flush_kill;
-  logic [SQ_N-1:0] alloc_en;
-  logic [SQ_N-1:0] addr_wr_en;
-  logic [SQ_N-1:0] data_wr_en;
-  logic [SQ_N-1:0] wake_hit;
-  sq_ctrl_t [SQ_N-1:0] alloc_ctrl;
-  logic [SQ_N-1:0] alloc_wrap;
-  logic [SQ_N-1:0] store_op;
-  logic [SQ_N-1:0] atomic_op;
-  logic wr_walk;
-  logic wr_wake_now;
-  logic addr_valid_written;
-  logic faulted_written;
+  logic     [SQ_N-1:0]           flush_kill;
+  logic     [SQ_N-1:0]           alloc_en;
+  logic     [SQ_N-1:0][SP_N-1:0] addr_wr_hit;
+  logic     [SQ_N-1:0][SP_N-1:0] data_wr_hit;
+  logic     [SQ_N-1:0]           wake_hit;
+  sq_ctrl_t [SQ_N-1:0]           alloc_ctrl;
+  logic     [SQ_N-1:0]           alloc_wrap;
+  logic     [SQ_N-1:0]           store_op;
+  logic     [SQ_N-1:0]           atomic_op;
+  logic     [SP_N-1:0]           wr_walk;
+  logic     [SP_N-1:0]           wr_wake_now;
+  logic     [SP_N-1:0]           addr_valid_written;
+  logic     [SP_N-1:0]           faulted_written;
 
-  assign wr_walk = sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.hold;
-  assign wr_wake_now = tlb_sq_wake_i.valid && (tlb_sq_wake_i.slot == sp_sq_wr_sm_i.walk);
-  assign addr_valid_written = !sp_sq_wr_sm_i.park && !sp_sq_wr_sm_i.exc.valid &&
-      !sp_sq_wr_sm_i.second_pending;
-  assign faulted_written = !sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.exc.valid;
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
+      wr_walk[pipe] = sp_sq_wr_sm_i[pipe].park && !sp_sq_wr_sm_i[pipe].hold;
+      wr_wake_now[pipe] = tlb_sq_wake_i.valid &&
+          (tlb_sq_wake_i.slot == sp_sq_wr_sm_i[pipe].walk);
+      addr_valid_written[pipe] = !sp_sq_wr_sm_i[pipe].park && !sp_sq_wr_sm_i[pipe].exc.valid &&
+          !sp_sq_wr_sm_i[pipe].second_pending;
+      faulted_written[pipe] = !sp_sq_wr_sm_i[pipe].park && sp_sq_wr_sm_i[pipe].exc.valid;
+    end
+  end
 
   // An AMOCAS is followed in the next slots of its cycle by its operand
   // entries
@@ -241,8 +249,12 @@ module lgh_sq
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
       flush_kill[entry] = core_sq_flush_valid_i && valid_q[entry] &&
           !entry_before(wrap_q[entry], sq_idx_t'(entry), core_sq_flush_i.sq);
-      addr_wr_en[entry] = sp_sq_wr_sm_i.valid && (sp_sq_wr_sm_i.sq.idx == sq_idx_t'(entry));
-      data_wr_en[entry] = core_sq_std_valid_i && (core_sq_std_i.sq.idx == sq_idx_t'(entry));
+      for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
+        addr_wr_hit[entry][pipe] = sp_sq_wr_sm_i[pipe].valid &&
+            (sp_sq_wr_sm_i[pipe].sq.idx == sq_idx_t'(entry));
+        data_wr_hit[entry][pipe] = core_sq_std_valid_i[pipe] &&
+            (core_sq_std_i[pipe].sq.idx == sq_idx_t'(entry));
+      end
       wake_hit[entry] = tlb_sq_wake_i.valid && parked_q[entry] &&
           (walk_q[entry] == tlb_sq_wake_i.slot);
       store_op[entry] = ctrl_q[entry].op == MOP_STORE;
@@ -266,11 +278,16 @@ module lgh_sq
   // --------------------------------------------------------------------------
 
   logic                       head_depart;
+  logic                       head_pair;
+  logic                       pair_depart;
   logic      [DISP_CNT_W-1:0] head_span;
   logic      [DISP_CNT_W-1:0] head_step;
   sq_pos_t                    head_advance;
+  sq_pos_t                    pair_advance;
   logic      [      SQ_N-1:0] advance_onehot;
   logic      [      SQ_N-1:0] advance_after;
+  logic      [      SQ_N-1:0] pair_onehot;
+  logic      [      SQ_N-1:0] pair_after;
   logic      [      SQ_N-1:0] group_onehot;
   logic                       group_data;
   rob_id_t   [    OPND_N-1:0] group_rob_id;
@@ -280,11 +297,14 @@ module lgh_sq
   sq_count_t                  flush_freed;
   sq_count_t                  free_next;
 
-  // An AMOCAS leaves together with its operand entries
+  // An AMOCAS leaves together with its operand entries, and a pair of plain
+  // stores leaves as two
+  assign pair_depart = head_depart && head_pair;
   assign head_span = DISP_CNT_W'(head_entry_q.opnd_count) + DISP_CNT_W'(1);
-  assign head_step = head_depart ? head_span : '0;
+  assign head_step = pair_depart ? DISP_CNT_W'(2) : head_depart ? head_span : '0;
   assign head_advance = pos_add(head_q, head_span);
-  assign head_next = head_depart ? head_advance : head_q;
+  assign pair_advance = pos_add(head_q, DISP_CNT_W'(2));
+  assign head_next = pair_depart ? pair_advance : head_depart ? head_advance : head_q;
 
   always_comb begin
     case (head_entry_q.opnd_count)
@@ -292,8 +312,10 @@ module lgh_sq
       2'd1:    advance_onehot = {head_onehot_q[SQ_N-3:0], head_onehot_q[SQ_N-1:SQ_N-2]};
       default: advance_onehot = {head_onehot_q[SQ_N-5:0], head_onehot_q[SQ_N-1:SQ_N-4]};
     endcase
+    pair_onehot = {head_onehot_q[SQ_N-3:0], head_onehot_q[SQ_N-1:SQ_N-2]};
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
       advance_after[entry] = sq_idx_t'(entry) >= head_advance.idx;
+      pair_after[entry]    = sq_idx_t'(entry) >= pair_advance.idx;
     end
   end
 
@@ -345,8 +367,8 @@ module lgh_sq
       head_onehot_q <= SQ_N'(1);
       head_after_q  <= '1;
     end else if (head_depart) begin
-      head_onehot_q <= advance_onehot;
-      head_after_q  <= advance_after;
+      head_onehot_q <= pair_depart ? pair_onehot : advance_onehot;
+      head_after_q  <= pair_depart ? pair_after : advance_after;
     end
   end
 
@@ -373,7 +395,9 @@ module lgh_sq
   assign head_alloc = first_valid && !core_sq_flush_valid_i &&
       (free_q + sq_count_t'(head_step) == sq_count_t'(SQ_N));
 
-  lgh_sq_head_copy u_head_copy (
+  lgh_sq_head_copy #(
+      .SP_N(SP_N)
+  ) u_head_copy (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .head_pos_i           (head_q),
@@ -381,6 +405,7 @@ module lgh_sq
       .head_advance_i       (head_advance),
       .advance_onehot_i     (advance_onehot),
       .head_depart_i        (head_depart),
+      .head_pair_i          (pair_depart),
       .head_alloc_i         (head_alloc),
       .head_alloc_ctrl_i    (first_ctrl),
       .sq_copy_valid_i      (valid_q),
@@ -402,7 +427,21 @@ module lgh_sq
       .core_sq_std_i        (core_sq_std_i),
       .core_sq_flush_valid_i(core_sq_flush_valid_i),
       .core_sq_flush_i      (core_sq_flush_i.sq),
-      .head_entry_o         (head_entry_q)
+      .head_entry_o         (head_entry_q),
+      .behind_entry_o       (behind_entry_q)
+  );
+
+  lgh_sq_pair #(
+      .SP_N(SP_N)
+  ) u_pair (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_entry_i    (head_entry_q),
+      .behind_entry_i  (behind_entry_q),
+      .head_committed_i(head_committed_q),
+      .head_next_i     (head_next),
+      .commit_next_i   (commit_next),
+      .pair_o          (head_pair)
   );
 
   lgh_sq_head u_head (
@@ -412,6 +451,8 @@ module lgh_sq
       .head_entry_i            (head_entry_q),
       .head_committed_i        (head_committed_q),
       .head_depart_o           (head_depart),
+      .behind_entry_i          (behind_entry_q),
+      .head_pair_i             (head_pair),
       .head_group_data_i       (group_data),
       .head_group_rob_id_i     (group_rob_id),
       .sq_sb_valid_o           (sq_sb_valid_o),
@@ -450,55 +491,95 @@ module lgh_sq
   // Store data lanes
   // --------------------------------------------------------------------------
 
-  sq_idx_t std_idx;
-  sq_idx_t wr_idx;
-  logic    std_same_entry;
-  logic    std_size_known;
-  logic    [WORD_OFF_W-1:0] std_offset;
-  xlen_t   std_lanes;
-  xlen_t   wr_lanes;
-
-  assign std_idx = core_sq_std_i.sq.idx;
-  assign wr_idx = sp_sq_wr_sm_i.sq.idx;
-  assign std_same_entry = sp_sq_wr_sm_i.valid && (wr_idx == std_idx);
-  assign std_size_known = std_same_entry || size_known_q[std_idx];
-  assign std_offset = std_same_entry ? sp_sq_wr_sm_i.va[WORD_OFF_W-1:0] :
-      va_q[std_idx][WORD_OFF_W-1:0];
+  xlen_t [SP_N-1:0] std_lanes;
+  xlen_t [SP_N-1:0] wr_lanes;
 
   // Data of other operations is kept as it came, since it is an operand.
   // Store data is moved into its lanes once, when both the data and the
   // address offset are known, because a replayed address is written again.
-  assign std_lanes = (store_op[std_idx] && std_size_known) ? lanes_from_value(
-      core_sq_std_i.data, std_offset
-  ) : core_sq_std_i.data;
-  assign wr_lanes = lanes_from_value(data_q[wr_idx], sp_sq_wr_sm_i.va[WORD_OFF_W-1:0]);
+  // The address of the entry may arrive on either pipe in the same cycle.
+  for (genvar port = 0; port < SP_N; port++) begin : g_std
+    sq_idx_t                  std_idx;
+    logic                     std_same_entry;
+    logic    [WORD_OFF_W-1:0] std_offset;
+
+    always_comb begin
+      std_idx        = core_sq_std_i[port].sq.idx;
+      std_same_entry = 1'b0;
+      std_offset     = va_q[std_idx][WORD_OFF_W-1:0];
+      for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
+        if (sp_sq_wr_sm_i[pipe].valid && (sp_sq_wr_sm_i[pipe].sq.idx == std_idx)) begin
+          std_same_entry = 1'b1;
+          std_offset     = sp_sq_wr_sm_i[pipe].va[WORD_OFF_W-1:0];
+        end
+      end
+    end
+
+    assign std_lanes[port] = (store_op[std_idx] && (std_same_entry || size_known_q[std_idx])) ?
+        lanes_from_value(core_sq_std_i[port].data, std_offset) : core_sq_std_i[port].data;
+  end
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
+      wr_lanes[pipe] = lanes_from_value(data_q[sp_sq_wr_sm_i[pipe].sq.idx],
+                                        sp_sq_wr_sm_i[pipe].va[WORD_OFF_W-1:0]);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Entries
   // --------------------------------------------------------------------------
 
   for (genvar entry = 0; entry < SQ_N; entry++) begin : g_entry
-    logic  departing;
-    logic  replay_take;
-    logic  valid_en;
-    logic  addr_state_en;
-    logic  addr_valid_new;
-    logic  faulted_new;
-    logic  data_en;
-    xlen_t data_new;
+    logic      departing;
+    logic      replay_take;
+    logic      valid_en;
+    logic      addr_wr_en;
+    logic      data_wr_en;
+    logic      addr_state_en;
+    logic      addr_valid_new;
+    logic      faulted_new;
+    logic      wr_walk_now;
+    logic      wr_wake_hit;
+    logic      data_en;
+    xlen_t     data_new;
+    /* verilator lint_off UNUSEDSIGNAL */
+    sp_sq_wr_t wr;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    assign departing = head_depart && group_onehot[entry];
+    assign departing = (head_depart && group_onehot[entry]) ||
+        (pair_depart && advance_onehot[entry]);
     assign replay_take = sq_sp_replay_soon_o && (replay_idx == sq_idx_t'(entry));
+
+    // Write of this entry, from the one pipe or port that names it
+    always_comb begin
+      wr       = '0;
+      data_new = '0;
+      for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
+        if (addr_wr_hit[entry][pipe]) begin
+          wr       = sp_sq_wr_sm_i[pipe];
+          data_new = wr_lanes[pipe];
+        end
+      end
+      for (int unsigned port = 0; port < SP_N; port++) begin
+        if (data_wr_hit[entry][port]) data_new = std_lanes[port];
+      end
+    end
+
+    assign addr_wr_en = |addr_wr_hit[entry];
+    assign data_wr_en = |data_wr_hit[entry];
+    assign wr_walk_now = |(addr_wr_hit[entry] & wr_walk);
+    assign wr_wake_hit = |(addr_wr_hit[entry] & wr_wake_now);
 
     // Next state
     assign valid_en = alloc_en[entry] || departing || flush_kill[entry];
-    assign addr_state_en = alloc_en[entry] || addr_wr_en[entry];
+    assign addr_state_en = alloc_en[entry] || addr_wr_en;
     // An operand entry is never issued, so it counts as having its address
-    assign addr_valid_new = alloc_en[entry] ? alloc_ctrl[entry].op == MOP_CASOP : addr_valid_written;
-    assign faulted_new = !alloc_en[entry] && faulted_written;
-    assign data_en = data_wr_en[entry] || (addr_wr_en[entry] && store_op[entry] &&
+    assign addr_valid_new = alloc_en[entry] ? alloc_ctrl[entry].op == MOP_CASOP :
+        |(addr_wr_hit[entry] & addr_valid_written);
+    assign faulted_new = !alloc_en[entry] && |(addr_wr_hit[entry] & faulted_written);
+    assign data_en = data_wr_en || (addr_wr_en && store_op[entry] &&
         data_valid_q[entry] && !size_known_q[entry]);
-    assign data_new = data_wr_en[entry] ? std_lanes : wr_lanes;
     // Valid
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -542,14 +623,14 @@ module lgh_sq
         split_q[entry]       <= 1'b0;
         second_pa_q[entry]   <= '0;
         second_mask_q[entry] <= '0;
-      end else if (addr_wr_en[entry]) begin
-        va_q[entry]          <= sp_sq_wr_sm_i.va;
-        pa_q[entry]          <= sp_sq_wr_sm_i.pa;
-        size_q[entry]        <= sp_sq_wr_sm_i.size;
-        mask_q[entry]        <= sp_sq_wr_sm_i.mask;
-        split_q[entry]       <= sp_sq_wr_sm_i.split;
-        second_pa_q[entry]   <= sp_sq_wr_sm_i.second_pa;
-        second_mask_q[entry] <= sp_sq_wr_sm_i.second_mask;
+      end else if (addr_wr_en) begin
+        va_q[entry]          <= wr.va;
+        pa_q[entry]          <= wr.pa;
+        size_q[entry]        <= wr.size;
+        mask_q[entry]        <= wr.mask;
+        split_q[entry]       <= wr.split;
+        second_pa_q[entry]   <= wr.second_pa;
+        second_mask_q[entry] <= wr.second_mask;
       end
     end
 
@@ -557,7 +638,7 @@ module lgh_sq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         data_valid_q[entry] <= 1'b0;
-      end else if (alloc_en[entry] || data_wr_en[entry]) begin
+      end else if (alloc_en[entry] || data_wr_en) begin
         data_valid_q[entry] <= !alloc_en[entry];
       end
     end
@@ -585,17 +666,17 @@ module lgh_sq
         replay_pend_q[entry] <= 1'b0;
         xlat_q[entry]        <= '0;
         second_q[entry]      <= 1'b0;
-      end else if (addr_wr_en[entry]) begin
+      end else if (addr_wr_en) begin
         // A walker answer in the cycle of the park is applied at once. A
         // store whose second half is in another page replays at once to
         // translate it.
-        parked_q[entry] <= wr_walk && !wr_wake_now;
-        hold_q[entry] <= sp_sq_wr_sm_i.hold;
-        replay_pend_q[entry] <= (wr_walk && wr_wake_now) || sp_sq_wr_sm_i.second_pending;
-        walk_q[entry] <= sp_sq_wr_sm_i.walk;
-        xlat_q[entry] <= (wr_walk && wr_wake_now) ? tlb_sq_wake_i.xlat : '0;
-        second_q[entry]      <= sp_sq_wr_sm_i.second_pending ||
-            (sp_sq_wr_sm_i.park && sp_sq_wr_sm_i.second);
+        parked_q[entry] <= wr_walk_now && !wr_wake_hit;
+        hold_q[entry] <= wr.hold;
+        replay_pend_q[entry] <= (wr_walk_now && wr_wake_hit) || wr.second_pending;
+        walk_q[entry] <= wr.walk;
+        xlat_q[entry] <= (wr_walk_now && wr_wake_hit) ? tlb_sq_wake_i.xlat : '0;
+        second_q[entry]      <= wr.second_pending ||
+            (wr.park && wr.second);
       end else if (wake_hit[entry]) begin
         parked_q[entry]      <= 1'b0;
         replay_pend_q[entry] <= 1'b1;
@@ -639,11 +720,15 @@ module lgh_sq
   // Read ports
   // --------------------------------------------------------------------------
 
-  assign sq_sp_info_sa_o = '{
-          rob_id: ctrl_q[sp_sq_info_idx_sa_i.idx].rob_id,
-          lq_younger: ctrl_q[sp_sq_info_idx_sa_i.idx].lq_younger,
-          op: ctrl_q[sp_sq_info_idx_sa_i.idx].op
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
+      sq_sp_info_sa_o[pipe] = '{
+          rob_id: ctrl_q[sp_sq_info_idx_sa_i[pipe].idx].rob_id,
+          lq_younger: ctrl_q[sp_sq_info_idx_sa_i[pipe].idx].lq_younger,
+          op: ctrl_q[sp_sq_info_idx_sa_i[pipe].idx].op
       };
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Ordering operations
@@ -684,7 +769,9 @@ module lgh_sq
   end
 
   for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_fwd
-    lgh_sq_fwd u_fwd (
+    lgh_sq_fwd #(
+        .SP_N(SP_N)
+    ) u_fwd (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
         .lp_fwd_lt_i         (lp_sq_fwd_lt_i[pipe]),
@@ -704,13 +791,13 @@ module lgh_sq
         .sq_fwd_data_valid_i (data_valid_q),
         .sq_fwd_data_i       (data_q),
         .sq_fwd_std_valid_i  (core_sq_std_valid_i),
-        .sq_fwd_std_idx_i    (core_sq_std_i.sq.idx)
+        .sq_fwd_std_i        (core_sq_std_i)
     );
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{core_sq_commit_i.ld_count, core_sq_flush_i.lq, sp_sq_info_idx_sa_i.wrap};
+  assign unused_inputs = ^{core_sq_commit_i.ld_count, core_sq_flush_i.lq, sp_sq_info_idx_sa_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

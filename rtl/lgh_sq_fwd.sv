@@ -6,6 +6,7 @@
 module lgh_sq_fwd
   import lgh_pkg::*;
 #(
+    parameter int unsigned SP_N     = 2,
     parameter int unsigned FWD_VA_W = VA_W - WORD_OFF_W
 ) (
     input logic clk_i,
@@ -31,9 +32,11 @@ module lgh_sq_fwd
     input logic       [SQ_N-1:0]               sq_fwd_data_valid_i,
     input xlen_t      [SQ_N-1:0]               sq_fwd_data_i,
 
-    // Store data written in this cycle
-    input logic                sq_fwd_std_valid_i,
-    input logic [SQ_IDX_W-1:0] sq_fwd_std_idx_i
+    // Store data written in this cycle, of which the positions are read
+    input logic     [SP_N-1:0] sq_fwd_std_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input st_data_t [SP_N-1:0] sq_fwd_std_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef logic [SQ_IDX_W-1:0] sq_idx_t;
@@ -191,9 +194,14 @@ module lgh_sq_fwd
     end
   end
 
-  // Data written in this very cycle would be missed by a park on
-  // WAKE_STORE_DATA, so such a load retries on the next cycle instead.
-  assign data_now_lm = sq_fwd_std_valid_i && (sq_fwd_std_idx_i == data_tag_lm);
+  // Data written in this very cycle, on either port, would be missed by a
+  // park on WAKE_STORE_DATA, so such a load retries on the next cycle instead.
+  always_comb begin
+    data_now_lm = 1'b0;
+    for (int unsigned port = 0; port < SP_N; port++) begin
+      data_now_lm |= sq_fwd_std_valid_i[port] && (sq_fwd_std_i[port].sq.idx == data_tag_lm);
+    end
+  end
 
   always_comb begin
     fwd_lp_rsp_lm_o.mask     = sel_valid_lm_q;

@@ -17,6 +17,12 @@ module lgh_sq_head
     input  logic     head_committed_i,
     output logic     head_depart_o,
 
+    // Entry behind the head, leaving with it as a pair
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sq_head_t behind_entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     head_pair_i,
+
     // AMOCAS group of the head
     input logic                 head_group_data_i,
     input rob_id_t [OPND_N-1:0] head_group_rob_id_i,
@@ -109,18 +115,19 @@ module lgh_sq_head
   // Store buffer hand-off
   // --------------------------------------------------------------------------
 
-  // A split store goes in two cycles
+  // A split store goes in two cycles. The second store of a pair is zero
+  // unless it leaves, so the offer changes only by a pair forming.
   assign sq_sb_valid_o = head_store_ready;
   assign sq_sb_o = '{
           pa: head_second ? head_entry_i.second_pa : head_entry_i.pa[PA_W-1:WORD_OFF_W],
           va: head_second ? head_entry_i.next_va : head_entry_i.va,
           mask: head_second ? head_entry_i.second_mask : head_entry_i.mask,
           data: head_entry_i.data,
-          pair: 1'b0,
-          pair_pa: '0,
-          pair_va: '0,
-          pair_mask: '0,
-          pair_data: '0
+          pair: head_pair_i,
+          pair_pa: head_pair_i ? behind_entry_i.pa[PA_W-1:WORD_OFF_W] : '0,
+          pair_va: head_pair_i ? behind_entry_i.va : '0,
+          pair_mask: head_pair_i ? behind_entry_i.mask : '0,
+          pair_data: head_pair_i ? behind_entry_i.data : '0
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -7,7 +7,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module lgh_sq_chk
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -31,9 +33,9 @@ module lgh_sq_chk
     input logic                      tlb_sq_sfence_done_i,
     input logic                      sq_core_ord_done_valid_o,
     input ord_done_t                 sq_core_ord_done_o,
-    input logic                      core_sq_std_valid_i,
-    input st_data_t                  core_sq_std_i,
-    input sp_sq_wr_t                 sp_sq_wr_sm_i,
+    input logic         [  SP_N-1:0] core_sq_std_valid_i,
+    input st_data_t     [  SP_N-1:0] core_sq_std_i,
+    input sp_sq_wr_t    [  SP_N-1:0] sp_sq_wr_sm_i,
     input lp_fwd_lt_t   [  LP_N-1:0] lp_sq_fwd_lt_i,
     input lp_fwd_lm_t   [  LP_N-1:0] lp_sq_fwd_lm_i,
     input fwd_rsp_t     [  LP_N-1:0] sq_lp_fwd_lm_o,
@@ -62,13 +64,18 @@ module lgh_sq_chk
     input logic     [SQ_N-1:0] wrap_q,
     input sq_ctrl_t [SQ_N-1:0] ctrl_q,
     input size_e    [SQ_N-1:0] size_q,
-    input paddr_t   [SQ_N-1:0] pa_q,
-    input xlen_t    [SQ_N-1:0] data_q,
+    input paddr_t     [SQ_N-1:0] pa_q,
+    input vaddr_t     [SQ_N-1:0] va_q,
+    input byte_mask_t [SQ_N-1:0] mask_q,
+    input xlen_t      [SQ_N-1:0] data_q,
 
     input logic       [SQ_IDX_W:0] free_q,
     input logic                    head_committed_q,
     input logic       [  SQ_N-1:0] head_onehot_q,
     input sq_head_t                head_entry_q,
+    input sq_head_t                behind_entry_q,
+    input logic                    head_pair,
+    input logic                    pair_depart,
     input mem_op_e                 head_op,
     input rob_id_t                 head_rob_id,
     input vaddr_t                  head_va,
@@ -197,11 +204,16 @@ module lgh_sq_chk
 
   assign head_span = 3'(ctrl_q[head_q.idx].opnd_count) + 3'd1;
 
+  // A pair leaves as two entries
+  logic [2:0] depart_span;
+
+  assign depart_span = pair_depart ? 3'd2 : head_span;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       depart_expect_q <= '0;
     end else if (head_depart) begin
-      depart_expect_q <= pos_plus(depart_expect_q, int'(head_span));
+      depart_expect_q <= pos_plus(depart_expect_q, int'(depart_span));
     end
   end
 
@@ -210,16 +222,114 @@ module lgh_sq_chk
 
   a_depart_committed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_depart |-> valid_q[head_q.idx] && (committed >= COUNT_W'(head_span)));
+      head_depart |-> valid_q[head_q.idx] && (committed >= COUNT_W'(depart_span)));
 
   a_handoff_store_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_sb_valid_o |-> store_op[head_q.idx]);
 
+  // A stalled offer keeps its first store, and may only gain a second
+  sq_sb_t sb_first;
+
+  always_comb begin
+    sb_first           = sq_sb_o;
+    sb_first.pair      = 1'b0;
+    sb_first.pair_pa   = '0;
+    sb_first.pair_va   = '0;
+    sb_first.pair_mask = '0;
+    sb_first.pair_data = '0;
+  end
+
   a_handoff_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sq_sb_valid_o && !sb_sq_ready_i |=> sq_sb_valid_o && $stable(
+      sb_first
+  ) && ($past(
+      sq_sb_o.pair
+  ) -> $stable(
       sq_sb_o
-  ));
+  )));
+
+  // --------------------------------------------------------------------------
+  // Two store pipes
+  // --------------------------------------------------------------------------
+
+  for (genvar pipe = 0; pipe < SP_N; pipe++) begin : g_pipe
+    a_opnd_never_issued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sp_sq_wr_sm_i[pipe].valid |-> ctrl_q[sp_sq_wr_sm_i[pipe].sq.idx].op != MOP_CASOP);
+  end
+
+  if (SP_N > 1) begin : g_two_pipes
+    sq_pos_t    behind_pos;
+    logic [SQ_IDX_W-1:0] behind_idx;
+    logic                behind_valid;
+    logic                pair_allowed;
+
+    assign behind_pos = pos_plus(head_q, 1);
+    assign behind_idx = behind_pos.idx;
+    assign behind_valid = valid_q[behind_idx];
+
+    a_addr_writes_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sp_sq_wr_sm_i[0].valid && sp_sq_wr_sm_i[1].valid |->
+        sp_sq_wr_sm_i[0].sq.idx != sp_sq_wr_sm_i[1].sq.idx);
+
+    // The core never sends one entry's data on both ports in a cycle
+    a_data_writes_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_sq_std_valid_i[0] && core_sq_std_valid_i[1] |->
+        core_sq_std_i[0].sq.idx != core_sq_std_i[1].sq.idx);
+
+    // Pairs are judged from the queue itself, not from the head copies
+    assign pair_allowed = (committed >= COUNT_W'(2)) && valid_q[head_q.idx] &&
+        valid_q[behind_idx] && store_op[head_q.idx] && store_op[behind_idx] &&
+        addr_valid_q[head_q.idx] && addr_valid_q[behind_idx] && data_valid_q[head_q.idx] &&
+        data_valid_q[behind_idx] && !split_q[head_q.idx] && !split_q[behind_idx] &&
+        (pa_q[head_q.idx][PA_W-1:LINE_OFF_W] == pa_q[behind_idx][PA_W-1:LINE_OFF_W]) &&
+        (va_q[head_q.idx][XLEN-1:LINE_OFF_W] == va_q[behind_idx][XLEN-1:LINE_OFF_W]);
+
+    a_pair_conditions :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sq_sb_o.pair |-> sq_sb_valid_o && pair_allowed);
+
+    a_pair_fields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sq_sb_valid_o && sq_sb_o.pair |->
+        sq_sb_o.pair_pa == pa_q[behind_idx][PA_W-1:WORD_OFF_W] &&
+        sq_sb_o.pair_va == va_q[behind_idx][XLEN-1:WORD_OFF_W] &&
+        sq_sb_o.pair_mask == mask_q[behind_idx] && sq_sb_o.pair_data == data_q[behind_idx]);
+
+    // A pair that may leave is offered, so the stream is not held to one a
+    // cycle by a stale copy, except for one cycle after an allocation
+    a_pair_offered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pair_allowed && $past(pair_allowed) && $past(behind_valid) &&
+        !$past(head_depart) |-> sq_sb_o.pair);
+
+    a_behind_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        behind_entry_q.valid |-> valid_q[behind_idx] &&
+        behind_entry_q.op == ctrl_q[behind_idx].op &&
+        behind_entry_q.addr_valid == addr_valid_q[behind_idx] &&
+        behind_entry_q.data_valid == data_valid_q[behind_idx] &&
+        behind_entry_q.split == split_q[behind_idx] && behind_entry_q.pa == pa_q[behind_idx] &&
+        behind_entry_q.va == va_q[behind_idx][XLEN-1:WORD_OFF_W] &&
+        behind_entry_q.mask == mask_q[behind_idx] &&
+        (!behind_entry_q.data_valid || behind_entry_q.data == data_q[behind_idx]));
+
+    c_pair :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) pair_depart);
+
+    c_two_addr_writes :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        sp_sq_wr_sm_i[0].valid && sp_sq_wr_sm_i[1].valid);
+
+    c_two_data_writes :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        core_sq_std_valid_i[0] && core_sq_std_valid_i[1]);
+  end else begin : g_one_pipe
+    a_never_pair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !sq_sb_o.pair && !head_pair);
+  end
 
   // --------------------------------------------------------------------------
   // Ordering operations
@@ -267,10 +377,6 @@ module lgh_sq_chk
 
   a_opnd_never_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !opnd_entry[head_q.idx]);
-
-  a_opnd_never_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_sq_wr_sm_i.valid |-> ctrl_q[sp_sq_wr_sm_i.sq.idx].op != MOP_CASOP);
 
   a_opnd_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -401,9 +507,13 @@ module lgh_sq_chk
 
   logic late_opnd_data;
 
-  assign late_opnd_data = core_sq_std_valid_i && opnd_entry[core_sq_std_i.sq.idx] && sq_older(
-      core_sq_std_i.sq, commit_q
-  );
+  always_comb begin
+    late_opnd_data = 1'b0;
+    for (int unsigned port = 0; port < SP_N; port++) begin
+      late_opnd_data |= core_sq_std_valid_i[port] && opnd_entry[core_sq_std_i[port].sq.idx] &&
+          sq_older(core_sq_std_i[port].sq, commit_q);
+    end
+  end
 
   c_opnd_data_after_commit :
   cover property (@(posedge clk_i) disable iff (!rst_ni) late_opnd_data);
@@ -443,7 +553,9 @@ module lgh_sq_chk
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind lgh_sq lgh_sq_chk u_sq_chk (
+bind lgh_sq lgh_sq_chk #(
+    .SP_N(SP_N)
+) u_sq_chk (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
     .core_sq_disp_valid_i    (core_sq_disp_valid_i),
@@ -495,11 +607,16 @@ bind lgh_sq lgh_sq_chk u_sq_chk (
     .ctrl_q                  (ctrl_q),
     .size_q                  (size_q),
     .pa_q                    (pa_q),
+    .va_q                    (va_q),
+    .mask_q                  (mask_q),
     .data_q                  (data_q),
     .free_q                  (free_q),
     .head_committed_q        (head_committed_q),
     .head_onehot_q           (head_onehot_q),
     .head_entry_q            (head_entry_q),
+    .behind_entry_q          (behind_entry_q),
+    .head_pair               (head_pair),
+    .pair_depart             (pair_depart),
     .head_op                 (ctrl_q[head_q.idx].op),
     .head_rob_id             (ctrl_q[head_q.idx].rob_id),
     .head_va                 (va_q[head_q.idx]),

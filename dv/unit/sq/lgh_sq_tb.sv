@@ -25,10 +25,13 @@ module lgh_sq_tb
     input logic                  flush_valid_i,
     input logic [           6:0] flush_sq_i,
 
-    // Store data
+    // Store data, ports 0 and 1
     input logic        std_valid_i,
     input logic [ 6:0] std_sq_i,
     input logic [63:0] std_data_i,
+    input logic        std1_valid_i,
+    input logic [ 6:0] std1_sq_i,
+    input logic [63:0] std1_data_i,
 
     // Store address
     input logic                   wr_valid_i,
@@ -47,11 +50,30 @@ module lgh_sq_tb
     input logic [WORD_ADDR_W-1:0] wr_second_pa_i,
     input logic [            7:0] wr_second_mask_i,
 
-    // Store pipe info read
+    // Store address of pipe 1, which takes no replays
+    input logic                   wr1_valid_i,
+    input logic [            6:0] wr1_sq_i,
+    input logic [           63:0] wr1_va_i,
+    input logic [       PA_W-1:0] wr1_pa_i,
+    input logic [            2:0] wr1_size_i,
+    input logic [            7:0] wr1_mask_i,
+    input logic                   wr1_park_i,
+    input logic                   wr1_hold_i,
+    input logic [ WALK_IDX_W-1:0] wr1_walk_i,
+    input logic                   wr1_split_i,
+    input logic                   wr1_second_pending_i,
+    input logic [WORD_ADDR_W-1:0] wr1_second_pa_i,
+    input logic [            7:0] wr1_second_mask_i,
+
+    // Store pipe info reads
     input  logic [6:0] info_sq_i,
     output logic [7:0] info_rob_o,
     output logic [6:0] info_lq_o,
     output logic [2:0] info_op_o,
+    input  logic [6:0] info1_sq_i,
+    output logic [7:0] info1_rob_o,
+    output logic [6:0] info1_lq_o,
+    output logic [2:0] info1_op_o,
 
     // Walker wake-up and store pipe replay
     input  logic                  wake_valid_i,
@@ -103,6 +125,11 @@ module lgh_sq_tb
     output logic [VWORD_ADDR_W-1:0] sb_va_o,
     output logic [             7:0] sb_mask_o,
     output logic [            63:0] sb_data_o,
+    output logic                    sb_pair_o,
+    output logic [ WORD_ADDR_W-1:0] sb_pair_pa_o,
+    output logic [VWORD_ADDR_W-1:0] sb_pair_va_o,
+    output logic [             7:0] sb_pair_mask_o,
+    output logic [            63:0] sb_pair_data_o,
     input  logic                    sb_ready_i,
     input  logic                    sb_empty_i,
 
@@ -146,11 +173,12 @@ module lgh_sq_tb
   sq_pos_t      [DISP_N-1:0] sq_pos;
   commit_t                   commit;
   flush_t                    flush;
-  st_data_t                  store_data;
-  sp_sq_wr_t                 wr;
+  st_data_t     [       1:0] store_data;
+  sp_sq_wr_t    [       1:0] wr;
   tlb_wake_t                 wake;
   sq_replay_t                replay;
-  sq_info_t                  info;
+  sq_info_t     [       1:0] info;
+  sq_pos_t      [       1:0] info_sq;
   lp_fwd_lt_t   [  LP_N-1:0] fwd_lt;
   lp_fwd_lm_t   [  LP_N-1:0] fwd_lm;
   fwd_rsp_t     [  LP_N-1:0] fwd_rsp;
@@ -185,7 +213,9 @@ module lgh_sq_tb
 
   assign commit = '{ld_count: '0, st_count: commit_count_i};
   assign flush = '{lq: '0, sq: flush_sq_i};
-  assign store_data = '{sq: std_sq_i, data: std_data_i};
+  assign store_data[0] = '{sq: std_sq_i, data: std_data_i};
+  assign store_data[1] = '{sq: std1_sq_i, data: std1_data_i};
+  assign info_sq = {info1_sq_i, info_sq_i};
   assign amo_done = '{
           sq: amo_done_sq_i,
           data: amo_done_data_i,
@@ -194,23 +224,36 @@ module lgh_sq_tb
       };
 
   always_comb begin
-    wr                = '0;
-    wr.valid          = wr_valid_i;
-    wr.sq             = wr_sq_i;
-    wr.va             = wr_va_i;
-    wr.pa             = wr_pa_i;
-    wr.size           = size_e'(wr_size_i);
-    wr.mask           = wr_mask_i;
-    wr.exc.valid      = wr_exc_i;
-    wr.park           = wr_park_i;
-    wr.hold           = wr_hold_i;
-    wr.walk           = wr_walk_i;
-    wr.split          = wr_split_i;
-    wr.second         = wr_second_i;
-    wr.second_pending = wr_second_pending_i;
-    wr.second_pa      = wr_second_pa_i;
-    wr.second_mask    = wr_second_mask_i;
-    wake              = '0;
+    wr                   = '0;
+    wr[0].valid          = wr_valid_i;
+    wr[0].sq             = wr_sq_i;
+    wr[0].va             = wr_va_i;
+    wr[0].pa             = wr_pa_i;
+    wr[0].size           = size_e'(wr_size_i);
+    wr[0].mask           = wr_mask_i;
+    wr[0].exc.valid      = wr_exc_i;
+    wr[0].park           = wr_park_i;
+    wr[0].hold           = wr_hold_i;
+    wr[0].walk           = wr_walk_i;
+    wr[0].split          = wr_split_i;
+    wr[0].second         = wr_second_i;
+    wr[0].second_pending = wr_second_pending_i;
+    wr[0].second_pa      = wr_second_pa_i;
+    wr[0].second_mask    = wr_second_mask_i;
+    wr[1].valid          = wr1_valid_i;
+    wr[1].sq             = wr1_sq_i;
+    wr[1].va             = wr1_va_i;
+    wr[1].pa             = wr1_pa_i;
+    wr[1].size           = size_e'(wr1_size_i);
+    wr[1].mask           = wr1_mask_i;
+    wr[1].park           = wr1_park_i;
+    wr[1].hold           = wr1_hold_i;
+    wr[1].walk           = wr1_walk_i;
+    wr[1].split          = wr1_split_i;
+    wr[1].second_pending = wr1_second_pending_i;
+    wr[1].second_pa      = wr1_second_pa_i;
+    wr[1].second_mask    = wr1_second_mask_i;
+    wake                 = '0;
     wake.valid        = wake_valid_i;
     wake.slot         = wake_slot_i;
     wake.xlat.valid   = wake_xlat_valid_i;
@@ -234,7 +277,9 @@ module lgh_sq_tb
   assign fwd_lm[0] = '{valid: lm0_valid_i, pa: lm0_pa_i};
   assign fwd_lm[1] = '{valid: lm1_valid_i, pa: lm1_pa_i};
 
-  lgh_sq u_sq (
+  lgh_sq #(
+      .SP_N(2)
+  ) u_sq (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .core_sq_disp_valid_i    (disp_valid_i),
@@ -245,9 +290,9 @@ module lgh_sq_tb
       .core_sq_commit_i        (commit),
       .core_sq_flush_valid_i   (flush_valid_i),
       .core_sq_flush_i         (flush),
-      .core_sq_std_valid_i     (std_valid_i),
+      .core_sq_std_valid_i     ({std1_valid_i, std_valid_i}),
       .core_sq_std_i           (store_data),
-      .sp_sq_info_idx_sa_i     (info_sq_i),
+      .sp_sq_info_idx_sa_i     (info_sq),
       .sq_sp_info_sa_o         (info),
       .sp_sq_wr_sm_i           (wr),
       .tlb_sq_wake_i           (wake),
@@ -300,6 +345,11 @@ module lgh_sq_tb
   assign sb_va_o             = sb.va;
   assign sb_mask_o           = sb.mask;
   assign sb_data_o           = sb.data;
+  assign sb_pair_o           = sb.pair;
+  assign sb_pair_pa_o        = sb.pair_pa;
+  assign sb_pair_va_o        = sb.pair_va;
+  assign sb_pair_mask_o      = sb.pair_mask;
+  assign sb_pair_data_o      = sb.pair_data;
 
   assign amo_sq_o            = amo.sq;
   assign amo_rob_o           = amo.rob_id;
@@ -310,9 +360,12 @@ module lgh_sq_tb
   assign opnd_slot_o         = opnd.slot;
   assign opnd_data_o         = opnd.data;
 
-  assign info_rob_o          = info.rob_id;
-  assign info_lq_o           = info.lq_younger;
-  assign info_op_o           = info.op;
+  assign info_rob_o          = info[0].rob_id;
+  assign info_lq_o           = info[0].lq_younger;
+  assign info_op_o           = info[0].op;
+  assign info1_rob_o         = info[1].rob_id;
+  assign info1_lq_o          = info[1].lq_younger;
+  assign info1_op_o          = info[1].op;
 
   assign sfence_valid_o      = sfence.valid;
   assign sfence_all_va_o     = sfence.all_va;

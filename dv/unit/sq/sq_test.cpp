@@ -24,6 +24,7 @@ namespace {
 constexpr unsigned kEntries     = 48;
 constexpr unsigned kSlots       = 4;
 constexpr unsigned kPipes       = 2;
+constexpr unsigned kStorePipes  = 2;
 constexpr unsigned kWalkSlots   = 8;
 constexpr unsigned kCycles      = 40000;
 constexpr unsigned kWords       = 6;
@@ -114,6 +115,7 @@ struct Entry {
   bool     second     = false;
   uint64_t pa2        = 0;
   uint8_t  mask2      = 0;
+  bool     late_data  = false;
 };
 
 // Stores and atomics take part in forwarding; SFENCE.VMA uses its address and
@@ -132,6 +134,33 @@ uint8_t ByteLane(const Entry& entry, unsigned lane) {
   const unsigned offset = entry.va & 7;
   return static_cast<uint8_t>(entry.data >> (8 * ((lane - offset) & 7)));
 }
+
+// Store address written in SM by one store pipe
+struct AddrWrite {
+  bool     valid   = false;
+  unsigned idx     = 0;
+  bool     again   = false;
+  unsigned size    = 0;
+  uint64_t va      = 0;
+  uint64_t pa      = 0;
+  uint8_t  mask    = 0;
+  uint8_t  mask2   = 0;
+  bool     split   = false;
+  bool     two     = false;
+  bool     second  = false;
+  bool     park    = false;
+  bool     hold    = false;
+  bool     pending = false;
+  uint64_t pa2     = 0;
+  unsigned walk    = 0;
+};
+
+// Store data written by one port
+struct DataWrite {
+  bool     valid = false;
+  unsigned idx   = 0;
+  uint64_t data  = 0;
+};
 
 // One load in LT, with the answer the rule gives from the entries it saw
 struct Search {
@@ -179,6 +208,17 @@ struct Counters {
   unsigned late_group_data  = 0;
   unsigned quad_replays     = 0;
   unsigned group_full       = 0;
+  unsigned two_addr_writes  = 0;
+  unsigned two_data_writes  = 0;
+  unsigned far_stores       = 0;
+  unsigned pairs            = 0;
+  unsigned pair_overlaps    = 0;
+  unsigned refused_commit   = 0;
+  unsigned refused_op       = 0;
+  unsigned refused_split    = 0;
+  unsigned refused_data     = 0;
+  unsigned refused_pa_line  = 0;
+  unsigned refused_va_line  = 0;
 };
 
 class Test {
@@ -194,7 +234,10 @@ class Test {
   void Tick();
   void Cycle(unsigned cycle);
   Search StartSearch(uint64_t va_word, uint64_t pa_word, uint8_t mask, Pos sq_older) const;
-  void CheckSearch(unsigned pipe, const Search& search, bool std_valid, unsigned std_idx);
+  void CheckSearch(unsigned pipe, const Search& search, const std::array<DataWrite, kStorePipes>& data_ports);
+  AddrWrite PickWrite(const std::vector<unsigned>& candidates);
+  void ApplyWrite(const AddrWrite& wr, bool wake_valid, unsigned wake_slot, bool wake_xlat, uint64_t wake_ppn);
+  bool CheckPair(const Entry& head, bool expect_sb);
 
   std::unique_ptr<Vlgh_sq_tb> dut_;
   std::mt19937                rng_;
@@ -292,7 +335,7 @@ Search Test::StartSearch(uint64_t va_word, uint64_t pa_word, uint8_t mask, Pos s
   return search;
 }
 
-void Test::CheckSearch(unsigned pipe, const Search& search, bool std_valid, unsigned std_idx) {
+void Test::CheckSearch(unsigned pipe, const Search& search, const std::array<DataWrite, kStorePipes>& data_ports) {
   const bool     replay = pipe ? dut_->rsp1_replay_o : dut_->rsp0_replay_o;
   const unsigned wake   = pipe ? dut_->rsp1_wake_o : dut_->rsp0_wake_o;
   const unsigned tag    = pipe ? dut_->rsp1_tag_o : dut_->rsp0_tag_o;
@@ -344,14 +387,16 @@ void Test::CheckSearch(unsigned pipe, const Search& search, bool std_valid, unsi
     // cycle is expected when that store's data is being written right now.
     bool written_now = false;
     bool tag_ok      = false;
+    bool tag_written = false;
     for (unsigned idx : missing) {
-      written_now |= std_valid && idx == std_idx;
+      for (const DataWrite& port : data_ports) written_now |= port.valid && idx == port.idx;
       tag_ok |= idx == tag;
     }
+    for (const DataWrite& port : data_ports) tag_written |= port.valid && port.idx == tag;
     const unsigned expect_wake = (wake == kWakeNext && written_now) ? kWakeNext : kWakeStoreData;
     if (wake != expect_wake) Fail("data replay wake", wake, expect_wake);
     if (expect_wake == kWakeStoreData && !tag_ok) Fail("data replay tag", tag, missing.front());
-    if (expect_wake == kWakeStoreData && std_valid && std_idx == tag) Fail("data replay written", tag, 0);
+    if (expect_wake == kWakeStoreData && tag_written) Fail("data replay written", tag, 0);
     if (expect_wake == kWakeNext) count_.next++;
     else count_.store_data++;
     return;
@@ -377,6 +422,121 @@ void Test::CheckSearch(unsigned pipe, const Search& search, bool std_valid, unsi
       break;
     }
   }
+}
+
+// A store that comes back from the walker keeps its own address and size. A
+// store may be misaligned, and one that crosses its word is split, now and
+// then as if its second half were in another page, which takes a second pass
+// through the store pipe. An AMOCAS.Q covers VA words 0 and 1, which are PA
+// words 0 and 1, and shows its upper doubleword as an unsplit second half.
+// A plain store that is written for good lies in another line now and then,
+// by VA, by PA or by both, so that pairs are refused on either address.
+AddrWrite Test::PickWrite(const std::vector<unsigned>& candidates) {
+  AddrWrite wr;
+  wr.valid            = !candidates.empty() && Chance(45);
+  wr.idx              = wr.valid ? candidates[Pick(candidates.size())] : 0;
+  const Entry& entry  = entry_[wr.idx];
+  wr.again            = wr.valid && entry.replayed;
+  const bool     odd  = !wr.again && entry.op == kStore && Chance(35);
+  const bool     quad = wr.valid && entry.cas && entry.operands == 3;
+  wr.size             = wr.again ? entry.size : quad ? kSizeQ : Pick(4);
+  const unsigned word = wr.again ? static_cast<unsigned>((entry.va - kVaBase) >> 3) : quad ? 0 : Pick(kWords);
+  const unsigned off  = wr.again ? static_cast<unsigned>(entry.va & 7)
+                        : odd    ? Pick(8)
+                                 : (Pick(8 >> wr.size) << wr.size) & 7;
+  wr.va               = kVaBase + 8 * word + off;
+  wr.pa               = kPaBase + 8 * kPaWordOf[word] + off;
+  const uint16_t span = static_cast<uint16_t>(((1u << (1u << wr.size)) - 1) << off);
+  wr.mask             = static_cast<uint8_t>(span);
+  wr.mask2            = static_cast<uint8_t>(span >> 8);
+  wr.split            = wr.mask2 != 0 && wr.size != kSizeQ;
+  wr.two              = wr.again ? entry.two_pass : wr.split && Chance(40);
+  wr.second           = wr.valid && entry.second;
+  wr.park             = wr.valid && (!wr.again || wr.second) && entry.op != kSfence && Chance(10);
+  // A plain store is held now and then for an older store of its set, and
+  // the predictor's wait for it is dropped at random later
+  wr.hold             = wr.valid && !wr.park && entry.op == kStore && Chance(15);
+  wr.pending          = wr.valid && wr.two && !wr.second && !wr.park && !wr.hold;
+  wr.pa2              = (kPaBase >> 3) + kPaWordOf[word + 1];
+  wr.walk             = Pick(kWalkSlots);
+  if (wr.valid && entry.op == kStore && !wr.again && !wr.split && !wr.park && !wr.hold && Chance(20)) {
+    const unsigned far = Pick(3);
+    if (far != 1) wr.va += 64;
+    if (far != 2) wr.pa += 64;
+    count_.far_stores++;
+  }
+  return wr;
+}
+
+void Test::ApplyWrite(const AddrWrite& wr, bool wake_valid, unsigned wake_slot, bool wake_xlat, uint64_t wake_ppn) {
+  if (!wr.valid) return;
+  Entry& entry   = entry_[wr.idx];
+  entry.replayed = false;
+  entry.va       = wr.va;
+  entry.size     = wr.size;
+  entry.two_pass = wr.two;
+  if (wr.pending) {
+    entry.pending    = true;
+    entry.second     = true;
+    entry.split      = true;
+    entry.pa         = wr.pa;
+    entry.xlat_valid = false;
+  } else if (wr.hold) {
+    entry.held       = true;
+    entry.waiting    = true;
+    entry.xlat_valid = false;
+  } else if (wr.park) {
+    // A walker answer in the same cycle wakes the entry at once
+    const bool now   = wake_valid && wake_slot == wr.walk;
+    entry.parked     = !now;
+    entry.pending    = now;
+    entry.walk       = wr.walk;
+    entry.xlat_valid = now && wake_xlat;
+    entry.ppn        = wake_ppn;
+  } else {
+    entry.addr_known = true;
+    entry.second     = false;
+    entry.pa         = wr.pa;
+    entry.mask       = wr.mask;
+    entry.split      = wr.split;
+    entry.pa2        = wr.pa2;
+    entry.mask2      = wr.mask2;
+  }
+}
+
+// The head and the entry behind it leave together when both are committed
+// plain stores, neither is split, both have their data, and both lie in one
+// line by PA and by VA. A refusal is counted against the first condition that
+// fails, the commit last, so that each count shows one condition alone.
+bool Test::CheckPair(const Entry& head, bool expect_sb) {
+  const Entry& behind = entry_[head_.Add(1).idx];
+  const bool   plain  = expect_sb && !head.split && behind.valid;
+  const bool   store  = behind.op == kStore;
+  const bool   split  = behind.split;
+  const bool   ready  = behind.addr_known && behind.data_known;
+  const bool   pa     = (behind.pa >> 6) == (head.pa >> 6);
+  const bool   va     = (behind.va >> 6) == (head.va >> 6);
+  const bool   committed = Distance(commit_, head_) >= 2;
+  const bool   expect = plain && store && !split && ready && pa && va && committed;
+  if (plain && store && !split && ready && pa && va && !committed) count_.refused_commit++;
+  if (plain && committed && !store) count_.refused_op++;
+  if (plain && committed && store && split) count_.refused_split++;
+  if (plain && committed && store && !split && !ready) count_.refused_data++;
+  if (plain && committed && store && !split && ready && !pa) count_.refused_pa_line++;
+  if (plain && committed && store && !split && ready && pa && !va) count_.refused_va_line++;
+
+  if (!dut_->sb_valid_o || !expect_sb) return expect;
+  if (dut_->sb_pair_o != expect) Fail("pair", dut_->sb_pair_o, expect);
+  if (!expect || !dut_->sb_pair_o) return expect;
+  if (dut_->sb_pair_pa_o != behind.pa >> 3) Fail("pair pa", dut_->sb_pair_pa_o, behind.pa >> 3);
+  if (dut_->sb_pair_va_o != behind.va >> 3) Fail("pair va", dut_->sb_pair_va_o, behind.va >> 3);
+  if (dut_->sb_pair_mask_o != behind.mask) Fail("pair mask", dut_->sb_pair_mask_o, behind.mask);
+  for (unsigned lane = 0; lane < 8; lane++) {
+    if (!((behind.mask >> lane) & 1)) continue;
+    const uint8_t got = static_cast<uint8_t>(dut_->sb_pair_data_o >> (8 * lane));
+    if (got != ByteLane(behind, lane)) Fail("pair byte", got, ByteLane(behind, lane));
+  }
+  return expect;
 }
 
 void Test::Cycle(unsigned cycle) {
@@ -441,7 +601,8 @@ void Test::Cycle(unsigned cycle) {
   }
 
   // Commit finished operations in order. An AMOCAS group commits as one
-  // once its address is known, and its data may come after the commit.
+  // once its address is known, and its data may come after the commit, as
+  // does the data of a store marked for it.
   std::vector<unsigned> commit_points = {0};
   {
     unsigned ready_to_commit = 0;
@@ -449,9 +610,10 @@ void Test::Cycle(unsigned cycle) {
     while (pos != tail_) {
       const Entry&   entry = entry_[pos.idx];
       const unsigned span  = Span(entry);
-      const bool     done  = entry.cas ? entry.addr_known
-                                       : !((NeedsAddr(entry) && !entry.addr_known) ||
-                                           (NeedsData(entry) && !entry.data_known));
+      const bool     early = entry.cas || entry.late_data;
+      const bool     done  = early ? entry.addr_known
+                                   : !((NeedsAddr(entry) && !entry.addr_known) ||
+                                       (NeedsData(entry) && !entry.data_known));
       if (!done || ready_to_commit + span > kSlots) break;
       ready_to_commit += span;
       if (flush && ready_to_commit > Distance(flush_pos, commit_)) break;
@@ -468,51 +630,40 @@ void Test::Cycle(unsigned cycle) {
   for (unsigned idx = 0; idx < kEntries; idx++) {
     const Entry& entry = entry_[idx];
     if (!entry.valid) continue;
-    if (NeedsData(entry) && !entry.data_known) need_data.push_back(idx);
+    if (NeedsData(entry) && !entry.data_known && !(entry.late_data && !Older(entry.pos, commit_))) {
+      need_data.push_back(idx);
+    }
     if (NeedsAddr(entry) && !entry.addr_known &&
         ((!entry.parked && !entry.held && !entry.pending) || entry.replayed)) {
       need_addr.push_back(idx);
     }
     if (entry.parked) parked.push_back(idx);
   }
-  const bool     std_valid = !need_data.empty() && Chance(45);
-  const unsigned std_idx   = std_valid ? need_data[Pick(need_data.size())] : 0;
-  const uint64_t std_data  = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+  // Store data on both ports, never for one entry on both
+  std::array<DataWrite, kStorePipes> data_wr{};
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    std::vector<unsigned> open;
+    for (unsigned idx : need_data) {
+      if (port == 0 || !data_wr[0].valid || idx != data_wr[0].idx) open.push_back(idx);
+    }
+    data_wr[port].valid = !open.empty() && Chance(45);
+    data_wr[port].idx   = data_wr[port].valid ? open[Pick(open.size())] : 0;
+    data_wr[port].data  = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+  }
+  if (data_wr[0].valid && data_wr[1].valid) count_.two_data_writes++;
 
-  // Store address, parked on the walker now and then
-  const bool     wr_valid = !need_addr.empty() && Chance(45);
-  const unsigned wr_idx   = wr_valid ? need_addr[Pick(need_addr.size())] : 0;
-  // A store that comes back from the walker keeps its own address and size.
-  // A store may be misaligned, and one that crosses its word is split, now
-  // and then as if its second half were in another page, which takes a
-  // second pass through the store pipe.
-  // An AMOCAS.Q covers VA words 0 and 1, which are PA words 0 and 1, and
-  // shows its upper doubleword as an unsplit second half.
-  const bool     again    = wr_valid && entry_[wr_idx].replayed;
-  const bool     wr_odd   = !again && entry_[wr_idx].op == kStore && Chance(35);
-  const bool     wr_quad  = wr_valid && entry_[wr_idx].cas && entry_[wr_idx].operands == 3;
-  const unsigned wr_size  = again ? entry_[wr_idx].size : wr_quad ? kSizeQ : Pick(4);
-  const unsigned wr_word  = again ? static_cast<unsigned>((entry_[wr_idx].va - kVaBase) >> 3)
-                            : wr_quad ? 0
-                                      : Pick(kWords);
-  const unsigned wr_off   = again    ? static_cast<unsigned>(entry_[wr_idx].va & 7)
-                            : wr_odd ? Pick(8)
-                                     : (Pick(8 >> wr_size) << wr_size) & 7;
-  const uint64_t wr_va    = kVaBase + 8 * wr_word + wr_off;
-  const uint64_t wr_pa    = kPaBase + 8 * kPaWordOf[wr_word] + wr_off;
-  const uint16_t wr_span  = static_cast<uint16_t>(((1u << (1u << wr_size)) - 1) << wr_off);
-  const uint8_t  wr_mask  = static_cast<uint8_t>(wr_span);
-  const uint8_t  wr_mask2 = static_cast<uint8_t>(wr_span >> 8);
-  const bool     wr_split = wr_mask2 != 0 && wr_size != kSizeQ;
-  const bool     wr_two   = again ? entry_[wr_idx].two_pass : wr_split && Chance(40);
-  const bool     wr_second = wr_valid && entry_[wr_idx].second;
-  const bool     wr_park  = wr_valid && (!again || wr_second) && entry_[wr_idx].op != kSfence && Chance(10);
-  // A plain store is held now and then for an older store of its set, and
-  // the predictor's wait for it is dropped at random later
-  const bool     wr_hold  = wr_valid && !wr_park && entry_[wr_idx].op == kStore && Chance(15);
-  const bool     wr_pending = wr_valid && wr_two && !wr_second && !wr_park && !wr_hold;
-  const uint64_t wr_pa2   = (kPaBase >> 3) + kPaWordOf[wr_word + 1];
-  const unsigned wr_walk  = Pick(kWalkSlots);
+  // Store addresses on both pipes, to different entries. Replays enter pipe
+  // 0 alone, so pipe 1 writes first passes only.
+  std::array<AddrWrite, kStorePipes> wr{};
+  wr[0] = PickWrite(need_addr);
+  {
+    std::vector<unsigned> fresh;
+    for (unsigned idx : need_addr) {
+      if (!entry_[idx].replayed && !(wr[0].valid && idx == wr[0].idx)) fresh.push_back(idx);
+    }
+    wr[1] = PickWrite(fresh);
+  }
+  if (wr[0].valid && wr[1].valid) count_.two_addr_writes++;
 
   // Predictor waits of held entries, and noise on every other entry
   uint64_t ssp_wait = 0;
@@ -533,6 +684,7 @@ void Test::Cycle(unsigned cycle) {
   const bool     amo_done  = amo_wait_ && amo_delay_ == 0;
   const bool     sfence_done = sfence_wait_ && sfence_delay_ == 0;
   const unsigned info_raw  = (Pick(2) << 6) | Pick(kEntries);
+  const unsigned info1_raw = (Pick(2) << 6) | Pick(kEntries);
   const uint64_t amo_data  = (static_cast<uint64_t>(rng_()) << 32) | rng_();
   const uint64_t amo_data_hi = (static_cast<uint64_t>(rng_()) << 32) | rng_();
   // The store buffer fills only from the queue and drains at its own pace
@@ -587,29 +739,46 @@ void Test::Cycle(unsigned cycle) {
   dut_->disp_sfence_asid_i = disp_asid_bits;
   dut_->disp_lq_i      = disp_lq_bits;
   dut_->info_sq_i      = info_raw;
+  dut_->info1_sq_i     = info1_raw;
   dut_->sfence_done_i  = sfence_done;
   dut_->commit_count_i = commit_count;
   dut_->flush_valid_i  = flush;
   dut_->flush_sq_i     = flush_pos.Raw();
-  dut_->std_valid_i    = std_valid;
-  dut_->std_sq_i       = entry_[std_idx].pos.Raw();
-  dut_->std_data_i     = std_data;
-  dut_->wr_valid_i     = wr_valid;
-  dut_->wr_sq_i        = entry_[wr_idx].pos.Raw();
-  dut_->wr_va_i        = wr_va;
-  dut_->wr_pa_i        = wr_pa;
-  dut_->wr_size_i      = wr_size;
-  dut_->wr_mask_i      = wr_mask;
+  dut_->std_valid_i    = data_wr[0].valid;
+  dut_->std_sq_i       = entry_[data_wr[0].idx].pos.Raw();
+  dut_->std_data_i     = data_wr[0].data;
+  dut_->std1_valid_i   = data_wr[1].valid;
+  dut_->std1_sq_i      = entry_[data_wr[1].idx].pos.Raw();
+  dut_->std1_data_i    = data_wr[1].data;
+  dut_->wr_valid_i     = wr[0].valid;
+  dut_->wr_sq_i        = entry_[wr[0].idx].pos.Raw();
+  dut_->wr_va_i        = wr[0].va;
+  dut_->wr_pa_i        = wr[0].pa;
+  dut_->wr_size_i      = wr[0].size;
+  dut_->wr_mask_i      = wr[0].mask;
   dut_->wr_exc_i       = 0;
-  dut_->wr_park_i      = wr_park || wr_hold;
-  dut_->wr_hold_i      = wr_hold;
+  dut_->wr_park_i      = wr[0].park || wr[0].hold;
+  dut_->wr_hold_i      = wr[0].hold;
   dut_->ssp_wait_i     = ssp_wait;
-  dut_->wr_walk_i      = wr_walk;
-  dut_->wr_split_i     = wr_split;
-  dut_->wr_second_i    = wr_second;
-  dut_->wr_second_pending_i = wr_pending;
-  dut_->wr_second_pa_i = wr_pa2;
-  dut_->wr_second_mask_i = wr_mask2;
+  dut_->wr_walk_i      = wr[0].walk;
+  dut_->wr_split_i     = wr[0].split;
+  dut_->wr_second_i    = wr[0].second;
+  dut_->wr_second_pending_i = wr[0].pending;
+  dut_->wr_second_pa_i = wr[0].pa2;
+  dut_->wr_second_mask_i = wr[0].mask2;
+  dut_->wr1_valid_i    = wr[1].valid;
+  dut_->wr1_sq_i       = entry_[wr[1].idx].pos.Raw();
+  dut_->wr1_va_i       = wr[1].va;
+  dut_->wr1_pa_i       = wr[1].pa;
+  dut_->wr1_size_i     = wr[1].size;
+  dut_->wr1_mask_i     = wr[1].mask;
+  dut_->wr1_park_i     = wr[1].park || wr[1].hold;
+  dut_->wr1_hold_i     = wr[1].hold;
+  dut_->wr1_walk_i     = wr[1].walk;
+  dut_->wr1_split_i    = wr[1].split;
+  dut_->wr1_second_pending_i = wr[1].pending;
+  dut_->wr1_second_pa_i = wr[1].pa2;
+  dut_->wr1_second_mask_i = wr[1].mask2;
   dut_->wake_valid_i   = wake_valid;
   dut_->wake_slot_i    = wake_slot;
   dut_->wake_xlat_valid_i = wake_xlat;
@@ -655,6 +824,7 @@ void Test::Cycle(unsigned cycle) {
   const bool   head_committed = head.valid && head_ != commit_;
   const bool   expect_sb = head_committed && head.op == kStore && head.addr_known && head.data_known;
   if (dut_->sb_valid_o != expect_sb) Fail("store buffer valid", dut_->sb_valid_o, expect_sb);
+  const bool   expect_pair = CheckPair(head, expect_sb);
   // A split store hands its first half, then its second half
   const bool     sb_second = head.split && head_half_;
   const uint64_t sb_pa     = sb_second ? head.pa2 : head.pa >> 3;
@@ -722,12 +892,16 @@ void Test::Cycle(unsigned cycle) {
     }
   }
 
-  // Store pipe info read
+  // Store pipe info reads
   {
     const Entry& entry = entry_[info_raw & 63];
     if (dut_->info_rob_o != entry.rob) Fail("info rob", dut_->info_rob_o, entry.rob);
     if (dut_->info_lq_o != entry.lq_younger) Fail("info lq_younger", dut_->info_lq_o, entry.lq_younger);
     if (dut_->info_op_o != entry.op) Fail("info op", dut_->info_op_o, entry.op);
+    const Entry& entry1 = entry_[info1_raw & 63];
+    if (dut_->info1_rob_o != entry1.rob) Fail("info 1 rob", dut_->info1_rob_o, entry1.rob);
+    if (dut_->info1_lq_o != entry1.lq_younger) Fail("info 1 lq_younger", dut_->info1_lq_o, entry1.lq_younger);
+    if (dut_->info1_op_o != entry1.op) Fail("info 1 op", dut_->info1_op_o, entry1.op);
   }
 
   // Oldest fence
@@ -781,7 +955,7 @@ void Test::Cycle(unsigned cycle) {
 
   // Forwarding answers of the loads now in LM
   for (unsigned pipe = 0; pipe < kPipes; pipe++) {
-    if (in_lm_[pipe].valid && !in_lm_[pipe].skip && !flush) CheckSearch(pipe, in_lm_[pipe], std_valid, std_idx);
+    if (in_lm_[pipe].valid && !in_lm_[pipe].skip && !flush) CheckSearch(pipe, in_lm_[pipe], data_wr);
   }
 
   Tick();
@@ -836,9 +1010,15 @@ void Test::Cycle(unsigned cycle) {
   }
   if (fence_done) count_.fences++;
   if (amo_done) count_.amos++;
+  const bool pair_depart = store_depart && expect_pair;
   if (store_depart) {
     count_.handoffs++;
     sb_empty_ = false;
+  }
+  if (pair_depart) {
+    const Entry& behind = entry_[head_.Add(1).idx];
+    count_.pairs++;
+    if ((behind.pa >> 3) == (head.pa >> 3) && (behind.mask & head.mask) != 0) count_.pair_overlaps++;
   }
   if (amo_wait_ && !amo_done) amo_delay_--;
   if (amo_done) amo_wait_ = false;
@@ -849,56 +1029,24 @@ void Test::Cycle(unsigned cycle) {
   }
   // An AMOCAS group leaves the queue as a whole
   if (store_depart || fence_done || amo_done || sfence_done) {
-    const unsigned span = amo_done ? Span(head) : 1;
+    const unsigned span = amo_done ? Span(head) : pair_depart ? 2 : 1;
     for (unsigned slot = 0; slot < span; slot++) entry_[head_.Add(slot).idx].valid = false;
     head_ = head_.Add(span);
   }
   commit_ = commit_.Add(commit_count);
 
-  if (wr_valid) {
-    Entry& entry = entry_[wr_idx];
-    entry.replayed = false;
-    entry.va       = wr_va;
-    entry.size     = wr_size;
-    entry.two_pass = wr_two;
-    if (wr_pending) {
-      entry.pending  = true;
-      entry.second   = true;
-      entry.split    = true;
-      entry.pa       = wr_pa;
-      entry.xlat_valid = false;
-    } else if (wr_hold) {
-      entry.held       = true;
-      entry.waiting    = true;
-      entry.xlat_valid = false;
-    } else if (wr_park) {
-      // A walker answer in the same cycle wakes the entry at once
-      const bool now   = wake_valid && wake_slot == wr_walk;
-      entry.parked     = !now;
-      entry.pending    = now;
-      entry.walk       = wr_walk;
-      entry.xlat_valid = now && wake_xlat;
-      entry.ppn        = wake_ppn;
-    } else {
-      entry.addr_known = true;
-      entry.second     = false;
-      entry.pa         = wr_pa;
-      entry.mask       = wr_mask;
-      entry.split      = wr_split;
-      entry.pa2        = wr_pa2;
-      entry.mask2      = wr_mask2;
-    }
-  }
-  if (std_valid) {
-    const Entry& entry = entry_[std_idx];
+  for (const AddrWrite& write : wr) ApplyWrite(write, wake_valid, wake_slot, wake_xlat, wake_ppn);
+  for (const DataWrite& port : data_wr) {
+    if (!port.valid) continue;
+    const Entry& entry = entry_[port.idx];
     if ((entry.cas || entry.op == kCasOperand) && Older(entry.pos, commit_)) count_.late_group_data++;
-    entry_[std_idx].data_known = true;
-    entry_[std_idx].data       = std_data;
+    entry_[port.idx].data_known = true;
+    entry_[port.idx].data       = port.data;
   }
   if (wake_valid) {
     for (Entry& entry : entry_) {
       if (!entry.valid || !entry.parked || entry.walk != wake_slot) continue;
-      if (wr_valid && &entry == &entry_[wr_idx]) continue;
+      if ((wr[0].valid && &entry == &entry_[wr[0].idx]) || (wr[1].valid && &entry == &entry_[wr[1].idx])) continue;
       entry.parked     = false;
       entry.pending    = true;
       entry.xlat_valid = wake_xlat;
@@ -908,7 +1056,7 @@ void Test::Cycle(unsigned cycle) {
 
   for (unsigned idx = 0; idx < kEntries; idx++) {
     Entry& entry = entry_[idx];
-    if (!entry.valid || !entry.held || (wr_valid && idx == wr_idx)) continue;
+    if (!entry.valid || !entry.held || (wr[0].valid && idx == wr[0].idx) || (wr[1].valid && idx == wr[1].idx)) continue;
     if (!((ssp_wait >> idx) & 1)) {
       entry.held    = false;
       entry.pending = true;
@@ -955,6 +1103,7 @@ void Test::Cycle(unsigned cycle) {
           entry.operands++;
         }
       }
+      entry.late_data   = entry.op == kStore && Chance(20);
       entry.lq_younger  = disp_lq[slot];
       entry.sfence_va   = disp_sfence_va[slot];
       entry.sfence_asid = disp_sfence_asid[slot];
@@ -987,11 +1136,16 @@ int Test::Run() {
       "%u drain, %u order, %u hand-offs, %u fences, %u atomics, %u sfences, %u replays, %u flushes, %u full, "
       "%u from second halves, %u split hand-offs, %u second-pass replays, %u hold releases, "
       "%u AMOCAS B-D, %u AMOCAS Q, %u operand reports, %u late group data, %u upper-half Q replays, "
-      "%u near full with groups, %u errors\n",
+      "%u near full with groups, %u two address writes, %u two data writes, %u stores in other lines, "
+      "%u pairs, %u overlapping pairs, pairs refused by commit %u, kind %u, split %u, data %u, PA line %u, "
+      "VA line %u, %u errors\n",
       seed_, count_.checks, count_.forwarded, count_.multi, count_.store_data, count_.next, count_.drain,
       count_.order, count_.handoffs, count_.fences, count_.amos, count_.sfences, count_.replays, count_.flushes, count_.full,
       count_.second_forwarded, count_.split_handoffs, count_.second_replays, count_.hold_releases, count_.cas_words,
-      count_.cas_quads, count_.operand_reports, count_.late_group_data, count_.quad_replays, count_.group_full, errors_);
+      count_.cas_quads, count_.operand_reports, count_.late_group_data, count_.quad_replays, count_.group_full,
+      count_.two_addr_writes, count_.two_data_writes, count_.far_stores, count_.pairs, count_.pair_overlaps,
+      count_.refused_commit, count_.refused_op, count_.refused_split, count_.refused_data, count_.refused_pa_line,
+      count_.refused_va_line, errors_);
 
   // Every case must have been reached, or the run proves nothing about it
   const bool covered = count_.forwarded > 100 && count_.multi > 10 && count_.store_data > 10 && count_.next > 0 &&
@@ -1000,7 +1154,11 @@ int Test::Run() {
                        count_.flushes > 2 && count_.full > 0 && count_.second_forwarded > 10 &&
                        count_.split_handoffs > 10 && count_.second_replays > 10 && count_.hold_releases > 10 &&
                        count_.cas_words > 10 && count_.cas_quads > 10 && count_.operand_reports > 40 &&
-                       count_.late_group_data > 10 && count_.quad_replays > 10 && count_.group_full > 10;
+                       count_.late_group_data > 10 && count_.quad_replays > 10 && count_.group_full > 10 &&
+                       count_.two_addr_writes > 100 && count_.two_data_writes > 100 && count_.pairs > 100 &&
+                       count_.pair_overlaps > 10 && count_.refused_commit > 5 && count_.refused_op > 10 &&
+                       count_.refused_split > 10 && count_.refused_data > 5 && count_.refused_pa_line > 10 &&
+                       count_.refused_va_line > 10;
   if (!covered) std::printf("seed %u: a case was not reached\n", seed_);
   return (errors_ == 0 && covered) ? 0 : 1;
 }
