@@ -23,6 +23,7 @@ rtl/lgh_sq_fwd.sv
 rtl/lgh_sq_head.sv
 rtl/lgh_sq_rd_order.sv
 rtl/lgh_sq_head_copy.sv
+rtl/lgh_sq_write.sv
 rtl/lgh_sq_pair.sv
 rtl/lgh_sq_group.sv
 rtl/lgh_sq_order.sv

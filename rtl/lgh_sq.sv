@@ -190,30 +190,21 @@ module lgh_sq
   // Flush, write and wake decode
   // --------------------------------------------------------------------------
 
-  logic     [SQ_N-1:0]           flush_kill;
-  logic     [SQ_N-1:0]           alloc_en;
-  logic     [SQ_N-1:0][SP_N-1:0] addr_wr_hit;
-  logic     [SQ_N-1:0][SP_N-1:0] data_wr_hit;
-  logic     [SQ_N-1:0]           wake_hit;
-  sq_ctrl_t [SQ_N-1:0]           alloc_ctrl;
-  logic     [SQ_N-1:0]           alloc_wrap;
-  logic     [SQ_N-1:0]           store_op;
-  logic     [SQ_N-1:0]           atomic_op;
-  logic     [SP_N-1:0]           wr_walk;
-  logic     [SP_N-1:0]           wr_wake_now;
-  logic     [SP_N-1:0]           addr_valid_written;
-  logic     [SP_N-1:0]           faulted_written;
-
-  always_comb begin
-    for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
-      wr_walk[pipe] = sp_sq_wr_sm_i[pipe].park && !sp_sq_wr_sm_i[pipe].hold;
-      wr_wake_now[pipe] = tlb_sq_wake_i.valid &&
-          (tlb_sq_wake_i.slot == sp_sq_wr_sm_i[pipe].walk);
-      addr_valid_written[pipe] = !sp_sq_wr_sm_i[pipe].park && !sp_sq_wr_sm_i[pipe].exc.valid &&
-          !sp_sq_wr_sm_i[pipe].second_pending;
-      faulted_written[pipe] = !sp_sq_wr_sm_i[pipe].park && sp_sq_wr_sm_i[pipe].exc.valid;
-    end
-  end
+  logic      [SQ_N-1:0] flush_kill;
+  logic      [SQ_N-1:0] alloc_en;
+  logic      [SQ_N-1:0] wake_hit;
+  sq_ctrl_t  [SQ_N-1:0] alloc_ctrl;
+  logic      [SQ_N-1:0] alloc_wrap;
+  logic      [SQ_N-1:0] store_op;
+  logic      [SQ_N-1:0] atomic_op;
+  logic      [SQ_N-1:0] addr_wr_en;
+  sp_sq_wr_t [SQ_N-1:0] addr_wr;
+  logic      [SQ_N-1:0] addr_valid_written;
+  logic      [SQ_N-1:0] faulted_written;
+  logic      [SQ_N-1:0] wr_walk;
+  logic      [SQ_N-1:0] wr_wake_now;
+  logic      [SQ_N-1:0] data_wr_en;
+  xlen_t     [SQ_N-1:0] wr_data;
 
   // An AMOCAS is followed in the next slots of its cycle by its operand
   // entries
@@ -249,12 +240,6 @@ module lgh_sq
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
       flush_kill[entry] = core_sq_flush_valid_i && valid_q[entry] &&
           !entry_before(wrap_q[entry], sq_idx_t'(entry), core_sq_flush_i.sq);
-      for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
-        addr_wr_hit[entry][pipe] = sp_sq_wr_sm_i[pipe].valid &&
-            (sp_sq_wr_sm_i[pipe].sq.idx == sq_idx_t'(entry));
-        data_wr_hit[entry][pipe] = core_sq_std_valid_i[pipe] &&
-            (core_sq_std_i[pipe].sq.idx == sq_idx_t'(entry));
-      end
       wake_hit[entry] = tlb_sq_wake_i.valid && parked_q[entry] &&
           (walk_q[entry] == tlb_sq_wake_i.slot);
       store_op[entry] = ctrl_q[entry].op == MOP_STORE;
@@ -488,43 +473,38 @@ module lgh_sq
   );
 
   // --------------------------------------------------------------------------
-  // Store data lanes
+  // Address and data writes
   // --------------------------------------------------------------------------
 
-  xlen_t [SP_N-1:0] std_lanes;
-  xlen_t [SP_N-1:0] wr_lanes;
-
-  // Data of other operations is kept as it came, since it is an operand.
-  // Store data is moved into its lanes once, when both the data and the
-  // address offset are known, because a replayed address is written again.
-  // The address of the entry may arrive on either pipe in the same cycle.
-  for (genvar port = 0; port < SP_N; port++) begin : g_std
-    sq_idx_t                  std_idx;
-    logic                     std_same_entry;
-    logic    [WORD_OFF_W-1:0] std_offset;
-
-    always_comb begin
-      std_idx        = core_sq_std_i[port].sq.idx;
-      std_same_entry = 1'b0;
-      std_offset     = va_q[std_idx][WORD_OFF_W-1:0];
-      for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
-        if (sp_sq_wr_sm_i[pipe].valid && (sp_sq_wr_sm_i[pipe].sq.idx == std_idx)) begin
-          std_same_entry = 1'b1;
-          std_offset     = sp_sq_wr_sm_i[pipe].va[WORD_OFF_W-1:0];
-        end
-      end
-    end
-
-    assign std_lanes[port] = (store_op[std_idx] && (std_same_entry || size_known_q[std_idx])) ?
-        lanes_from_value(core_sq_std_i[port].data, std_offset) : core_sq_std_i[port].data;
-  end
+  logic [SQ_N-1:0][WORD_OFF_W-1:0] va_offset;
 
   always_comb begin
-    for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
-      wr_lanes[pipe] = lanes_from_value(data_q[sp_sq_wr_sm_i[pipe].sq.idx],
-                                        sp_sq_wr_sm_i[pipe].va[WORD_OFF_W-1:0]);
+    for (int unsigned entry = 0; entry < SQ_N; entry++) begin
+      va_offset[entry] = va_q[entry][WORD_OFF_W-1:0];
     end
   end
+
+  lgh_sq_write #(
+      .SP_N(SP_N)
+  ) u_write (
+      .sp_sq_wr_sm_i        (sp_sq_wr_sm_i),
+      .core_sq_std_valid_i  (core_sq_std_valid_i),
+      .core_sq_std_i        (core_sq_std_i),
+      .tlb_sq_wake_valid_i  (tlb_sq_wake_i.valid),
+      .tlb_sq_wake_slot_i   (tlb_sq_wake_i.slot),
+      .sq_write_store_i     (store_op),
+      .sq_write_size_known_i(size_known_q),
+      .sq_write_offset_i    (va_offset),
+      .sq_write_data_i      (data_q),
+      .write_addr_en_o      (addr_wr_en),
+      .write_addr_o         (addr_wr),
+      .write_addr_valid_o   (addr_valid_written),
+      .write_faulted_o      (faulted_written),
+      .write_walk_o         (wr_walk),
+      .write_wake_now_o     (wr_wake_now),
+      .write_data_en_o      (data_wr_en),
+      .write_data_o         (wr_data)
+  );
 
   // --------------------------------------------------------------------------
   // Entries
@@ -534,51 +514,23 @@ module lgh_sq
     logic      departing;
     logic      replay_take;
     logic      valid_en;
-    logic      addr_wr_en;
-    logic      data_wr_en;
     logic      addr_state_en;
     logic      addr_valid_new;
     logic      faulted_new;
-    logic      wr_walk_now;
-    logic      wr_wake_hit;
     logic      data_en;
-    xlen_t     data_new;
-    /* verilator lint_off UNUSEDSIGNAL */
-    sp_sq_wr_t wr;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     assign departing = (head_depart && group_onehot[entry]) ||
         (pair_depart && advance_onehot[entry]);
     assign replay_take = sq_sp_replay_soon_o && (replay_idx == sq_idx_t'(entry));
 
-    // Write of this entry, from the one pipe or port that names it
-    always_comb begin
-      wr       = '0;
-      data_new = '0;
-      for (int unsigned pipe = 0; pipe < SP_N; pipe++) begin
-        if (addr_wr_hit[entry][pipe]) begin
-          wr       = sp_sq_wr_sm_i[pipe];
-          data_new = wr_lanes[pipe];
-        end
-      end
-      for (int unsigned port = 0; port < SP_N; port++) begin
-        if (data_wr_hit[entry][port]) data_new = std_lanes[port];
-      end
-    end
-
-    assign addr_wr_en = |addr_wr_hit[entry];
-    assign data_wr_en = |data_wr_hit[entry];
-    assign wr_walk_now = |(addr_wr_hit[entry] & wr_walk);
-    assign wr_wake_hit = |(addr_wr_hit[entry] & wr_wake_now);
-
     // Next state
     assign valid_en = alloc_en[entry] || departing || flush_kill[entry];
-    assign addr_state_en = alloc_en[entry] || addr_wr_en;
+    assign addr_state_en = alloc_en[entry] || addr_wr_en[entry];
     // An operand entry is never issued, so it counts as having its address
     assign addr_valid_new = alloc_en[entry] ? alloc_ctrl[entry].op == MOP_CASOP :
-        |(addr_wr_hit[entry] & addr_valid_written);
-    assign faulted_new = !alloc_en[entry] && |(addr_wr_hit[entry] & faulted_written);
-    assign data_en = data_wr_en || (addr_wr_en && store_op[entry] &&
+        addr_valid_written[entry];
+    assign faulted_new = !alloc_en[entry] && faulted_written[entry];
+    assign data_en = data_wr_en[entry] || (addr_wr_en[entry] && store_op[entry] &&
         data_valid_q[entry] && !size_known_q[entry]);
     // Valid
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -623,14 +575,14 @@ module lgh_sq
         split_q[entry]       <= 1'b0;
         second_pa_q[entry]   <= '0;
         second_mask_q[entry] <= '0;
-      end else if (addr_wr_en) begin
-        va_q[entry]          <= wr.va;
-        pa_q[entry]          <= wr.pa;
-        size_q[entry]        <= wr.size;
-        mask_q[entry]        <= wr.mask;
-        split_q[entry]       <= wr.split;
-        second_pa_q[entry]   <= wr.second_pa;
-        second_mask_q[entry] <= wr.second_mask;
+      end else if (addr_wr_en[entry]) begin
+        va_q[entry]          <= addr_wr[entry].va;
+        pa_q[entry]          <= addr_wr[entry].pa;
+        size_q[entry]        <= addr_wr[entry].size;
+        mask_q[entry]        <= addr_wr[entry].mask;
+        split_q[entry]       <= addr_wr[entry].split;
+        second_pa_q[entry]   <= addr_wr[entry].second_pa;
+        second_mask_q[entry] <= addr_wr[entry].second_mask;
       end
     end
 
@@ -638,7 +590,7 @@ module lgh_sq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         data_valid_q[entry] <= 1'b0;
-      end else if (alloc_en[entry] || data_wr_en) begin
+      end else if (alloc_en[entry] || data_wr_en[entry]) begin
         data_valid_q[entry] <= !alloc_en[entry];
       end
     end
@@ -647,7 +599,7 @@ module lgh_sq
       if (!rst_ni) begin
         data_q[entry] <= '0;
       end else if (data_en) begin
-        data_q[entry] <= data_new;
+        data_q[entry] <= wr_data[entry];
       end
     end
 
@@ -666,17 +618,17 @@ module lgh_sq
         replay_pend_q[entry] <= 1'b0;
         xlat_q[entry]        <= '0;
         second_q[entry]      <= 1'b0;
-      end else if (addr_wr_en) begin
+      end else if (addr_wr_en[entry]) begin
         // A walker answer in the cycle of the park is applied at once. A
         // store whose second half is in another page replays at once to
         // translate it.
-        parked_q[entry] <= wr_walk_now && !wr_wake_hit;
-        hold_q[entry] <= wr.hold;
-        replay_pend_q[entry] <= (wr_walk_now && wr_wake_hit) || wr.second_pending;
-        walk_q[entry] <= wr.walk;
-        xlat_q[entry] <= (wr_walk_now && wr_wake_hit) ? tlb_sq_wake_i.xlat : '0;
-        second_q[entry]      <= wr.second_pending ||
-            (wr.park && wr.second);
+        parked_q[entry] <= wr_walk[entry] && !wr_wake_now[entry];
+        hold_q[entry] <= addr_wr[entry].hold;
+        replay_pend_q[entry] <= (wr_walk[entry] && wr_wake_now[entry]) || addr_wr[entry].second_pending;
+        walk_q[entry] <= addr_wr[entry].walk;
+        xlat_q[entry] <= (wr_walk[entry] && wr_wake_now[entry]) ? tlb_sq_wake_i.xlat : '0;
+        second_q[entry]      <= addr_wr[entry].second_pending ||
+            (addr_wr[entry].park && addr_wr[entry].second);
       end else if (wake_hit[entry]) begin
         parked_q[entry]      <= 1'b0;
         replay_pend_q[entry] <= 1'b1;

@@ -12,6 +12,7 @@ SQ_SOURCES    := rtl/lgh_pkg.sv \
                  rtl/lgh_age_prefix.sv \
                  rtl/lgh_sq_rd_order.sv \
                  rtl/lgh_sq_head_copy.sv \
+                 rtl/lgh_sq_write.sv \
                  rtl/lgh_sq_pair.sv \
                  rtl/lgh_sq_group.sv \
                  rtl/lgh_sq_order.sv \
