@@ -5,7 +5,9 @@
 
 module lgh_lq
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -34,12 +36,12 @@ module lgh_lq
     // Squash sources
     input line_event_t up_lq_inv_u4_i,
     input set_event_t  up_lq_lost_u4_i,
-    input sp_viol_t    sp_lq_viol_sm_i,
+    input sp_viol_t    [SP_N-1:0] sp_lq_viol_sm_i,
 
     // Wake-up events
-    input sp_sq_wr_t   sp_lq_addr_sm_i,
-    input logic        core_lq_std_valid_i,
-    input st_data_t    core_lq_std_i,
+    input sp_sq_wr_t   [SP_N-1:0] sp_lq_addr_sm_i,
+    input logic        [SP_N-1:0] core_lq_std_valid_i,
+    input st_data_t    [SP_N-1:0] core_lq_std_i,
     input tlb_wake_t   tlb_lq_wake_i,
     input mshr_event_t up_lq_installed_u4_i,
     input mshr_event_t mshr_lq_retire_i,
@@ -57,8 +59,8 @@ module lgh_lq
     output logic    lq_core_squash_valid_o,
     output squash_t lq_core_squash_o,
 
-    // Loads marked by the store in SM, for predictor training
-    output lq_vec_t lq_ssp_viol_o
+    // Loads marked by the store in SM of each pipe, for predictor training
+    output lq_vec_t [SP_N-1:0] lq_ssp_viol_o
 );
 
   localparam int unsigned PTR_W = LQ_IDX_W + 1;
@@ -184,7 +186,7 @@ module lgh_lq
   // The SQ side of the flush and commit belongs to the SQ
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^core_lq_commit_i.st_count ^ ^core_lq_flush_i.sq ^ ^sp_lq_viol_sm_i.sq;
+  assign unused_inputs = ^core_lq_commit_i.st_count ^ ^core_lq_flush_i.sq;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -255,7 +257,9 @@ module lgh_lq
   logic  [LP_N-1:0] wb_fill;
   xlat_t [LP_N-1:0] wb_xlat;
 
-  lgh_lq_wake u_wake (
+  lgh_lq_wake #(
+      .SP_N(SP_N)
+  ) u_wake (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .sp_lq_addr_sm_i      (sp_lq_addr_sm_i),
@@ -301,7 +305,7 @@ module lgh_lq
   logic       [LQ_N-1:0] split_half;
   xlen_t      [LQ_N-1:0] split_held;
   logic       [LQ_N-1:0] split_inv;
-  logic       [LQ_N-1:0] split_viol;
+  logic       [SP_N-1:0][LQ_N-1:0] split_viol;
 
   logic       [LQ_N-1:0] wb_half;
   logic       [LQ_N-1:0] wb_second;
@@ -323,7 +327,9 @@ module lgh_lq
     end
   end
 
-  lgh_lq_split u_split (
+  lgh_lq_split #(
+      .SP_N(SP_N)
+  ) u_split (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .lq_split_alloc_i      (alloc),
@@ -593,7 +599,9 @@ module lgh_lq
   // Squash marks and request
   // --------------------------------------------------------------------------
 
-  lgh_lq_squash u_squash (
+  lgh_lq_squash #(
+      .SP_N(SP_N)
+  ) u_squash (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .head_q_i              (head_q),

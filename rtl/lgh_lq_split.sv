@@ -5,7 +5,9 @@
 
 module lgh_lq_split
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -26,13 +28,13 @@ module lgh_lq_split
     // Squash sources
     input line_event_t up_split_inv_u4_i,
     input set_event_t  up_split_lost_u4_i,
-    input sp_viol_t    sp_split_viol_sm_i,
+    input sp_viol_t    [SP_N-1:0] sp_split_viol_sm_i,
 
     // Entry state
     output logic  [LQ_N-1:0] split_lq_half_o,
     output xlen_t [LQ_N-1:0] split_lq_held_o,
     output logic  [LQ_N-1:0] split_lq_inv_o,
-    output logic  [LQ_N-1:0] split_lq_viol_o
+    output logic  [SP_N-1:0][LQ_N-1:0] split_lq_viol_o
 );
 
   localparam int unsigned LINE_LO = LINE_OFF_W - WORD_OFF_W;
@@ -106,20 +108,25 @@ module lgh_lq_split
           (up_split_lost_u4_i.valid &&
            second_word_q[entry][LINE_LO+:SET_W] == up_split_lost_u4_i.set));
 
-      split_lq_viol_o[entry] = sp_split_viol_sm_i.valid && (
-          (lq_split_word_i[entry] == sp_split_viol_sm_i.second_pa &&
-           |(lq_split_bytes_i[entry] & sp_split_viol_sm_i.second_mask)) ||
-          (second_read[entry] && second_word_q[entry] == sp_split_viol_sm_i.pa &&
-           |(second_bytes_q[entry] & sp_split_viol_sm_i.mask)) ||
-          (second_read[entry] && second_word_q[entry] == sp_split_viol_sm_i.second_pa &&
-           |(second_bytes_q[entry] & sp_split_viol_sm_i.second_mask)));
+      for (int port = 0; port < SP_N; port++) begin
+        split_lq_viol_o[port][entry] = sp_split_viol_sm_i[port].valid && (
+            (lq_split_word_i[entry] == sp_split_viol_sm_i[port].second_pa &&
+             |(lq_split_bytes_i[entry] & sp_split_viol_sm_i[port].second_mask)) ||
+            (second_read[entry] && second_word_q[entry] == sp_split_viol_sm_i[port].pa &&
+             |(second_bytes_q[entry] & sp_split_viol_sm_i[port].mask)) ||
+            (second_read[entry] && second_word_q[entry] == sp_split_viol_sm_i[port].second_pa &&
+             |(second_bytes_q[entry] & sp_split_viol_sm_i[port].second_mask)));
+      end
     end
   end
 
   // Only the addresses, masks and flags of the broadcasts are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{sp_split_viol_sm_i.sq, sp_split_viol_sm_i.lq_younger};
+  logic [SP_N-1:0] unused_inputs;
+
+  for (genvar port = 0; port < SP_N; port++) begin : g_unused
+    assign unused_inputs[port] = ^{sp_split_viol_sm_i[port].sq, sp_split_viol_sm_i[port].lq_younger};
+  end
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

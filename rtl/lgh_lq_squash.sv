@@ -5,7 +5,9 @@
 
 module lgh_lq_squash
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -20,7 +22,7 @@ module lgh_lq_squash
     input sq_pos_t    [  LQ_N-1:0]               sq_older_i,
     input rob_id_t    [  LQ_N-1:0]               rob_id_i,
     input logic       [  LQ_N-1:0]               split_inv_i,
-    input logic       [  LQ_N-1:0]               split_viol_i,
+    input logic       [  SP_N-1:0][    LQ_N-1:0] split_viol_i,
 
     // Commit and flush of this cycle
     input commit_t core_lq_commit_i,
@@ -36,7 +38,7 @@ module lgh_lq_squash
     // Squash sources
     input line_event_t up_lq_inv_u4_i,
     input set_event_t  up_lq_lost_u4_i,
-    input sp_viol_t    sp_lq_viol_sm_i,
+    input sp_viol_t    [SP_N-1:0] sp_lq_viol_sm_i,
     input sq_order_t   sq_lq_order_i,
 
     // RVWMO mode, entry flags and the oldest operation that orders reads
@@ -48,7 +50,7 @@ module lgh_lq_squash
 
     // Marks and squash request
     output logic    [LQ_N-1:0] squash_mark_o,
-    output lq_vec_t            lq_ssp_viol_o,
+    output lq_vec_t [SP_N-1:0] lq_ssp_viol_o,
     output logic               lq_core_squash_valid_o,
     output squash_t            lq_core_squash_o
 );
@@ -66,6 +68,8 @@ module lgh_lq_squash
   // A load is not yet executed in the LQ while its outcome sits in the load
   // pipe's register, so the broadcasts of that cycle are compared here with
   // the registered address and added to its own flags.
+  logic [SP_N-1:0][LP_N-1:0] wb_port_viol;
+
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       squash_wb_inv_o[pipe] =
@@ -74,12 +78,21 @@ module lgh_lq_squash
           (up_lq_lost_u4_i.valid &&
            lp_lq_wb_le_i[pipe].pa[LINE_OFF_W+:SET_W] == up_lq_lost_u4_i.set);
 
-      squash_wb_viol_o[pipe] = sp_lq_viol_sm_i.valid &&
-          !lq_older(lp_lq_wb_le_i[pipe].lq, sp_lq_viol_sm_i.lq_younger) &&
-          ((lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.pa &&
-            |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i.mask)) ||
-           (lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i.second_pa &&
-            |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i.second_mask)));
+      for (int port = 0; port < SP_N; port++) begin
+        wb_port_viol[port][pipe] = sp_lq_viol_sm_i[port].valid &&
+            !lq_older(lp_lq_wb_le_i[pipe].lq, sp_lq_viol_sm_i[port].lq_younger) &&
+            ((lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i[port].pa &&
+              |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i[port].mask)) ||
+             (lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i[port].second_pa &&
+              |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i[port].second_mask)));
+      end
+    end
+  end
+
+  always_comb begin
+    squash_wb_viol_o = '0;
+    for (int port = 0; port < SP_N; port++) begin
+      squash_wb_viol_o = squash_wb_viol_o | wb_port_viol[port];
     end
   end
 
@@ -135,14 +148,19 @@ module lgh_lq_squash
   logic [LQ_N-1:0] tso_mark;
   logic [LQ_N-1:0] inv_mark;
   logic [LQ_N-1:0] viol_mark;
+  logic [SP_N-1:0][LQ_N-1:0] port_mark;
+  logic [SP_N-1:0][LQ_N-1:0] port_train;
   logic [LQ_N-1:0] wb_inv_mark;
   logic [LQ_N-1:0] wb_viol_mark;
-  logic [LQ_N-1:0] wb_train;
   logic [LQ_N-1:0] wb_mark;
   logic [LQ_N-1:0] mark_q;
-  ptr_t            viol_offset;
+  ptr_t [SP_N-1:0] viol_offset;
 
-  assign viol_offset = ptr_t'(sp_lq_viol_sm_i.lq_younger) - head_q_i;
+  always_comb begin
+    for (int port = 0; port < SP_N; port++) begin
+      viol_offset[port] = ptr_t'(sp_lq_viol_sm_i[port].lq_younger) - head_q_i;
+    end
+  end
 
   // The exemption goes to the oldest load left after this cycle's commits.
   // Every entry compares its own SQ position, to keep the commit count off
@@ -161,14 +179,23 @@ module lgh_lq_squash
       tso_mark[entry] = exec_i[entry] && !exempt[entry] &&
           (split_inv_i[entry] || line_hit[entry] || set_hit[entry]);
 
-      viol_mark[entry] = sp_lq_viol_sm_i.valid && exec_i[entry] &&
-          {1'b0, head_offset_i[entry]} >= viol_offset &&
-          ((word_i[entry] == sp_lq_viol_sm_i.pa && |(bytes_i[entry] & sp_lq_viol_sm_i.mask)) ||
-           split_viol_i[entry]);
+      // Both search ports mark in the same cycle, and only their OR reaches
+      // the mark register
+      for (int port = 0; port < SP_N; port++) begin
+        port_mark[port][entry] = sp_lq_viol_sm_i[port].valid && exec_i[entry] &&
+            {1'b0, head_offset_i[entry]} >= viol_offset[port] &&
+            ((word_i[entry] == sp_lq_viol_sm_i[port].pa &&
+              |(bytes_i[entry] & sp_lq_viol_sm_i[port].mask)) ||
+             split_viol_i[port][entry]);
+        port_train[port][entry] = |(wb_hit_i[entry] & wb_done & wb_port_viol[port]);
+      end
+      viol_mark[entry] = 1'b0;
+      for (int port = 0; port < SP_N; port++) begin
+        viol_mark[entry] = viol_mark[entry] || port_mark[port][entry];
+      end
 
       wb_inv_mark[entry] = |(wb_hit_i[entry] & wb_done & wb_inv);
       wb_viol_mark[entry] = |(wb_hit_i[entry] & wb_done & wb_viol);
-      wb_train[entry] = |(wb_hit_i[entry] & wb_done & squash_wb_viol_o);
       wb_mark[entry] = wb_viol_mark[entry] || (wb_inv_mark[entry] && !exempt[entry]);
     end
   end
@@ -217,8 +244,12 @@ module lgh_lq_squash
 
   // Training takes a writeback whether or not the load is freed in this
   // cycle, as it takes the marks of the SM store, to keep the flush compare
-  // off the path to the predictor.
-  assign lq_ssp_viol_o = viol_mark | wb_train;
+  // off the path to the predictor. Each store pipe gets its own marks.
+  always_comb begin
+    for (int port = 0; port < SP_N; port++) begin
+      lq_ssp_viol_o[port] = port_mark[port] | port_train[port];
+    end
+  end
 
   // A commit in the same cycle frees the entry first, so a load that
   // commits is never marked.
@@ -318,12 +349,13 @@ module lgh_lq_squash
   // Only some fields of the writebacks are read here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{
-          lp_lq_wb_le_i,
-          sp_lq_viol_sm_i.sq,
-          core_lq_commit_i.st_count,
-          core_lq_flush_i.sq
-      };
+  logic [SP_N-1:0] unused_sq;
+
+  for (genvar port = 0; port < SP_N; port++) begin : g_unused
+    assign unused_sq[port] = ^sp_lq_viol_sm_i[port].sq;
+  end
+
+  assign unused_inputs = ^{lp_lq_wb_le_i, unused_sq, core_lq_commit_i.st_count, core_lq_flush_i.sq};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

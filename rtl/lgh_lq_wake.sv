@@ -5,14 +5,16 @@
 
 module lgh_lq_wake
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Event sources
-    input sp_sq_wr_t   sp_lq_addr_sm_i,
-    input logic        core_lq_std_valid_i,
-    input st_data_t    core_lq_std_i,
+    input sp_sq_wr_t   [SP_N-1:0] sp_lq_addr_sm_i,
+    input logic        [SP_N-1:0] core_lq_std_valid_i,
+    input st_data_t    [SP_N-1:0] core_lq_std_i,
     input tlb_wake_t   tlb_lq_wake_i,
     input mshr_event_t up_lq_installed_u4_i,
     input mshr_event_t mshr_lq_retire_i,
@@ -42,21 +44,32 @@ module lgh_lq_wake
 
   typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
 
-  // Events of this cycle that can wake a parked load
+  // Events of this cycle that can wake a parked load, with one store data
+  // and one store address event for each store pipe
   typedef struct packed {
-    logic      walk;
-    walk_idx_t walk_slot;
-    logic      fill;
-    mshr_idx_t fill_mshr;
-    logic      mshr_free;
-    logic      store_data;
-    sq_pos_t   store_data_sq;
-    logic      store_addr;
-    sq_pos_t   store_addr_sq;
-    logic      drain;
-    logic      order;
-    logic      scrub;
+    logic                 walk;
+    walk_idx_t            walk_slot;
+    logic                 fill;
+    mshr_idx_t            fill_mshr;
+    logic                 mshr_free;
+    logic      [SP_N-1:0] store_data;
+    sq_pos_t   [SP_N-1:0] store_data_sq;
+    logic      [SP_N-1:0] store_addr;
+    sq_pos_t   [SP_N-1:0] store_addr_sq;
+    logic                 drain;
+    logic                 order;
+    logic                 scrub;
   } wake_events_t;
+
+  function automatic logic store_hit(wake_tag_t tag, logic [SP_N-1:0] valid,
+                                     sq_pos_t [SP_N-1:0] sq);
+    logic hit;
+    hit = 1'b0;
+    for (int port = 0; port < SP_N; port++) begin
+      hit = hit || (valid[port] && tag == wake_tag_t'(sq[port].idx));
+    end
+    return hit;
+  endfunction
 
   function automatic logic wake_hit(wake_e wake, wake_tag_t tag, wake_events_t source);
     case (wake)
@@ -65,8 +78,8 @@ module lgh_lq_wake
       return source.walk && (tag == WAKE_TAG_ANY || tag == wake_tag_t'(source.walk_slot));
       WAKE_FILL: return source.fill && (tag == wake_tag_t'(source.fill_mshr));
       WAKE_MSHR_FREE: return source.mshr_free;
-      WAKE_STORE_DATA: return source.store_data && (tag == wake_tag_t'(source.store_data_sq.idx));
-      WAKE_STORE_ADDR: return source.store_addr && (tag == wake_tag_t'(source.store_addr_sq.idx));
+      WAKE_STORE_DATA: return store_hit(tag, source.store_data, source.store_data_sq);
+      WAKE_STORE_ADDR: return store_hit(tag, source.store_addr, source.store_addr_sq);
       WAKE_DRAIN: return source.drain;
       WAKE_SCRUB: return source.scrub;
       default: return source.order;
@@ -94,10 +107,12 @@ module lgh_lq_wake
     events.fill          = up_lq_installed_u4_i.valid;
     events.fill_mshr     = up_lq_installed_u4_i.mshr;
     events.mshr_free     = mshr_lq_retire_i.valid || coh_lq_wb_retire_i;
-    events.store_data    = core_lq_std_valid_i;
-    events.store_data_sq = core_lq_std_i.sq;
-    events.store_addr    = sp_lq_addr_sm_i.valid && !sp_lq_addr_sm_i.park;
-    events.store_addr_sq = sp_lq_addr_sm_i.sq;
+    for (int port = 0; port < SP_N; port++) begin
+      events.store_data[port]    = core_lq_std_valid_i[port];
+      events.store_data_sq[port] = core_lq_std_i[port].sq;
+      events.store_addr[port]    = sp_lq_addr_sm_i[port].valid && !sp_lq_addr_sm_i[port].park;
+      events.store_addr_sq[port] = sp_lq_addr_sm_i[port].sq;
+    end
     events.drain         = up_lq_drain_done_u4_i.valid;
     events.order         = sq_lq_ord_done_i;
     events.scrub         = up_lq_scrub_done_u4_i;
@@ -193,10 +208,16 @@ module lgh_lq_wake
   // Only the wake cause, tag and translation of a writeback are read here,
   // and only the positions of the store events
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
+  logic            unused_inputs;
+  logic [SP_N-1:0] unused_data;
+
+  for (genvar port = 0; port < SP_N; port++) begin : g_unused
+    assign unused_data[port] = ^core_lq_std_i[port].data;
+  end
+
   assign unused_inputs = ^{
           wb_i,
-          core_lq_std_i.data,
+          unused_data,
           mshr_lq_retire_i,
           up_lq_installed_u4_i,
           up_lq_drain_done_u4_i.idx,

@@ -253,7 +253,9 @@ module lgh_lsu
   // Load queue
   // --------------------------------------------------------------------------
 
-  lgh_lq u_lq (
+  lgh_lq #(
+      .SP_N(SP_N)
+  ) u_lq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .core_lq_rvwmo_i       (core_lsu_ctx_i.rvwmo),
@@ -272,10 +274,10 @@ module lgh_lsu
       .lp_lq_wb_le_i         (lp_lq_wb_le),
       .up_lq_inv_u4_i        (up_inv_u4),
       .up_lq_lost_u4_i       (up_lost_u4),
-      .sp_lq_viol_sm_i       (sp_viol_sm[0]),
-      .sp_lq_addr_sm_i       (sp_sq_wr_sm[0]),
-      .core_lq_std_valid_i   (core_lsu_std_valid_i[0]),
-      .core_lq_std_i         (core_lsu_std_i[0]),
+      .sp_lq_viol_sm_i       (sp_viol_sm),
+      .sp_lq_addr_sm_i       (sp_sq_wr_sm),
+      .core_lq_std_valid_i   (core_lsu_std_valid_i),
+      .core_lq_std_i         (core_lsu_std_i),
       .tlb_lq_wake_i         (tlb_wake),
       .up_lq_installed_u4_i  (up_installed_u4),
       .mshr_lq_retire_i      (mshr_lq_retire),
@@ -288,7 +290,7 @@ module lgh_lsu
       .lq_mshr_free_o        (lq_mshr_free),
       .lq_core_squash_valid_o(lsu_core_squash_valid_o),
       .lq_core_squash_o      (lsu_core_squash_o),
-      .lq_ssp_viol_o         (lq_ssp_viol[0])
+      .lq_ssp_viol_o         (lq_ssp_viol)
   );
 
   // --------------------------------------------------------------------------
@@ -524,7 +526,6 @@ module lgh_lsu
     assign sq_sp_info_sa[1]    = '0;
     assign tlb_sp_result_st[1] = '0;
     assign tlb_sp_miss_sm[1]   = '0;
-    assign lq_ssp_viol[1]      = '0;
   end
 
   // --------------------------------------------------------------------------

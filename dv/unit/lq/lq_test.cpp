@@ -29,6 +29,7 @@ using lgh::Unpacker;
 constexpr int kEntries    = 64;
 constexpr int kSqEntries  = 48;
 constexpr int kPipes      = 2;
+constexpr int kStorePipes = lgh::kStorePipes;
 constexpr int kSlots      = 4;
 constexpr int kCycles     = 36000;
 constexpr int kPipeDepth  = 4;
@@ -99,14 +100,24 @@ struct Events {
   uint8_t  fill_mshr  = 0;
   bool     retire     = false;
   bool     wb_retire  = false;
-  bool     std_valid  = false;
-  uint8_t  std_idx    = 0;
-  bool     addr_valid = false;
-  bool     addr_park  = false;
-  uint8_t  addr_idx   = 0;
+  bool     std_valid[kStorePipes]  = {};
+  uint8_t  std_idx[kStorePipes]    = {};
+  bool     addr_valid[kStorePipes] = {};
+  bool     addr_park[kStorePipes]  = {};
+  uint8_t  addr_idx[kStorePipes]   = {};
   bool     drain      = false;
   bool     order_done = false;
   bool     scrub      = false;
+};
+
+// Ordering search of one store pipe in SM
+struct Violation {
+  bool     valid   = false;
+  Pos      younger;
+  uint64_t word    = 0;
+  uint8_t  mask    = 0;
+  uint64_t word2   = 0;
+  uint8_t  mask2   = 0;
 };
 
 struct Replay {
@@ -182,14 +193,28 @@ uint8_t SizeMask(uint8_t size, unsigned offset) {
   return static_cast<uint8_t>((base << offset) & 0xff);
 }
 
+bool StoreDataHit(uint8_t tag, const Events& ev, int port) {
+  return ev.std_valid[port] && tag == ev.std_idx[port];
+}
+
+bool StoreAddrHit(uint8_t tag, const Events& ev, int port) {
+  return ev.addr_valid[port] && !ev.addr_park[port] && tag == ev.addr_idx[port];
+}
+
 bool WakeHit(uint8_t wake, uint8_t tag, const Events& ev) {
+  bool data = false;
+  bool addr = false;
+  for (int port = 0; port < kStorePipes; port++) {
+    data = data || StoreDataHit(tag, ev, port);
+    addr = addr || StoreAddrHit(tag, ev, port);
+  }
   switch (wake) {
     case kWakeNext: return true;
     case kWakeWalk: return ev.walk && (tag == kTagAny || tag == ev.walk_slot);
     case kWakeFill: return ev.fill && tag == ev.fill_mshr;
     case kWakeMshrFree: return ev.retire || ev.wb_retire;
-    case kWakeStoreData: return ev.std_valid && tag == ev.std_idx;
-    case kWakeStoreAddr: return ev.addr_valid && !ev.addr_park && tag == ev.addr_idx;
+    case kWakeStoreData: return data;
+    case kWakeStoreAddr: return addr;
     case kWakeDrain: return ev.drain;
     case kWakeScrub: return ev.scrub;
     default: return ev.order_done;
@@ -283,6 +308,8 @@ class Bench {
   uint64_t marks_ = 0, exempted_ = 0, full_cycles_ = 0, full_tail_flushes_ = 0, lap_denials_ = 0;
   uint64_t halves_ = 0, second_replays_ = 0, second_marks_ = 0, split_done_ = 0;
   uint64_t late_marks_ = 0, late_halves_ = 0;
+  uint64_t dual_marks_ = 0, data_port1_wakes_ = 0, data_port0_busy_wakes_ = 0;
+  uint64_t addr_port1_wakes_ = 0, park_data_port1_ = 0, park_addr_port1_ = 0;
   uint64_t lost_marks_ = 0, lost_only_marks_ = 0, lost_second_marks_ = 0, lost_exempted_ = 0;
 };
 
@@ -434,11 +461,19 @@ void Bench::Step() {
   ev.fill_mshr  = static_cast<uint8_t>(Pick(4));
   ev.retire     = Chance(0.04);
   ev.wb_retire  = Chance(0.03);
-  ev.std_valid  = Chance(0.1);
-  ev.std_idx    = static_cast<uint8_t>(Pick(4));
-  ev.addr_valid = Chance(0.1);
-  ev.addr_park  = Chance(0.3);
-  ev.addr_idx   = static_cast<uint8_t>(Pick(4));
+  // The two data ports never carry one entry in a cycle, and the two address
+  // writes never go to one entry
+  for (int port = 0; port < kStorePipes; port++) {
+    ev.std_valid[port]  = Chance(0.1);
+    ev.std_idx[port]    = static_cast<uint8_t>(Pick(4));
+    ev.addr_valid[port] = Chance(0.1);
+    ev.addr_park[port]  = Chance(0.3);
+    ev.addr_idx[port]   = static_cast<uint8_t>(Pick(4));
+    if (port > 0) {
+      while (ev.std_idx[port] == ev.std_idx[0]) ev.std_idx[port] = static_cast<uint8_t>(Pick(4));
+      while (ev.addr_idx[port] == ev.addr_idx[0]) ev.addr_idx[port] = static_cast<uint8_t>(Pick(4));
+    }
+  }
   ev.drain      = Chance(0.05);
   ev.order_done = Chance(0.05);
   ev.scrub      = Chance(0.05);
@@ -459,12 +494,18 @@ void Bench::Step() {
     if (Used() > commit && oldest.exec && Chance(0.3)) lost_set = (oldest.word >> 3) & kSetMask;
   }
 
-  const bool     viol_valid = Chance(0.02) && Used() > 0;
-  const Pos      viol_younger = Advance(head_, Pick(Used() + 1), kEntries);
-  const uint64_t viol_word = (lines_[Pick(lines_.size())] << 3) | Pick(2);
-  const uint8_t  viol_mask = static_cast<uint8_t>(rng_() | 1);
-  const uint64_t viol_word2 = (lines_[Pick(lines_.size())] << 3) | Pick(2);
-  const uint8_t  viol_mask2 = Chance(0.5) ? static_cast<uint8_t>(rng_()) : 0;
+  // Some cycles carry a search on both store pipes
+  Violation viol[kStorePipes];
+  const bool viol_both = Chance(0.015);
+  for (int port = 0; port < kStorePipes; port++) {
+    Violation& v = viol[port];
+    v.valid   = (viol_both || Chance(0.02)) && Used() > 0;
+    v.younger = Advance(head_, Pick(Used() + 1), kEntries);
+    v.word    = (lines_[Pick(lines_.size())] << 3) | Pick(2);
+    v.mask    = static_cast<uint8_t>(rng_() | 1);
+    v.word2   = (lines_[Pick(lines_.size())] << 3) | Pick(2);
+    v.mask2   = Chance(0.5) ? static_cast<uint8_t>(rng_()) : 0;
+  }
 
   bool order_valid = Chance(0.5);
   Pos  order_sq;
@@ -567,47 +608,56 @@ void Bench::Step() {
   dut_->up_lq_lost_u4_i = static_cast<uint8_t>((lost_valid << kSetW) | lost_set);
 
   {
-    Bits bits(kViolW);
-    Packer packer(&bits, kViolW);
-    packer.Put(1, viol_valid);
-    packer.Put(kPosW, Pick(128));
-    packer.Put(kPosW, viol_younger.Raw(kPosW));
-    packer.Put(53, viol_word);
-    packer.Put(8, viol_mask);
-    packer.Put(53, viol_word2);
-    packer.Put(8, viol_mask2);
+    Bits bits(kStorePipes * kViolW);
+    for (int port = 0; port < kStorePipes; port++) {
+      const Violation& v = viol[port];
+      Packer packer(&bits, (port + 1) * kViolW);
+      packer.Put(1, v.valid);
+      packer.Put(kPosW, Pick(128));
+      packer.Put(kPosW, v.younger.Raw(kPosW));
+      packer.Put(53, v.word);
+      packer.Put(8, v.mask);
+      packer.Put(53, v.word2);
+      packer.Put(8, v.mask2);
+    }
     lgh::Drive(&dut_->sp_lq_viol_sm_i, bits);
   }
 
   {
-    Bits bits(kAddrW);
-    Packer packer(&bits, kAddrW);
-    packer.Put(1, ev.addr_valid);
-    packer.Put(kPosW, (Pick(2) << 6) | ev.addr_idx);
-    packer.Put(64, rng_());
-    packer.Put(56, rng_());
-    packer.Put(kSizeW, Pick(4));
-    packer.Put(8, Pick(256));
-    packer.Put(1, Pick(2));
-    packer.Put(4, Pick(16));
-    packer.Put(64, rng_());
-    packer.Put(1, ev.addr_park);
-    packer.Put(1, ev.addr_park && Pick(2));
-    packer.Put(3, Pick(8));
-    packer.Put(1, Pick(2));
-    packer.Put(1, Pick(2));
-    packer.Put(1, Pick(2));
-    packer.Put(53, rng_());
-    packer.Put(8, Pick(256));
+    Bits bits(kStorePipes * kAddrW);
+    for (int port = 0; port < kStorePipes; port++) {
+      Packer packer(&bits, (port + 1) * kAddrW);
+      packer.Put(1, ev.addr_valid[port]);
+      packer.Put(kPosW, (Pick(2) << 6) | ev.addr_idx[port]);
+      packer.Put(64, rng_());
+      packer.Put(56, rng_());
+      packer.Put(kSizeW, Pick(4));
+      packer.Put(8, Pick(256));
+      packer.Put(1, Pick(2));
+      packer.Put(4, Pick(16));
+      packer.Put(64, rng_());
+      packer.Put(1, ev.addr_park[port]);
+      packer.Put(1, ev.addr_park[port] && Pick(2));
+      packer.Put(3, Pick(8));
+      packer.Put(1, Pick(2));
+      packer.Put(1, Pick(2));
+      packer.Put(1, Pick(2));
+      packer.Put(53, rng_());
+      packer.Put(8, Pick(256));
+    }
     lgh::Drive(&dut_->sp_lq_addr_sm_i, bits);
   }
 
   {
-    Bits bits(kStdW);
-    Packer packer(&bits, kStdW);
-    packer.Put(kPosW, (Pick(2) << 6) | ev.std_idx);
-    packer.Put(64, rng_());
-    dut_->core_lq_std_valid_i = ev.std_valid;
+    Bits bits(kStorePipes * kStdW);
+    uint8_t valid = 0;
+    for (int port = 0; port < kStorePipes; port++) {
+      Packer packer(&bits, (port + 1) * kStdW);
+      packer.Put(kPosW, (Pick(2) << 6) | ev.std_idx[port]);
+      packer.Put(64, rng_());
+      valid |= ev.std_valid[port] << port;
+    }
+    dut_->core_lq_std_valid_i = valid;
     lgh::Drive(&dut_->core_lq_std_i, bits);
   }
 
@@ -719,8 +769,11 @@ void Bench::Step() {
     marked[idx] = entries_[idx].valid && entries_[idx].mark && !freed[idx];
   }
 
-  // New marks, judged on the state at the start of the cycle
+  // New marks, judged on the state at the start of the cycle. Each store
+  // pipe's marks also go to the predictor, freed entries included.
   std::vector<bool> new_mark(kEntries, false);
+  std::vector<bool> port_marks[kStorePipes];
+  for (int port = 0; port < kStorePipes; port++) port_marks[port].assign(kEntries, false);
   for (int idx = 0; idx < kEntries; idx++) {
     const Entry& entry = entries_[idx];
     if (!entry.valid || !entry.exec) continue;
@@ -753,15 +806,18 @@ void Bench::Step() {
         if (lost_second && !lost_first) lost_second_marks_++;
       }
     }
-    const bool viol_first  = entry.word == viol_word && (entry.bytes & viol_mask);
-    const bool viol_second = (entry.word == viol_word2 && (entry.bytes & viol_mask2)) ||
-                             (second_read && entry.word2 == viol_word && (entry.bytes2 & viol_mask)) ||
-                             (second_read && entry.word2 == viol_word2 && (entry.bytes2 & viol_mask2));
-    if (viol_valid &&
-        Distance(head_, PosOf(idx), kEntries) >= Distance(head_, viol_younger, kEntries) &&
-        (viol_first || viol_second)) {
-      new_mark[idx] = true;
-      if (viol_second) second_marks_++;
+    for (int port = 0; port < kStorePipes; port++) {
+      const Violation& v = viol[port];
+      const bool viol_first  = entry.word == v.word && (entry.bytes & v.mask);
+      const bool viol_second = (entry.word == v.word2 && (entry.bytes & v.mask2)) ||
+                               (second_read && entry.word2 == v.word && (entry.bytes2 & v.mask)) ||
+                               (second_read && entry.word2 == v.word2 && (entry.bytes2 & v.mask2));
+      if (v.valid && Distance(head_, PosOf(idx), kEntries) >= Distance(head_, v.younger, kEntries) &&
+          (viol_first || viol_second)) {
+        new_mark[idx] = true;
+        port_marks[port][idx] = true;
+        if (viol_second) second_marks_++;
+      }
     }
   }
 
@@ -772,18 +828,24 @@ void Bench::Step() {
     if (!wb[pipe].valid) continue;
     Writeback w = wb[pipe];
     Entry& entry = entries_[w.lq.idx];
-    if (!entry.valid || entry.wrap != w.lq.wrap || freed[w.lq.idx]) continue;
-    wb_hit[w.lq.idx] = true;
+    if (!entry.valid || entry.wrap != w.lq.wrap) continue;
 
     // Broadcasts of the writeback's own cycle count as met in LW
     const uint64_t w_line = w.pa >> 6;
     const bool inv_now = (inv_valid && w_line == inv_line) ||
                          (lost_valid && (w_line & kSetMask) == lost_set);
-    const bool viol_now =
-        viol_valid &&
-        Distance(head_, w.lq, kEntries) >= Distance(head_, viol_younger, kEntries) &&
-        (((w.pa >> 3) == viol_word && (w.pass_mask & viol_mask)) ||
-         ((w.pa >> 3) == viol_word2 && (w.pass_mask & viol_mask2)));
+    bool viol_now = false;
+    for (int port = 0; port < kStorePipes; port++) {
+      const Violation& v = viol[port];
+      const bool hit =
+          v.valid && Distance(head_, w.lq, kEntries) >= Distance(head_, v.younger, kEntries) &&
+          (((w.pa >> 3) == v.word && (w.pass_mask & v.mask)) ||
+           ((w.pa >> 3) == v.word2 && (w.pass_mask & v.mask2)));
+      if (hit && w.outcome == kDone) port_marks[port][w.lq.idx] = true;
+      viol_now = viol_now || hit;
+    }
+    if (freed[w.lq.idx]) continue;
+    wb_hit[w.lq.idx] = true;
     w.inv_hit   = w.inv_hit || inv_now;
     w.viol_hit  = w.viol_hit || viol_now;
     if (w.half_done && (inv_now || viol_now)) late_halves_++;
@@ -836,6 +898,12 @@ void Bench::Step() {
       const bool woken = WakeHit(w.wake, w.tag, ev) || WakeHit(w.wake, w.tag, walk_last_) ||
                          WakeHit(w.wake, w.tag, recent_[0]) ||
                          WakeHit(w.wake, w.tag, recent_[1]) || WakeHit(w.wake, w.tag, recent_[2]);
+      if (kStorePipes > 1 && w.wake == kWakeStoreData && StoreDataHit(w.tag, ev, 1)) {
+        park_data_port1_++;
+      }
+      if (kStorePipes > 1 && w.wake == kWakeStoreAddr && StoreAddrHit(w.tag, ev, 1)) {
+        park_addr_port1_++;
+      }
       const bool fill  = FillHit(w.wake, w.tag, ev);
       entry.state = woken ? kWoken : kWaiting;
       entry.wake  = w.wake;
@@ -857,6 +925,24 @@ void Bench::Step() {
       }
       entry.exec = entry.fill || entry.half;
     }
+  }
+
+  // Predictor marks of each store pipe, and cycles in which both pipes mark
+  {
+    const Bits got = lgh::Sample(dut_->lq_ssp_viol_o, kStorePipes * kEntries);
+    unsigned marking = 0;
+    for (int port = 0; port < kStorePipes; port++) {
+      bool any = false;
+      for (int idx = 0; idx < kEntries; idx++) {
+        if (got.Get(port * kEntries + idx, 1) != port_marks[port][idx]) {
+          Fail("lq_ssp_viol_o pipe " + std::to_string(port) + " entry " + std::to_string(idx));
+          std::exit(1);
+        }
+        any = any || port_marks[port][idx];
+      }
+      if (any) marking++;
+    }
+    if (marking > 1) dual_marks_++;
   }
 
   {
@@ -895,7 +981,16 @@ void Bench::Step() {
   for (int idx = 0; idx < kEntries; idx++) {
     Entry& entry = entries_[idx];
     if (!entry.valid || wb_hit[idx] || entry.state != kWaiting) continue;
-    if (WakeHit(entry.wake, entry.tag, ev)) entry.state = kWoken;
+    if (WakeHit(entry.wake, entry.tag, ev)) {
+      entry.state = kWoken;
+      if (kStorePipes > 1 && entry.wake == kWakeStoreData) {
+        if (StoreDataHit(entry.tag, ev, 1)) data_port1_wakes_++;
+        if (StoreDataHit(entry.tag, ev, 0) && ev.std_valid[1]) data_port0_busy_wakes_++;
+      }
+      if (kStorePipes > 1 && entry.wake == kWakeStoreAddr && StoreAddrHit(entry.tag, ev, 1)) {
+        addr_port1_wakes_++;
+      }
+    }
     if (FillHit(entry.wake, entry.tag, ev)) {
       entry.exec = true;
       entry.fill = true;
@@ -1069,6 +1164,23 @@ int Bench::Run() {
       static_cast<unsigned long long>(lost_second_marks_),
       static_cast<unsigned long long>(lost_exempted_), static_cast<unsigned long long>(late_marks_),
       static_cast<unsigned long long>(late_halves_));
+  if (kStorePipes > 1) {
+    std::printf(
+        "lq_test: %llu cycles marked by both store pipes, %llu data wakes on port 1, "
+        "%llu on port 0 with port 1 busy, %llu address wakes on pipe 1, "
+        "%llu parks meeting data on port 1, %llu parks meeting an address on pipe 1\n",
+        static_cast<unsigned long long>(dual_marks_),
+        static_cast<unsigned long long>(data_port1_wakes_),
+        static_cast<unsigned long long>(data_port0_busy_wakes_),
+        static_cast<unsigned long long>(addr_port1_wakes_),
+        static_cast<unsigned long long>(park_data_port1_),
+        static_cast<unsigned long long>(park_addr_port1_));
+    if (dual_marks_ < 10 || data_port1_wakes_ < 20 || data_port0_busy_wakes_ < 5 ||
+        addr_port1_wakes_ < 20 || park_data_port1_ < 5 || park_addr_port1_ < 5) {
+      Fail("too little activity on the second store pipe");
+      return 1;
+    }
+  }
 
   // A run that never reaches these cases has checked little
   if (commits_ < 1000 || flushes_ < 50 || replays_ < 1000 || fill_replays_ < 50 || marks_ < 50 ||
