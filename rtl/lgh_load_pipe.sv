@@ -6,9 +6,10 @@
 module lgh_load_pipe
   import lgh_pkg::*;
 #(
-    parameter bit         MISALIGN_EN = MISALIGN_EN_DEFAULT,
-    parameter bit         ECC_EN      = 1'b1,
-    parameter ecc_array_e ECC_ARRAY   = ECC_ARR_TAG_LP0
+    parameter bit          MISALIGN_EN = MISALIGN_EN_DEFAULT,
+    parameter bit          ECC_EN      = 1'b1,
+    parameter ecc_array_e  ECC_ARRAY   = ECC_ARR_TAG_LP0,
+    parameter int unsigned SP_N        = 2
 ) (
     input logic clk_i,
     // The bound checker also reads the reset in its disable condition
@@ -50,10 +51,10 @@ module lgh_load_pipe
     input  fwd_rsp_t   sb_lp_fwd_lm_i,
 
     // Store pipe and update pipe broadcasts
-    input sp_bypass_t  sp_lp_bypass_sm_i,
-    input sp_viol_t    sp_lp_viol_sm_i,
-    input line_event_t up_lp_inv_u4_i,
-    input set_event_t  up_lp_lost_u4_i,
+    input sp_bypass_t  [SP_N-1:0] sp_lp_bypass_sm_i,
+    input sp_viol_t    [SP_N-1:0] sp_lp_viol_sm_i,
+    input line_event_t            up_lp_inv_u4_i,
+    input set_event_t             up_lp_lost_u4_i,
 
     // MSHR file
     output lp_mshr_req_t lp_mshr_req_lw_o,
@@ -105,6 +106,17 @@ module lgh_load_pipe
     return viol.valid && at_or_after(lq, viol.lq_younger) && (first_hit || second_hit);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Either store pipe
+  function automatic logic viol_any(sp_viol_t [SP_N-1:0] viols, lq_pos_t lq, word_addr_t pa,
+                                    byte_mask_t mask);
+    logic hit;
+    hit = 1'b0;
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      hit = hit | viol_match(viols[pipe], lq, pa, mask);
+    end
+    return hit;
+  endfunction
 
   // --------------------------------------------------------------------------
   // LA: select, address generation, bank request
@@ -250,8 +262,6 @@ module lgh_load_pipe
   exc_t    lt_exc;
   logic    lt_tlb_miss;
   logic    lt_bypass_hit;
-  logic    bypass_older;
-  logic    bypass_overlap;
   logic    lt_collide;
   ld_ctl_t lt_ctl;
 
@@ -303,13 +313,29 @@ module lgh_load_pipe
       };
 
   // An older store in SM has not reached the SQ yet and is not in the
-  // violation search of this load either, so the load retries.
-  assign bypass_older = store_before(sp_lp_bypass_sm_i.sq, lt_q.sq_older);
-  assign bypass_overlap = ((sp_lp_bypass_sm_i.va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
-                           (|(sp_lp_bypass_sm_i.mask & lt_q.mask))) ||
-      ((sp_lp_bypass_sm_i.second_va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
-       (|(sp_lp_bypass_sm_i.second_mask & lt_q.mask)));
-  assign lt_bypass_hit = sp_lp_bypass_sm_i.valid && bypass_older && bypass_overlap;
+  // violation search of this load either, so the load retries. Two such
+  // stores in one cycle park the load exactly as one does.
+  logic [SP_N-1:0] bypass_older;
+  logic [SP_N-1:0] bypass_overlap;
+
+  always_comb begin
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      bypass_older[pipe] = store_before(sp_lp_bypass_sm_i[pipe].sq, lt_q.sq_older);
+      bypass_overlap[pipe] =
+          ((sp_lp_bypass_sm_i[pipe].va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
+           (|(sp_lp_bypass_sm_i[pipe].mask & lt_q.mask))) ||
+          ((sp_lp_bypass_sm_i[pipe].second_va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
+           (|(sp_lp_bypass_sm_i[pipe].second_mask & lt_q.mask)));
+    end
+  end
+
+  always_comb begin
+    lt_bypass_hit = 1'b0;
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      lt_bypass_hit = lt_bypass_hit ||
+          (sp_lp_bypass_sm_i[pipe].valid && bypass_older[pipe] && bypass_overlap[pipe]);
+    end
+  end
 
   assign lt_collide = dc_lp_rd_lt_i.collide && !lt_q.fill;
 
@@ -428,7 +454,7 @@ module lgh_load_pipe
   ) || inv_match(
       up_lp_inv_u4_i, up_lp_lost_u4_i, lm_pa_q[PA_W-1:LINE_OFF_W]
   );
-  assign lm_viol_hit = viol_match(sp_lp_viol_sm_i, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask);
+  assign lm_viol_hit = viol_any(sp_lp_viol_sm_i, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask);
 
   always_comb begin
     lm_ctl = lm_q;
@@ -510,7 +536,7 @@ module lgh_load_pipe
   assign lw_inv_hit = lw_inv_hit_q || inv_match(
       up_lp_inv_u4_i, up_lp_lost_u4_i, lw_pa_q[PA_W-1:LINE_OFF_W]
   );
-  assign lw_viol_hit = lw_viol_hit_q || viol_match(
+  assign lw_viol_hit = lw_viol_hit_q || viol_any(
       sp_lp_viol_sm_i, lw_q.lq, lw_pa_q[PA_W-1:WORD_OFF_W], lw_q.mask
   );
 
@@ -572,7 +598,13 @@ module lgh_load_pipe
   // A DTLB miss is taken as neither hit nor fault
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{tlb_lp_result_lt_i.miss, sp_lp_viol_sm_i.sq, ssp_lp_wait_la_i.sq.wrap};
+  logic [SP_N-1:0] unused_viol_sq;
+
+  always_comb begin
+    for (int pipe = 0; pipe < SP_N; pipe++) unused_viol_sq[pipe] = ^sp_lp_viol_sm_i[pipe].sq;
+  end
+
+  assign unused_inputs = ^{tlb_lp_result_lt_i.miss, unused_viol_sq, ssp_lp_wait_la_i.sq.wrap};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -387,7 +387,9 @@ module lgh_lsu
   // Store buffer
   // --------------------------------------------------------------------------
 
-  lgh_sb u_sb (
+  lgh_sb #(
+      .SP_N(SP_N)
+  ) u_sb (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .sq_sb_valid_i         (sq_sb_valid),
@@ -424,7 +426,8 @@ module lgh_lsu
     lgh_load_pipe #(
         .MISALIGN_EN(MISALIGN_EN),
         .ECC_EN     (ECC_EN),
-        .ECC_ARRAY  ((pipe == 0) ? ECC_ARR_TAG_LP0 : ECC_ARR_TAG_LP1)
+        .ECC_ARRAY  ((pipe == 0) ? ECC_ARR_TAG_LP0 : ECC_ARR_TAG_LP1),
+        .SP_N       (SP_N)
     ) u_lp (
         .clk_i                  (clk_i),
         .rst_ni                 (rst_ni),
@@ -451,8 +454,8 @@ module lgh_lsu
         .lp_fwd_lm_o            (lp_fwd_lm[pipe]),
         .sq_lp_fwd_lm_i         (sq_lp_fwd_lm[pipe]),
         .sb_lp_fwd_lm_i         (sb_lp_fwd_lm[pipe]),
-        .sp_lp_bypass_sm_i      (sp_lp_bypass_sm[0]),
-        .sp_lp_viol_sm_i        (sp_viol_sm[0]),
+        .sp_lp_bypass_sm_i      (sp_lp_bypass_sm),
+        .sp_lp_viol_sm_i        (sp_viol_sm),
         .up_lp_inv_u4_i         (up_inv_u4),
         .up_lp_lost_u4_i        (up_lost_u4),
         .lp_mshr_req_lw_o       (lp_mshr_req_lw[pipe]),
@@ -518,7 +521,7 @@ module lgh_lsu
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_pipe1;
     assign unused_pipe1 = ^{sp_sq_info_idx_sa[1], sp_tlb_lookup_st[1], sp_tlb_miss_sm[1],
-                            sp_sq_wr_sm[1], sp_lp_bypass_sm[1], sp_viol_sm[1], sp_ssp_sq_st[1],
+                            sp_sq_wr_sm[1], sp_ssp_sq_st[1],
                             core_lsu_std_valid_i[1], core_lsu_std_i[1], lq_ssp_viol[1]};
     /* verilator lint_on UNUSEDSIGNAL */
     assign sq_sp_info_sa[1]    = '0;

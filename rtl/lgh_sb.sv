@@ -5,7 +5,9 @@
 
 module lgh_sb
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -137,6 +139,8 @@ module lgh_sb
 
   line_addr_t in_line;
   word_sel_t  in_word;
+  logic       in_pair;
+  word_sel_t  pair_word;
   logic       drain_valid;
   logic       merge_possible;
   logic       accept;
@@ -145,18 +149,15 @@ module lgh_sb
   line_mask_t in_mask;
   line_data_t in_data;
 
-  // Pairs are not formed yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_pair;
-  assign unused_pair = ^{sq_sb_i.pair, sq_sb_i.pair_pa, sq_sb_i.pair_va, sq_sb_i.pair_mask,
-                         sq_sb_i.pair_data};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign in_line = sq_sb_i.pa[WORD_ADDR_W-1:LINE_LO];
   assign in_word = sq_sb_i.pa[WORD_SEL_W-1:0];
+  assign in_pair = SP_N > 1 && sq_sb_i.pair;
+  assign pair_word = sq_sb_i.pair_pa[WORD_SEL_W-1:0];
 
-  // A store joins the youngest entry only while that entry is not being
-  // presented for drain, because the drain carries the data of this cycle.
+  // A store or pair joins the youngest entry only while that entry is not
+  // being presented for drain, because the drain carries the data of this
+  // cycle. Both decisions come from registered state alone, so the drain
+  // ready of the update pipe cannot reach the intake.
   assign merge_possible = used != '0 && line_q[young_idx] == in_line && !sealed_q[young_idx] &&
       !(drain_valid && send_idx == young_idx);
   assign sb_sq_ready_o = merge_possible || used < ptr_t'(SB_N);
@@ -165,6 +166,7 @@ module lgh_sb
   assign alloc = accept && !merge_possible;
   assign sb_sq_empty_o = used == '0;
 
+  // Two words of one line, the younger store taking the bytes both write
   always_comb begin
     in_mask = '0;
     in_data = '0;
@@ -172,6 +174,12 @@ module lgh_sb
       if (in_word == word_sel_t'(word)) begin
         in_mask[word*WORD_BYTES+:WORD_BYTES] = sq_sb_i.mask;
         in_data[word*XLEN+:XLEN]             = sq_sb_i.data;
+      end
+      for (int word_byte = 0; word_byte < WORD_BYTES; word_byte++) begin
+        if (in_pair && pair_word == word_sel_t'(word) && sq_sb_i.pair_mask[word_byte]) begin
+          in_mask[word*WORD_BYTES+word_byte] = 1'b1;
+          in_data[(word*WORD_BYTES+word_byte)*8+:8] = sq_sb_i.pair_data[word_byte*8+:8];
+        end
       end
     end
   end

@@ -62,6 +62,16 @@ module lgh_sb_fv
     if (rst_ni) assume (sq_sb_i.pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W+2] == '0);
   end
 
+  // Pairs come freely, each in the line of its older store by PA and VA
+  always_comb begin
+    if (rst_ni && sq_sb_i.pair) begin
+      assume (sq_sb_i.pair_pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
+              sq_sb_i.pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W]);
+      assume (sq_sb_i.pair_va[VA_W-WORD_OFF_W-1:LINE_OFF_W-WORD_OFF_W] ==
+              sq_sb_i.va[VA_W-WORD_OFF_W-1:LINE_OFF_W-WORD_OFF_W]);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Update pipe model
   // --------------------------------------------------------------------------
@@ -149,8 +159,11 @@ module lgh_sb_fv
   localparam logic [1:0] OWN_IDLE = 2'd0;
   localparam logic [1:0] OWN_WAIT = 2'd3;
 
+  localparam int unsigned STORE_W = SB_IDX_W + 3;
+
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [STORE_W-1:0] store_t;
 
   stage_t [     3:0] stages;
   ptr_t              to_head;
@@ -160,6 +173,7 @@ module lgh_sb_fv
   ptr_t              installs;
   logic              stage_order;
   logic              entry_match;
+  logic              store_match;
   logic              sent_sealed;
   logic              install_alone;
   logic   [SB_N-1:0] drain_idx_vec;
@@ -208,6 +222,31 @@ module lgh_sb_fv
         if (u_sb.u_lgh_sb_order_fv.taken_q[entry] != u_sb.sealed_q[entry]) entry_match = 1'b0;
       end
     end
+
+    // Store runs of the waiting entries follow one another from the next
+    // store to be performed up to the youngest store taken in
+    store_match = 1'b1;
+    for (int entry = 0; entry < SB_N; entry++) begin
+      if (u_sb.pending[entry]) begin
+        if (sb_idx_t'(entry) == u_sb.head_idx) begin
+          if (u_sb.u_lgh_sb_order_fv.first_q[entry] != u_sb.u_lgh_sb_order_fv.performed_q) begin
+            store_match = 1'b0;
+          end
+        end else if (u_sb.u_lgh_sb_order_fv.first_q[entry] !=
+                     u_sb.u_lgh_sb_order_fv.last_q[sb_idx_t'(entry) - sb_idx_t'(1)] +
+                     store_t'(1)) begin
+          store_match = 1'b0;
+        end
+      end
+    end
+    if (u_sb.head_q == u_sb.tail_q) begin
+      if (u_sb.u_lgh_sb_order_fv.store_count_q != u_sb.u_lgh_sb_order_fv.performed_q) begin
+        store_match = 1'b0;
+      end
+    end else if (u_sb.u_lgh_sb_order_fv.last_q[u_sb.young_idx] + store_t'(1) !=
+                 u_sb.u_lgh_sb_order_fv.store_count_q) begin
+      store_match = 1'b0;
+    end
   end
 
   always_comb begin
@@ -218,6 +257,7 @@ module lgh_sb_fv
       assert (u_sb.u_lgh_sb_order_fv.alloc_count_q - u_sb.u_lgh_sb_order_fv.done_count_q
                         == seq_t'(ptr_t'(u_sb.tail_q - u_sb.head_q)));
       i_entries : assert (entry_match);
+      i_stores : assert (store_match);
       i_stage_order : assert (stage_order);
       i_in_flight : assert (ptr_t'(u_sb.send_q - u_sb.head_q) == in_flight);
       i_sent : assert (u_sb.sent_q == drain_idx_vec);
@@ -242,6 +282,12 @@ module lgh_sb_fv
     if (rst_ni) begin
       c_store_allocated : cover (u_sb.alloc);
       c_store_merged : cover (u_sb.merge);
+      c_pair_allocated : cover (u_sb.alloc && u_sb.in_pair);
+      c_pair_merged : cover (u_sb.merge && u_sb.in_pair);
+      c_pair_at_drain :
+      cover (sq_sb_valid_i && u_sb.in_pair && u_sb.alloc && u_sb.used != '0 &&
+             u_sb.line_q[u_sb.young_idx] == u_sb.in_line && !u_sb.sealed_q[u_sb.young_idx]);
+      c_pair_refused : cover (sq_sb_valid_i && u_sb.in_pair && !u_sb.sb_sq_ready_o);
       c_buffer_full : cover (to_tail == ptr_t'(SB_N));
       c_drain_taken : cover (sb_up_drain_valid && up_sb_drain_ready);
       c_drain_failed : cover (fail_now);

@@ -13,6 +13,7 @@ module lgh_sb_order_fv
     input sb_idx_t     send_idx,
     input logic        alloc,
     input logic        merge,
+    input logic        in_pair,
     input logic        drain_valid,
     input logic        up_sb_drain_ready_i,
     input logic        sb_mshr_req_valid_o,
@@ -21,14 +22,21 @@ module lgh_sb_order_fv
 );
 
   localparam int unsigned SEQ_W = SB_IDX_W + 2;
+  localparam int unsigned STORE_W = SB_IDX_W + 3;
 
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [STORE_W-1:0] store_t;
 
   logic    [SB_N-1:0] stored_q;
   logic    [SB_N-1:0] taken_q;
   seq_t    [SB_N-1:0] seq_q;
   seq_t               alloc_count_q;
   seq_t               done_count_q;
+  store_t  [SB_N-1:0] first_q;
+  store_t  [SB_N-1:0] last_q;
+  store_t             store_count_q;
+  store_t             performed_q;
+  store_t             in_last;
   logic               drain_take;
   logic               done;
   sb_idx_t            done_idx;
@@ -36,6 +44,7 @@ module lgh_sb_order_fv
   assign drain_take = drain_valid && up_sb_drain_ready_i;
   assign done       = up_sb_done_u4_i.valid;
   assign done_idx   = up_sb_done_u4_i.idx;
+  assign in_last    = store_count_q + store_t'(in_pair);
 
   // --------------------------------------------------------------------------
   // Shadow entries
@@ -67,6 +76,28 @@ module lgh_sb_order_fv
     end
   end
 
+  // Stores numbered in program order, a pair taking two numbers. An entry
+  // holds the run of stores from its first to its last number.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q       <= '0;
+      last_q        <= '0;
+      store_count_q <= '0;
+      performed_q   <= '0;
+    end else begin
+      if (done) performed_q <= last_q[done_idx] + store_t'(1);
+
+      if (alloc || merge) store_count_q <= in_last + store_t'(1);
+
+      if (alloc) begin
+        first_q[tail_idx] <= store_count_q;
+        last_q[tail_idx]  <= in_last;
+      end else if (merge) begin
+        last_q[young_idx] <= in_last;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
@@ -77,6 +108,10 @@ module lgh_sb_order_fv
       p_alloc_free : assert (!alloc || !stored_q[tail_idx]);
       p_done_stored : assert (!done || stored_q[done_idx]);
       p_done_order : assert (!done || seq_q[done_idx] == done_count_q);
+
+      // Every store is performed once and in program order, pairs included
+      p_done_next_store : assert (!done || first_q[done_idx] == performed_q);
+      p_merge_next_store : assert (!merge || last_q[young_idx] + store_t'(1) == store_count_q);
 
       // A store joins only the youngest entry, before it is taken
       p_merge_young :
@@ -101,6 +136,7 @@ bind lgh_sb lgh_sb_order_fv u_lgh_sb_order_fv (
     .send_idx           (send_idx),
     .alloc              (alloc),
     .merge              (merge),
+    .in_pair            (in_pair),
     .drain_valid        (drain_valid),
     .up_sb_drain_ready_i(up_sb_drain_ready_i),
     .sb_mshr_req_valid_o(sb_mshr_req_valid_o),

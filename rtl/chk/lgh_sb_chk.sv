@@ -9,7 +9,9 @@
 /* verilator lint_off SYNCASYNCNET */
 module lgh_sb_chk
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic         [SB_IDX_W:0] retire_q,
@@ -24,6 +26,8 @@ module lgh_sb_chk
     input logic                      alloc,
     input logic                      drain_valid,
     input logic                      sq_sb_valid_i,
+    input sq_sb_t                    sq_sb_i,
+    input logic                      in_pair,
     input logic                      sb_sq_ready_o,
     input logic                      sb_sq_empty_o,
     input logic                      sb_up_drain_valid_o,
@@ -96,6 +100,25 @@ module lgh_sb_chk
   a_merge_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge && alloc));
 
+  // A pair is two stores of one line, and only a second store pipe forms it
+  a_pair_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sq_sb_valid_i && in_pair) |->
+                   sq_sb_i.pair_pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
+                   sq_sb_i.pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] &&
+                   sq_sb_i.pair_va[VA_W-WORD_OFF_W-1:LINE_OFF_W-WORD_OFF_W] ==
+                   sq_sb_i.va[VA_W-WORD_OFF_W-1:LINE_OFF_W-WORD_OFF_W]);
+
+  a_pair_two_pipes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sq_sb_valid_i |-> SP_N > 1 || !sq_sb_i.pair);
+
+  c_pair_merged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) merge && in_pair);
+
+  c_pair_allocated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc && in_pair);
+
   // --------------------------------------------------------------------------
   // Drain and outcomes
   // --------------------------------------------------------------------------
@@ -137,4 +160,4 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind lgh_sb lgh_sb_chk u_lgh_sb_chk (.*);
+bind lgh_sb lgh_sb_chk #(.SP_N(SP_N)) u_lgh_sb_chk (.*);

@@ -18,6 +18,7 @@ module lgh_sb_order_sva
     input sb_idx_t     head_idx,
     input logic        alloc,
     input logic        merge,
+    input logic        in_pair,
     input logic        drain_valid,
     input logic        up_sb_drain_ready_i,
     input logic        sb_mshr_req_valid_o,
@@ -25,17 +26,25 @@ module lgh_sb_order_sva
 );
 
   localparam int unsigned SEQ_W = SB_IDX_W + 2;
+  localparam int unsigned STORE_W = SB_IDX_W + 3;
 
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [STORE_W-1:0] store_t;
 
-  logic [SB_N-1:0] stored_q;
-  logic [SB_N-1:0] taken_q;
-  seq_t [SB_N-1:0] seq_q;
-  seq_t            alloc_count_q;
-  seq_t            done_count_q;
-  logic            drain_take;
+  logic   [SB_N-1:0] stored_q;
+  logic   [SB_N-1:0] taken_q;
+  seq_t   [SB_N-1:0] seq_q;
+  seq_t              alloc_count_q;
+  seq_t              done_count_q;
+  store_t [SB_N-1:0] first_q;
+  store_t [SB_N-1:0] last_q;
+  store_t            store_count_q;
+  store_t            performed_q;
+  store_t            in_last;
+  logic              drain_take;
 
   assign drain_take = drain_valid && up_sb_drain_ready_i;
+  assign in_last    = store_count_q + store_t'(in_pair);
 
   // --------------------------------------------------------------------------
   // Shadow entries
@@ -67,6 +76,27 @@ module lgh_sb_order_sva
     end
   end
 
+  // Stores numbered in program order, a pair taking two numbers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q       <= '0;
+      last_q        <= '0;
+      store_count_q <= '0;
+      performed_q   <= '0;
+    end else begin
+      if (up_sb_done_u4_i.valid) performed_q <= last_q[up_sb_done_u4_i.idx] + store_t'(1);
+
+      if (alloc || merge) store_count_q <= in_last + store_t'(1);
+
+      if (alloc) begin
+        first_q[tail_idx] <= store_count_q;
+        last_q[tail_idx]  <= in_last;
+      end else if (merge) begin
+        last_q[young_idx] <= in_last;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stores performed once and in order
   // --------------------------------------------------------------------------
@@ -82,9 +112,17 @@ module lgh_sb_order_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    up_sb_done_u4_i.valid |-> seq_q[up_sb_done_u4_i.idx] == done_count_q);
 
+  a_done_next_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   up_sb_done_u4_i.valid |-> first_q[up_sb_done_u4_i.idx] == performed_q);
+
   // --------------------------------------------------------------------------
   // Merges
   // --------------------------------------------------------------------------
+
+  a_merge_next_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   merge |-> last_q[young_idx] + store_t'(1) == store_count_q);
 
   a_merge_young :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -121,6 +159,7 @@ bind lgh_sb lgh_sb_order_sva u_lgh_sb_order_sva (
     .head_idx           (head_idx),
     .alloc              (alloc),
     .merge              (merge),
+    .in_pair            (in_pair),
     .drain_valid        (drain_valid),
     .up_sb_drain_ready_i(up_sb_drain_ready_i),
     .sb_mshr_req_valid_o(sb_mshr_req_valid_o),

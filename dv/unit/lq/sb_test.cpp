@@ -33,7 +33,8 @@ constexpr int kBursts      = 400;
 constexpr int kBurstCycles = 200;
 constexpr int kWakeWindow  = 40;
 constexpr int kLineBytes   = 64;
-constexpr int kSqSbW       = 53 + 61 + 8 + 64;
+constexpr int kFullEntries = LGH_SB_N;
+constexpr int kSqSbW       = 2 * (53 + 61 + 8 + 64) + 1;
 constexpr int kFwdLtW      = 1 + 7 + 7 + 61 + 8;
 constexpr int kFwdLmW      = 1 + 53;
 constexpr int kFwdRspW     = 8 + 64 + 1 + 4 + 6;
@@ -51,8 +52,16 @@ struct Store {
   unsigned word = 0;
   uint8_t  mask = 0;
   uint64_t data = 0;
+  bool     pair_older = false;
   uint64_t accept_cycle = 0;
   uint64_t done_cycle   = UINT64_MAX;
+};
+
+// One hand-off from the SQ: a store, or a pair of stores in one line
+struct Offer {
+  Store older;
+  bool  pair = false;
+  Store younger;
 };
 
 struct LineImage {
@@ -123,7 +132,12 @@ class Bench {
   int Youngest(uint64_t line, unsigned word, unsigned byte, uint64_t lt_cycle,
                bool include_now) const;
   uint64_t FreshData();
+  Store RandomStore(uint64_t line);
+  Offer RandomOffer(uint64_t line);
   void Burst(unsigned count);
+  void StepUntilEmpty(const std::string& what);
+  void DrainRace();
+  void FullBuffer();
 
   std::mt19937_64 rng_;
   Vlgh_sb*        dut_;
@@ -136,12 +150,17 @@ class Bench {
   std::map<uint64_t, LineImage> memory_;
   std::map<uint64_t, LineImage> reference_;
 
-  // Store waiting at the SQ head
+  // Store or pair waiting at the SQ head
   bool     offer_valid_ = false;
   bool     draining_ = false;
+  bool     hold_drains_ = false;
   uint64_t sequence_ = 0;
-  Store offer_;
-  std::deque<Store> burst_;
+  Offer offer_;
+  std::deque<Offer> burst_;
+
+  // A pair offered to the line of the entry that is being presented for drain
+  bool     race_armed_ = false;
+  uint64_t race_line_ = 0;
 
   // Update pipe: drains by the cycle they entered U0
   std::deque<Drain> pipe_;
@@ -156,6 +175,8 @@ class Bench {
   uint64_t drains_ = 0, fails_ = 0, installs_ = 0, forwards_ = 0, replays_ = 0;
   uint64_t refusals_ = 0, fails_behind_ = 0;
   uint64_t bursts_ = 0, burst_stores_ = 0;
+  uint64_t pairs_ = 0, pair_overlaps_ = 0, races_ = 0, races_taken_ = 0;
+  uint64_t full_merges_ = 0, full_refusals_ = 0;
   uint64_t probes_ = 0, probes_this_head_ = 0;
 
   // A refusal met by a retirement in its own cycle, with later retirements held off
@@ -212,6 +233,7 @@ void Bench::Perform(const Drain& drain) {
       written |= static_cast<uint64_t>(stores_[index].mask) << (8 * stores_[index].word);
     }
     if (written != drain.mask) continue;
+    if (stores_[count - 1].pair_older) continue;
     LineImage trial = reference_[drain.line];
     for (size_t index = performed_; index < count; index++) {
       const Store& store = stores_[index];
@@ -245,21 +267,40 @@ void Bench::Step() {
     burst_.pop_front();
   } else if (!offer_valid_ && !draining_ && Chance(0.45)) {
     offer_valid_ = true;
-    offer_.line  = lines_[Pick(lines_.size())];
-    offer_.word  = Pick(8);
-    const unsigned size = Pick(4);
-    const unsigned offset = Pick(8) & ~((1u << size) - 1) & 7;
-    offer_.mask  = static_cast<uint8_t>((((1u << (1u << size)) - 1) << offset) & 0xff);
-    offer_.data  = FreshData();
+    offer_ = RandomOffer(lines_[Pick(lines_.size())]);
+  }
+
+  // The drain offer depends on registered state alone, so it can be read
+  // before the intake is driven
+  bool race_now = false;
+  if (race_armed_ && !offer_valid_) {
+    dut_->clk_i = 0;
+    dut_->eval();
+    if (dut_->sb_up_drain_valid_o &&
+        ReadDrain(lgh::Sample(dut_->sb_up_drain_o, kDrainW)).line == race_line_) {
+      offer_valid_ = true;
+      offer_ = RandomOffer(race_line_);
+      offer_.pair = true;
+      offer_.younger = RandomStore(race_line_);
+      race_now = true;
+      race_armed_ = false;
+    }
   }
 
   {
     Bits bits(kSqSbW);
     Packer packer(&bits, kSqSbW);
-    packer.Put(53, (offer_.line << 3) | offer_.word);
-    packer.Put(61, ((offer_.line ^ kCanonVa) << 3) | offer_.word);
-    packer.Put(8, offer_.mask);
-    packer.Put(64, offer_.data);
+    const Store& older = offer_.older;
+    const Store& younger = offer_.younger;
+    packer.Put(53, (older.line << 3) | older.word);
+    packer.Put(61, ((older.line ^ kCanonVa) << 3) | older.word);
+    packer.Put(8, older.mask);
+    packer.Put(64, older.data);
+    packer.Put(1, offer_.pair);
+    packer.Put(53, offer_.pair ? ((younger.line << 3) | younger.word) : 0);
+    packer.Put(61, offer_.pair ? (((younger.line ^ kCanonVa) << 3) | younger.word) : 0);
+    packer.Put(8, offer_.pair ? younger.mask : 0);
+    packer.Put(64, offer_.pair ? younger.data : 0);
     dut_->sq_sb_valid_i = offer_valid_;
     lgh::Drive(&dut_->sq_sb_i, bits);
   }
@@ -348,7 +389,7 @@ void Bench::Step() {
 
   dut_->up_sb_fail_u2_i  = static_cast<uint8_t>((fail_valid << 5) | (fail_idx << 1) | fail_shared);
   dut_->up_sb_done_u4_i  = static_cast<uint8_t>((done_valid << 4) | done_idx);
-  const bool drain_ready = Chance(0.7) && !install_now;
+  const bool drain_ready = Chance(0.7) && !install_now && !hold_drains_;
   dut_->up_sb_drain_ready_i = drain_ready;
   const bool mshr_ready  = Chance(0.5);
   dut_->mshr_sb_req_ready_i = mshr_ready;
@@ -437,9 +478,23 @@ void Bench::Step() {
   // Handshakes at the edge
   // --------------------------------------------------------------------------
 
+  if (race_now) {
+    races_++;
+    if (drain_ready) races_taken_++;
+  }
+
   if (offer_valid_ && dut_->sb_sq_ready_o) {
-    offer_.accept_cycle = cycle_;
-    stores_.push_back(offer_);
+    offer_.older.accept_cycle = cycle_;
+    offer_.older.pair_older   = offer_.pair;
+    stores_.push_back(offer_.older);
+    if (offer_.pair) {
+      offer_.younger.accept_cycle = cycle_;
+      stores_.push_back(offer_.younger);
+      pairs_++;
+      if (offer_.older.word == offer_.younger.word && (offer_.older.mask & offer_.younger.mask)) {
+        pair_overlaps_++;
+      }
+    }
     offer_valid_ = false;
   }
 
@@ -508,16 +563,53 @@ uint64_t Bench::FreshData() {
   return data;
 }
 
-// Stores to one line offered on consecutive cycles to an empty buffer must
-// coalesce into its youngest entry and leave as exactly one drain
+Store Bench::RandomStore(uint64_t line) {
+  Store store;
+  store.line = line;
+  store.word = Pick(8);
+  const unsigned size = Pick(4);
+  const unsigned offset = Pick(8) & ~((1u << size) - 1) & 7;
+  store.mask = static_cast<uint8_t>((((1u << (1u << size)) - 1) << offset) & 0xff);
+  store.data = FreshData();
+  return store;
+}
+
+// A third of the offers are pairs, and a third of those write the same word
+Offer Bench::RandomOffer(uint64_t line) {
+  Offer offer;
+  offer.older = RandomStore(line);
+  offer.pair  = Chance(0.35);
+  if (offer.pair) {
+    offer.younger = RandomStore(line);
+    if (Chance(0.35)) offer.younger.word = offer.older.word;
+  }
+  return offer;
+}
+
+void Bench::StepUntilEmpty(const std::string& what) {
+  for (int i = 0; i < kDrainCycles && (offer_valid_ || !burst_.empty() || performed_ < stores_.size());
+       i++) {
+    Step();
+  }
+  if (offer_valid_ || !burst_.empty() || performed_ != stores_.size()) Fail(what + " not drained");
+  for (int i = 0; i < 3; i++) Step();
+}
+
+// Stores and pairs to one line offered on consecutive cycles to an empty
+// buffer must coalesce into its youngest entry and leave as exactly one drain
 void Bench::Burst(unsigned count) {
   const uint64_t line = lines_[Pick(lines_.size())];
-  for (unsigned store = 0; store < count; store++) {
-    Store next;
-    next.line = line;
-    next.word = Pick(8);
-    next.mask = static_cast<uint8_t>(rng_() | 1);
-    next.data = FreshData();
+  size_t store_count = 0;
+  for (unsigned offer = 0; offer < count; offer++) {
+    Offer next;
+    next.older = RandomStore(line);
+    next.older.mask = static_cast<uint8_t>(rng_() | 1);
+    next.pair = Chance(0.5);
+    if (next.pair) {
+      next.younger = RandomStore(line);
+      next.younger.mask = static_cast<uint8_t>(rng_() | 1);
+    }
+    store_count += next.pair ? 2 : 1;
     burst_.push_back(next);
   }
 
@@ -529,19 +621,71 @@ void Bench::Burst(unsigned count) {
     Step();
   }
   if (!burst_.empty() || offer_valid_ || performed_ != stores_.size()) {
-    Fail("burst of " + std::to_string(count) + " stores not drained");
+    Fail("burst of " + std::to_string(count) + " offers not drained");
   }
-  if (stores_.size() != stores_before + count ||
+  if (stores_.size() != stores_before + store_count ||
       stores_.back().accept_cycle != first_accept + count - 1) {
-    Fail("burst stores were not accepted on consecutive cycles");
+    Fail("burst offers were not accepted on consecutive cycles");
   }
   if (drains_ - drains_before != 1) {
-    Fail("burst of " + std::to_string(count) + " stores to one line left as " +
+    Fail("burst of " + std::to_string(count) + " offers to one line left as " +
          std::to_string(drains_ - drains_before) + " drains");
   }
   bursts_++;
-  burst_stores_ += count;
+  burst_stores_ += store_count;
   for (int i = 0; i < 3; i++) Step();
+}
+
+// A single store to an empty buffer, then a pair to its line in the cycle
+// that its entry is presented for drain. The pair must take a new entry.
+void Bench::DrainRace() {
+  const uint64_t line = lines_[Pick(lines_.size())];
+  present_[line] = true;
+  burst_.push_back(Offer{RandomStore(line), false, Store{}});
+  Step();
+  race_line_  = line;
+  race_armed_ = true;
+  for (int i = 0; i < kBurstCycles && race_armed_; i++) Step();
+  if (race_armed_) Fail("entry of the race line never presented for drain");
+  const uint64_t drains_before = drains_;
+  StepUntilEmpty("drain race");
+  if (drains_ - drains_before < 1) Fail("drain race left no drain");
+}
+
+// With every entry written and drains held, a pair to the youngest entry's
+// line still merges and a pair to any other line waits
+void Bench::FullBuffer() {
+  const uint64_t first  = lines_[0];
+  const uint64_t second = lines_[1];
+  const uint64_t other  = lines_[2];
+  for (auto& line : lines_) present_[line] = true;
+  hold_drains_ = true;
+  for (int entry = 0; entry < kFullEntries; entry++) {
+    burst_.push_back(RandomOffer(entry % 2 ? second : first));
+  }
+  for (int i = 0; i < kBurstCycles && (!burst_.empty() || offer_valid_); i++) Step();
+  if (!burst_.empty() || offer_valid_) Fail("buffer not filled");
+  if (dut_->sb_sq_empty_o) Fail("full buffer reports empty");
+
+  const uint64_t young = (kFullEntries - 1) % 2 ? second : first;
+  burst_.push_back(RandomOffer(young));
+  burst_.back().pair = true;
+  burst_.back().younger = RandomStore(young);
+  Step();
+  if (offer_valid_) Fail("pair to the youngest line refused by a full buffer");
+  full_merges_++;
+
+  burst_.push_back(RandomOffer(other));
+  burst_.back().pair = true;
+  burst_.back().younger = RandomStore(other);
+  for (int i = 0; i < 20; i++) {
+    Step();
+    if (!offer_valid_) Fail("pair to a new line accepted by a full buffer");
+  }
+  full_refusals_++;
+
+  hold_drains_ = false;
+  StepUntilEmpty("full buffer");
 }
 
 int Bench::Run() {
@@ -560,23 +704,32 @@ int Bench::Run() {
 
   for (int burst = 0; burst < kBursts; burst++) Burst(2 + Pick(7));
 
+  draining_ = true;
+  for (int race = 0; race < 100; race++) DrainRace();
+  for (int fill = 0; fill < 20; fill++) FullBuffer();
+
   std::printf(
       "sb_test: %llu cycles, %zu stores, %llu drains, %llu fails, %llu installs, "
       "%llu fails behind older drains, %llu refusals, %llu forwarded bytes, "
       "%llu replays, %llu refusals with a retirement, %llu bursts of %llu stores coalesced, "
-      "%llu probes\n",
+      "%llu probes, %llu pairs, %llu pairs overlapping, %llu pairs at a drain offer "
+      "(%llu taken), %llu full-buffer merges and refusals\n",
       static_cast<unsigned long long>(cycle_), stores_.size(),
       static_cast<unsigned long long>(drains_), static_cast<unsigned long long>(fails_),
       static_cast<unsigned long long>(installs_), static_cast<unsigned long long>(fails_behind_),
       static_cast<unsigned long long>(refusals_), static_cast<unsigned long long>(forwards_),
       static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(retire_refusals_),
       static_cast<unsigned long long>(bursts_), static_cast<unsigned long long>(burst_stores_),
-      static_cast<unsigned long long>(probes_));
+      static_cast<unsigned long long>(probes_), static_cast<unsigned long long>(pairs_),
+      static_cast<unsigned long long>(pair_overlaps_), static_cast<unsigned long long>(races_),
+      static_cast<unsigned long long>(races_taken_),
+      static_cast<unsigned long long>(full_merges_ + full_refusals_));
 
   // A run that never reaches these cases has checked little
   if (stores_.size() < 5000 || drains_ < 1000 || fails_ < 100 || installs_ < 50 ||
       fails_behind_ < 50 || refusals_ < 50 || forwards_ < 1000 ||
-      replays_ < 100 || retire_refusals_ < 3 || probes_ < 100) {
+      replays_ < 100 || retire_refusals_ < 3 || probes_ < 100 || pairs_ < 1000 ||
+      pair_overlaps_ < 100 || races_taken_ < 20 || full_refusals_ < 20) {
     Fail("too little activity");
   }
   return 0;
