@@ -1,11 +1,13 @@
 // ----------------------------------------------------------------------------
 // lgh_dtlb.sv
-// Fully associative DTLB with three lookup ports
+// Fully associative DTLB with load and store lookup ports
 // ----------------------------------------------------------------------------
 
 module lgh_dtlb
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
     input ctx_t core_tlb_ctx_i,
@@ -16,11 +18,11 @@ module lgh_dtlb
     input  tlb_miss_t     [LP_N-1:0] lp_tlb_miss_lm_i,
     output tlb_miss_rsp_t [LP_N-1:0] tlb_lp_miss_lm_o,
 
-    // Store pipe
-    input  tlb_lookup_t   sp_tlb_lookup_st_i,
-    output tlb_result_t   tlb_sp_result_st_o,
-    input  tlb_miss_t     sp_tlb_miss_sm_i,
-    output tlb_miss_rsp_t tlb_sp_miss_sm_o,
+    // Store pipes
+    input  tlb_lookup_t   [SP_N-1:0] sp_tlb_lookup_st_i,
+    output tlb_result_t   [SP_N-1:0] tlb_sp_result_st_o,
+    input  tlb_miss_t     [SP_N-1:0] sp_tlb_miss_sm_i,
+    output tlb_miss_rsp_t [SP_N-1:0] tlb_sp_miss_sm_o,
 
     // Walker
     output logic     tlb_ptw_req_valid_o,
@@ -35,7 +37,7 @@ module lgh_dtlb
     output logic        tlb_sq_sfence_done_o
 );
 
-  localparam int unsigned LOOKUP_N = LP_N + 1;
+  localparam int unsigned LOOKUP_N = LP_N + SP_N;
   localparam int unsigned LEVEL_W = 9;
   localparam int unsigned TLB_IDX_W = $clog2(TLB_N);
 
@@ -187,7 +189,7 @@ module lgh_dtlb
   end
 
   assign tlb_lp_result_lt_o = result[LP_N-1:0];
-  assign tlb_sp_result_st_o = result[LP_N];
+  assign tlb_sp_result_st_o = result[LOOKUP_N-1:LP_N];
 
   // --------------------------------------------------------------------------
   // Walker slots
@@ -202,8 +204,8 @@ module lgh_dtlb
   pte_perm_t                    install_perm;
 
   lgh_dtlb_walk #(
-      .MISS_N    (LOOKUP_N),
-      .STORE_PORT(LP_N)
+      .MISS_N     (LOOKUP_N),
+      .STORE_FIRST(LP_N)
   ) u_walk (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -226,7 +228,7 @@ module lgh_dtlb
   );
 
   assign tlb_lp_miss_lm_o = miss_rsp[LP_N-1:0];
-  assign tlb_sp_miss_sm_o = miss_rsp[LP_N];
+  assign tlb_sp_miss_sm_o = miss_rsp[LOOKUP_N-1:LP_N];
 
   // --------------------------------------------------------------------------
   // Install

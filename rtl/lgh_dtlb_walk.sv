@@ -6,8 +6,8 @@
 module lgh_dtlb_walk
   import lgh_pkg::*;
 #(
-    parameter int unsigned MISS_N     = LP_N + 1,
-    parameter int unsigned STORE_PORT = LP_N
+    parameter int unsigned MISS_N      = LP_N + 2,
+    parameter int unsigned STORE_FIRST = LP_N
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,6 +36,7 @@ module lgh_dtlb_walk
 );
 
   typedef logic [WALK_N-1:0] slot_vec_t;
+  typedef logic [$clog2(MISS_N)-1:0] rank_t;
 
   typedef struct packed {
     vpn_t  vpn;
@@ -91,57 +92,104 @@ module lgh_dtlb_walk
   // Miss allocation
   // --------------------------------------------------------------------------
 
+  // Free slots in order, from registered state only
+  walk_idx_t [MISS_N-1:0] free_slot;
+  logic      [MISS_N-1:0] free_left;
+
   always_comb begin
-    slot_vec_t              free;
-    slot_vec_t              joins;
-    slot_vec_t [MISS_N-1:0] fresh;
-    walk_idx_t              pick;
+    slot_vec_t remaining;
+    remaining = ~busy_q;
+    for (int rank = 0; rank < MISS_N; rank++) begin
+      free_left[rank] = |remaining;
+      free_slot[rank] = first_slot(remaining);
+      remaining       = remaining & ~slot_onehot(free_slot[rank]);
+    end
+  end
 
-    free      = ~busy_q;
-    alloc     = '0;
-    taint     = '0;
-    alloc_key = key_q;
-    fresh     = '0;
+  // Misses to one page in one cycle form a group led by the lowest port.
+  // Every member joins the same walk, because the ASID is common to all.
+  slot_vec_t [MISS_N-1:0]             joins;
+  logic      [MISS_N-1:0][MISS_N-1:0] same_page;
+  logic      [MISS_N-1:0]             leader;
+  logic      [MISS_N-1:0]             need;
 
+  always_comb begin
     for (int port = 0; port < MISS_N; port++) begin
+      for (int slot = 0; slot < WALK_N; slot++) begin
+        joins[port][slot] = joinable[slot] && key_q[slot].vpn == tlb_walk_miss_i[port].vpn &&
+            key_q[slot].asid == core_walk_asid_i;
+      end
+      for (int lower = 0; lower < MISS_N; lower++) begin
+        same_page[port][lower] = lower < port && tlb_walk_miss_i[lower].valid &&
+            tlb_walk_miss_i[lower].vpn == tlb_walk_miss_i[port].vpn;
+      end
+      leader[port] = !(|same_page[port]);
+      need[port]   = tlb_walk_miss_i[port].valid && leader[port] && !(|joins[port]);
+    end
+  end
+
+  // A leader that needs a slot takes the free slot of its rank among the
+  // leaders that need one
+  logic      [MISS_N-1:0] fresh;
+  walk_idx_t [MISS_N-1:0] fresh_slot;
+
+  always_comb begin
+    rank_t rank;
+    rank = '0;
+    for (int port = 0; port < MISS_N; port++) begin
+      fresh[port]      = need[port] && free_left[rank];
+      fresh_slot[port] = free_slot[rank];
+      rank             = rank + rank_t'(need[port]);
+    end
+  end
+
+  always_comb begin
+    alloc     = '0;
+    alloc_key = key_q;
+    for (int port = 0; port < MISS_N; port++) begin
+      if (fresh[port]) begin
+        alloc[fresh_slot[port]]     = 1'b1;
+        alloc_key[fresh_slot[port]] = '{vpn: tlb_walk_miss_i[port].vpn, asid: core_walk_asid_i};
+      end
+    end
+  end
+
+  // Grants
+  walk_idx_t shared_slot;
+
+  // An SQ entry can wait on one slot only, so a store that finds every slot
+  // busy waits on the walk of another page. That walk is still installed,
+  // but it broadcasts its translation as invalid, and every waiter looks up
+  // again. Every slot is then busy or allocated, so the pick needs no other
+  // state than the broadcast.
+  assign shared_slot = first_slot(~broadcast);
+
+  always_comb begin
+    logic      group_fresh;
+    walk_idx_t group_slot;
+    taint = '0;
+    for (int port = 0; port < MISS_N; port++) begin
+      group_fresh = fresh[port];
+      group_slot  = fresh_slot[port];
+      for (int lower = MISS_N - 1; lower >= 0; lower--) begin
+        if (same_page[port][lower]) begin
+          group_fresh = fresh[lower];
+          group_slot  = fresh_slot[lower];
+        end
+      end
+
       walk_tlb_miss_rsp_o[port] = '0;
-      joins                     = '0;
-      pick                      = '0;
-
       if (tlb_walk_miss_i[port].valid) begin
-
-        // Same page and ASID, walking or allocated by a lower port
-        for (int slot = 0; slot < WALK_N; slot++) begin
-          joins[slot] = joinable[slot] && key_q[slot].vpn == tlb_walk_miss_i[port].vpn
-                        && key_q[slot].asid == core_walk_asid_i;
-        end
-        for (int lower = 0; lower < port; lower++) begin
-          if (tlb_walk_miss_i[lower].valid &&
-              tlb_walk_miss_i[lower].vpn == tlb_walk_miss_i[port].vpn) begin
-            joins |= fresh[lower];
-          end
-        end
-
-        if (|joins) begin
+        if (|joins[port]) begin
           walk_tlb_miss_rsp_o[port].granted = 1'b1;
-          walk_tlb_miss_rsp_o[port].slot    = first_slot(joins);
-        end else if (|free) begin
-          pick = first_slot(free);
-          fresh[port] = slot_onehot(pick);
-          free = free & ~fresh[port];
-          alloc = alloc | fresh[port];
-          alloc_key[pick] = '{vpn: tlb_walk_miss_i[port].vpn, asid: core_walk_asid_i};
+          walk_tlb_miss_rsp_o[port].slot    = first_slot(joins[port]);
+        end else if (group_fresh) begin
           walk_tlb_miss_rsp_o[port].granted = 1'b1;
-          walk_tlb_miss_rsp_o[port].slot = pick;
-        end else if (port == STORE_PORT) begin
-          // An SQ entry can wait on one slot only, so a store that finds every
-          // slot busy waits on the walk of another page. That walk is still
-          // installed, but it broadcasts its translation as invalid, and every
-          // waiter looks up again.
-          pick                              = first_slot((busy_q | alloc) & ~broadcast);
-          taint                             = slot_onehot(pick);
+          walk_tlb_miss_rsp_o[port].slot    = group_slot;
+        end else if (port >= STORE_FIRST) begin
           walk_tlb_miss_rsp_o[port].granted = 1'b1;
-          walk_tlb_miss_rsp_o[port].slot    = pick;
+          walk_tlb_miss_rsp_o[port].slot    = shared_slot;
+          taint                             = slot_onehot(shared_slot);
         end
       end
     end

@@ -517,13 +517,11 @@ module lgh_lsu
   if (SP_N > 1) begin : g_pipe1_interim
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_pipe1;
-    assign unused_pipe1 = ^{sp_sq_info_idx_sa[1], sp_tlb_lookup_st[1], sp_tlb_miss_sm[1],
-                            sp_sq_wr_sm[1], sp_lp_bypass_sm[1], sp_viol_sm[1], sp_ssp_sq_st[1],
-                            core_lsu_std_valid_i[1], core_lsu_std_i[1], lq_ssp_viol[1]};
+    assign unused_pipe1 = ^{sp_sq_info_idx_sa[1], sp_sq_wr_sm[1], sp_lp_bypass_sm[1], sp_viol_sm[1],
+                            sp_ssp_sq_st[1], core_lsu_std_valid_i[1], core_lsu_std_i[1],
+                            lq_ssp_viol[1]};
     /* verilator lint_on UNUSEDSIGNAL */
     assign sq_sp_info_sa[1]    = '0;
-    assign tlb_sp_result_st[1] = '0;
-    assign tlb_sp_miss_sm[1]   = '0;
     assign lq_ssp_viol[1]      = '0;
   end
 
@@ -531,7 +529,9 @@ module lgh_lsu
   // DTLB
   // --------------------------------------------------------------------------
 
-  lgh_dtlb u_tlb (
+  lgh_dtlb #(
+      .SP_N(SP_N)
+  ) u_tlb (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .core_tlb_ctx_i       (core_lsu_ctx_i),
@@ -539,10 +539,10 @@ module lgh_lsu
       .tlb_lp_result_lt_o   (tlb_lp_result_lt),
       .lp_tlb_miss_lm_i     (lp_tlb_miss_lm),
       .tlb_lp_miss_lm_o     (tlb_lp_miss_lm),
-      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st[0]),
-      .tlb_sp_result_st_o   (tlb_sp_result_st[0]),
-      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm[0]),
-      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm[0]),
+      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st),
+      .tlb_sp_result_st_o   (tlb_sp_result_st),
+      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm),
+      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm),
       .tlb_ptw_req_valid_o  (lsu_ptw_req_valid_o),
       .ptw_tlb_req_ready_i  (ptw_lsu_req_ready_i),
       .tlb_ptw_req_o        (lsu_ptw_req_o),

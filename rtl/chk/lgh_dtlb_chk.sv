@@ -10,7 +10,8 @@
 module lgh_dtlb_chk
   import lgh_pkg::*;
 #(
-    parameter int unsigned LOOKUP_N = LP_N + 1
+    parameter int unsigned SP_N     = 2,
+    parameter int unsigned LOOKUP_N = LP_N + SP_N
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
@@ -20,8 +21,8 @@ module lgh_dtlb_chk
     input logic          [LOOKUP_N-1:0][TLB_N-1:0] hit_i,
     input tlb_miss_t     [    LP_N-1:0]            lp_tlb_miss_lm_i,
     input tlb_miss_rsp_t [    LP_N-1:0]            tlb_lp_miss_lm_o,
-    input tlb_miss_t                               sp_tlb_miss_sm_i,
-    input tlb_miss_rsp_t                           tlb_sp_miss_sm_o,
+    input tlb_miss_t     [    SP_N-1:0]            sp_tlb_miss_sm_i,
+    input tlb_miss_rsp_t [    SP_N-1:0]            tlb_sp_miss_sm_o,
     input logic                                    tlb_ptw_req_valid_o,
     input logic                                    ptw_tlb_req_ready_i,
     input ptw_req_t                                tlb_ptw_req_o,
@@ -55,9 +56,11 @@ module lgh_dtlb_chk
         lp_tlb_miss_lm_i[port].valid |-> core_tlb_ctx_i.asid == ctx_q_i.asid);
   end
 
-  a_sp_miss_ctx :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_tlb_miss_sm_i.valid |-> core_tlb_ctx_i.asid == ctx_q_i.asid);
+  for (genvar port = 0; port < SP_N; port++) begin : g_sp_miss
+    a_sp_miss_ctx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sp_tlb_miss_sm_i[port].valid |-> core_tlb_ctx_i.asid == ctx_q_i.asid);
+  end
 
   // --------------------------------------------------------------------------
   // Walker port
@@ -93,13 +96,33 @@ module lgh_dtlb_chk
         !lp_tlb_miss_lm_i[port].valid |-> !tlb_lp_miss_lm_o[port].granted);
   end
 
-  a_sp_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_tlb_miss_sm_i.valid |-> tlb_sp_miss_sm_o.granted);
+  for (genvar port = 0; port < SP_N; port++) begin : g_sp_grant
+    a_sp_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sp_tlb_miss_sm_i[port].valid |-> tlb_sp_miss_sm_o[port].granted);
 
-  a_sp_grant_not_waking :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_tlb_miss_sm_i.valid && tlb_wake_o.valid |-> tlb_sp_miss_sm_o.slot != tlb_wake_o.slot);
+    a_sp_grant_not_waking :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sp_tlb_miss_sm_i[port].valid && tlb_wake_o.valid
+        |-> tlb_sp_miss_sm_o[port].slot != tlb_wake_o.slot);
+  end
+
+  // Misses to one page in one cycle share a slot
+  tlb_miss_t     [LOOKUP_N-1:0] miss;
+  tlb_miss_rsp_t [LOOKUP_N-1:0] miss_rsp;
+
+  assign miss     = {sp_tlb_miss_sm_i, lp_tlb_miss_lm_i};
+  assign miss_rsp = {tlb_sp_miss_sm_o, tlb_lp_miss_lm_o};
+
+  for (genvar port = 1; port < LOOKUP_N; port++) begin : g_same_page
+    for (genvar lower = 0; lower < port; lower++) begin : g_lower
+      a_same_page_one_slot :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          miss[port].valid && miss[lower].valid && miss[port].vpn == miss[lower].vpn &&
+          miss_rsp[port].granted && miss_rsp[lower].granted
+          |-> miss_rsp[port].slot == miss_rsp[lower].slot);
+    end
+  end
 
   a_wake_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -126,7 +149,9 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind lgh_dtlb lgh_dtlb_chk u_dtlb_chk (
+bind lgh_dtlb lgh_dtlb_chk #(
+    .SP_N(SP_N)
+) u_dtlb_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .core_tlb_ctx_i      (core_tlb_ctx_i),

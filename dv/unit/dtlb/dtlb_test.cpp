@@ -19,8 +19,13 @@ namespace {
 // Constants
 // ----------------------------------------------------------------------------
 
-constexpr int kPorts      = 3;
-constexpr int kStorePort  = 2;
+// Two load ports, then one store port per store pipe
+#ifndef DTLB_STORE_PIPES
+#define DTLB_STORE_PIPES 2
+#endif
+constexpr int kStoreFirst = 2;
+constexpr int kPorts      = kStoreFirst + DTLB_STORE_PIPES;
+constexpr int kPortsMax   = 4;
 constexpr int kSlots      = 8;
 constexpr int kEntries    = 48;
 constexpr uint64_t kVpnMask = (1ull << 36) - 1;
@@ -231,6 +236,10 @@ enum CoverId {
   kCovFenceBoth,
   kCovGlobalKept,
   kCovModelEvicted,
+  kCovStorePairSamePage,
+  kCovFourMissesNearlyFull,
+  kCovJoinAtResponse,
+  kCovMissAtBroadcast,
   kCovCount
 };
 
@@ -243,7 +252,8 @@ class Test {
         "store shares walk", "walker fault",     "walker not ready",   "install removes overlap",
         "stale same cycle", "fence at broadcast", "stale in flight",  "fence all",
         "fence by VA",      "fence by ASID",     "fence VA and ASID", "global kept",
-        "entry evicted"};
+        "entry evicted",    "store pair one page", "four misses, few free",
+        "join at response", "miss at broadcast"};
     for (int id = 0; id < kCovCount; id++) cover_[id] = {names[id], 0};
     for (int size = 0; size < 3; size++) {
       for (int old_size = 0; old_size < 3; old_size++) overlap_pairs_[size][old_size] = 0;
@@ -256,6 +266,7 @@ class Test {
         {"exact, slow walker", true, 40000, 0.45, 0.04, 0.5, 0.005},
         {"exact, walker burst", true, 20000, 0.30, 0.60, 0.9, 0.030},
         {"capacity, mixed", false, 60000, 0.35, 0.15, 0.7, 0.004},
+        {"exact, walker nearly full", true, 30000, 0.70, 0.08, 0.6, 0.002},
     };
     for (const auto& phase : phases) {
       phase_ = &phase;
@@ -357,11 +368,11 @@ class Test {
   // --------------------------------------------------------------------------
 
   struct Stimulus {
-    bool lookup_valid[kPorts];
-    bool lookup_store[kPorts];
-    uint64_t lookup_va[kPorts];
-    bool miss_valid[kPorts];
-    uint64_t miss_vpn[kPorts];
+    bool lookup_valid[kPortsMax];
+    bool lookup_store[kPortsMax];
+    uint64_t lookup_va[kPortsMax];
+    bool miss_valid[kPortsMax];
+    uint64_t miss_vpn[kPortsMax];
     bool ready;
     bool rsp_valid;
     Response rsp;
@@ -400,7 +411,14 @@ class Test {
 
     // Pairs of misses to one page in one cycle
     if (chance(0.1)) stim.miss_vpn[1] = stim.miss_vpn[0];
-    if (chance(0.1)) stim.miss_vpn[2] = stim.miss_vpn[pick(2)];
+    for (int port = kStoreFirst; port < kPorts; port++) {
+      if (chance(0.1)) stim.miss_vpn[port] = stim.miss_vpn[pick(port)];
+    }
+
+    // A miss to the page whose walk is being broadcast
+    if (model_.wake.valid && chance(0.3)) {
+      stim.miss_vpn[pick(kPorts)] = model_.slots[model_.wake.rsp.slot].vpn;
+    }
 
     stim.ready = chance(phase_->ready_rate);
 
@@ -417,6 +435,9 @@ class Test {
       stim.rsp.size = size_roll < 50 ? kPageSize4K : size_roll < 80 ? kPageSize2M : kPageSize1G;
       stim.rsp.ppn = rng_() & ((1ull << 44) - 1);
       stim.rsp.perm = random_perm();
+
+      // A miss that joins the walk answered in this cycle
+      if (chance(0.3)) stim.miss_vpn[pick(kPorts)] = model_.slots[stim.rsp.slot].vpn;
     }
 
     stim.sfence = chance(phase_->sfence_rate);
@@ -447,10 +468,12 @@ class Test {
     dut_.lookup_va0_i = stim.lookup_va[0];
     dut_.lookup_va1_i = stim.lookup_va[1];
     dut_.lookup_va2_i = stim.lookup_va[2];
+    dut_.lookup_va3_i = stim.lookup_va[3];
     dut_.miss_valid_i = miss_valid;
     dut_.miss_vpn0_i = stim.miss_vpn[0];
     dut_.miss_vpn1_i = stim.miss_vpn[1];
     dut_.miss_vpn2_i = stim.miss_vpn[2];
+    dut_.miss_vpn3_i = stim.miss_vpn[3];
 
     dut_.req_ready_i = stim.ready;
     dut_.rsp_valid_i = stim.rsp_valid;
@@ -473,12 +496,13 @@ class Test {
   // --------------------------------------------------------------------------
 
   void check_lookups(const Stimulus& stim) {
-    const uint64_t pa_out[kPorts] = {dut_.result_pa0_o, dut_.result_pa1_o, dut_.result_pa2_o};
-    const uint64_t tval_out[kPorts] = {dut_.result_tval0_o, dut_.result_tval1_o,
-                                       dut_.result_tval2_o};
+    const uint64_t pa_out[kPortsMax] = {dut_.result_pa0_o, dut_.result_pa1_o, dut_.result_pa2_o,
+                                        dut_.result_pa3_o};
+    const uint64_t tval_out[kPortsMax] = {dut_.result_tval0_o, dut_.result_tval1_o,
+                                          dut_.result_tval2_o, dut_.result_tval3_o};
     bool translate = ctx_.sv48 && ctx_.priv != kPrivM;
 
-    for (int port = 0; port < kPorts; port++) {
+    for (int port = 0; port < kPortsMax; port++) {
       bool hit = (dut_.result_hit_o >> port) & 1;
       bool miss = (dut_.result_miss_o >> port) & 1;
       bool exc = (dut_.result_exc_o >> port) & 1;
@@ -541,10 +565,24 @@ class Test {
 
   Grants check_grants(const Stimulus& stim) {
     Grants grants{};
-    int fresh[kPorts];
+    int fresh[kPortsMax];
     int broadcast = model_.wake.valid ? model_.wake.rsp.slot : -1;
 
+    // Four misses to four pages with fewer free slots than misses
+    int free_slots = 0;
+    for (const auto& slot : model_.slots) free_slots += slot.busy ? 0 : 1;
+    bool distinct = kPorts == 4;
     for (int port = 0; port < kPorts; port++) {
+      distinct = distinct && stim.miss_valid[port];
+      for (int lower = 0; lower < port; lower++) {
+        distinct = distinct && stim.miss_vpn[lower] != stim.miss_vpn[port];
+      }
+    }
+    if (distinct && free_slots > 0 && free_slots < kPorts) {
+      cover_[kCovFourMissesNearlyFull].count++;
+    }
+
+    for (int port = 0; port < kPortsMax; port++) {
       fresh[port] = -1;
       bool granted = (dut_.miss_granted_o >> port) & 1;
       int slot = (dut_.miss_slot_o >> (3 * port)) & 0x7;
@@ -589,7 +627,7 @@ class Test {
         grants.allocated[slot] = true;
         grants.vpn[slot] = vpn;
         fresh[port] = slot;
-      } else if (port == kStorePort) {
+      } else if (port >= kStoreFirst) {
         expect(granted, where + ": store miss refused");
         expect(slot != broadcast, where + ": store joined the broadcasting slot");
         grants.shared[slot] = true;
@@ -601,7 +639,20 @@ class Test {
       }
 
       expect(slot != broadcast, where + ": granted the slot being broadcast");
+      if (broadcast >= 0 && model_.slots[broadcast].vpn == vpn) {
+        cover_[kCovMissAtBroadcast].count++;
+      }
+      if (stim.rsp_valid && stim.rsp.slot == slot) cover_[kCovJoinAtResponse].count++;
       grants.waiters.push_back({slot, waiter});
+    }
+
+    // Both store pipes miss on one page
+    if (kPorts == 4 && stim.miss_valid[2] && stim.miss_valid[3] &&
+        stim.miss_vpn[2] == stim.miss_vpn[3]) {
+      int slot2 = (dut_.miss_slot_o >> 6) & 0x7;
+      int slot3 = (dut_.miss_slot_o >> 9) & 0x7;
+      expect(slot2 == slot3, "store misses to one page given two slots");
+      cover_[kCovStorePairSamePage].count++;
     }
     return grants;
   }
@@ -733,7 +784,9 @@ class Test {
   void report() {
     int holes = 0;
     for (const auto& cover : cover_) {
-      bool needed = !(cover.name == std::string("entry evicted"));
+      std::string name = cover.name;
+      bool needed = name != "entry evicted" &&
+                    (kPorts == 4 || (name != "store pair one page" && name != "four misses, few free"));
       std::printf("  %-26s %8ld\n", cover.name, cover.count);
       if (cover.count == 0 && needed) {
         std::printf("ERROR coverage hole: %s\n", cover.name);
@@ -763,7 +816,7 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   if (argc > 1) seed = static_cast<uint32_t>(std::strtoul(argv[1], nullptr, 0));
-  std::printf("DTLB unit test, seed %u\n", seed);
+  std::printf("DTLB unit test, %d store pipes, seed %u\n", DTLB_STORE_PIPES, seed);
   Test test(seed);
   return test.run();
 }
