@@ -342,7 +342,9 @@ module lgh_lsu
   // --------------------------------------------------------------------------
 
   if (STORE_SET_EN) begin : g_ssp
-    lgh_ssp u_ssp (
+    lgh_ssp #(
+        .SP_N(SP_N)
+    ) u_ssp (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .core_ssp_disp_valid_i(core_lsu_disp_valid_i),
@@ -352,22 +354,19 @@ module lgh_lsu
         .sq_ssp_disp_pos_i    (sq_disp_pos),
         .core_ssp_flush_valid_i(core_lsu_flush_valid_i),
         .core_ssp_flush_sq_i  (core_lsu_flush_i.sq),
-        .sp_ssp_addr_sm_i     (sp_sq_wr_sm[0]),
-        .sp_ssp_viol_sm_i     (sp_viol_sm[0]),
-        .lq_ssp_viol_i        (lq_ssp_viol[0]),
+        .sp_ssp_addr_sm_i     (sp_sq_wr_sm),
+        .sp_ssp_viol_sm_i     (sp_viol_sm),
+        .lq_ssp_viol_i        (lq_ssp_viol),
         .lp_ssp_wb_lw_i       (lp_lq_wb_le),
         .lp_ssp_idx_la_i      (lp_lq_info_idx_la),
         .ssp_lp_wait_la_o     (ssp_lp_wait_la),
-        .sp_ssp_sq_st_i       (sp_ssp_sq_st[0]),
-        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm[0]),
+        .sp_ssp_sq_st_i       (sp_ssp_sq_st),
+        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm),
         .ssp_sq_wait_o        (ssp_sq_wait),
         .regs_ssp_enable_i    (regs_ctrl.predictor_en),
         .regs_ssp_cfg_i       (regs_ssp_cfg),
         .ssp_regs_stat_o      (ssp_regs_stat)
     );
-    if (SP_N > 1) begin : g_hold1
-      assign ssp_sp_hold_sm[1] = 1'b0;
-    end
   end else begin : g_no_ssp
     // Loads and stores never wait for a prediction, and the pc field stays
     // unused
@@ -518,8 +517,7 @@ module lgh_lsu
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_pipe1;
     assign unused_pipe1 = ^{sp_sq_info_idx_sa[1], sp_sq_wr_sm[1], sp_lp_bypass_sm[1], sp_viol_sm[1],
-                            sp_ssp_sq_st[1], core_lsu_std_valid_i[1], core_lsu_std_i[1],
-                            lq_ssp_viol[1]};
+                            core_lsu_std_valid_i[1], core_lsu_std_i[1]};
     /* verilator lint_on UNUSEDSIGNAL */
     assign sq_sp_info_sa[1]    = '0;
     assign lq_ssp_viol[1]      = '0;

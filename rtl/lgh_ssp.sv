@@ -5,7 +5,9 @@
 
 module lgh_ssp
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,21 +25,21 @@ module lgh_ssp
     // Store addresses and violations. Only the position and the park flag
     // of an address are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input sp_sq_wr_t            sp_ssp_addr_sm_i,
+    input sp_sq_wr_t [SP_N-1:0] sp_ssp_addr_sm_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input sp_viol_t             sp_ssp_viol_sm_i,
-    input lq_vec_t              lq_ssp_viol_i,
+    input sp_viol_t  [SP_N-1:0] sp_ssp_viol_sm_i,
+    input lq_vec_t   [SP_N-1:0] lq_ssp_viol_i,
     input lp_lq_wb_t [LP_N-1:0] lp_ssp_wb_lw_i,
 
     // Load pipes
     input  lq_pos_t   [LP_N-1:0] lp_ssp_idx_la_i,
     output ssp_wait_t [LP_N-1:0] ssp_lp_wait_la_o,
 
-    // Store pipe and store queue. Only the index of the store in ST is read.
+    // Store pipes and store queue. Only the index of a store in ST is read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sq_pos_t            sp_ssp_sq_st_i,
+    input  sq_pos_t [SP_N-1:0] sp_ssp_sq_st_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic               ssp_sp_hold_sm_o,
+    output logic    [SP_N-1:0] ssp_sp_hold_sm_o,
     output logic    [SQ_N-1:0] ssp_sq_wait_o,
 
     // Registers
@@ -61,9 +63,35 @@ module lgh_ssp
     return (sq.wrap == limit.wrap) ? (sq.idx >= limit.idx) : (sq.idx < limit.idx);
   endfunction
 
-  logic addr_event;
+  // --------------------------------------------------------------------------
+  // Address writes
+  // --------------------------------------------------------------------------
 
-  assign addr_event = sp_ssp_addr_sm_i.valid && !sp_ssp_addr_sm_i.park;
+  // Store addresses written into the SQ in this cycle, by either pipe
+  logic [SP_N-1:0] addr_event;
+
+  for (genvar pipe = 0; pipe < SP_N; pipe++) begin : g_addr
+    assign addr_event[pipe] = sp_ssp_addr_sm_i[pipe].valid && !sp_ssp_addr_sm_i[pipe].park;
+  end
+
+  function automatic logic addr_written(sq_pos_t sq);
+    logic written;
+    written = 1'b0;
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      written |= addr_event[pipe] && sq == sp_ssp_addr_sm_i[pipe].sq;
+    end
+    return written;
+  endfunction
+
+  // Index compare alone, as the waits have always matched
+  function automatic logic addr_idx_written(sq_idx_t idx);
+    logic written;
+    written = 1'b0;
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      written |= addr_event[pipe] && idx == sp_ssp_addr_sm_i[pipe].sq.idx;
+    end
+    return written;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Flush
@@ -131,19 +159,23 @@ module lgh_ssp
   // --------------------------------------------------------------------------
 
   ssp_viol_t              viol;
+  logic        [SP_N-1:0] viol_found;
   ssit_idx_t   [LQ_N-1:0] lq_index_q;
   ssit_entry_t [LQ_N-1:0] lq_entry_q;
   ssit_idx_t   [SQ_N-1:0] sq_index_q;
   ssit_entry_t [SQ_N-1:0] sq_entry_q;
   logic        [SQ_N-1:0] sq_store_q;
 
-  lgh_ssp_viol u_viol (
+  lgh_ssp_viol #(
+      .SP_N(SP_N)
+  ) u_viol (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .sp_ssp_viol_sm_i(sp_ssp_viol_sm_i),
       .lq_ssp_viol_i   (lq_ssp_viol_i),
       .lp_ssp_wb_lw_i  (lp_ssp_wb_lw_i),
-      .ssp_viol_o      (viol)
+      .ssp_viol_o      (viol),
+      .ssp_viol_found_o(viol_found)
   );
 
   ssit_idx_t   viol_load_idx;
@@ -352,11 +384,11 @@ module lgh_ssp
     for (int slot = 0; slot < DISP_N; slot++) begin
       d1_entry[slot] = ssit_entry[slot];
       d1_entry[slot].valid = ssit_entry[slot].valid && !d1_sweep_q;
-      d1_store_live[slot] = d1_store_q[slot] && !(addr_event && d1_sq_q[slot] == sp_ssp_addr_sm_i.sq);
+      d1_store_live[slot] = d1_store_q[slot] && !addr_written(d1_sq_q[slot]);
     end
     for (int slot = 0; slot < DISP_N; slot++) begin
       d1_wait[slot].valid = lfst_valid_q[d1_entry[slot].ssid] &&
-          !(addr_event && lfst_sq_q[d1_entry[slot].ssid] == sp_ssp_addr_sm_i.sq);
+          !addr_written(lfst_sq_q[d1_entry[slot].ssid]);
       d1_wait[slot].sq = lfst_sq_q[d1_entry[slot].ssid];
       for (int older = 0; older < slot; older++) begin
         if (d1_store_live[older] && d1_entry[older].valid &&
@@ -375,18 +407,22 @@ module lgh_ssp
     end
   end
 
+  logic [LFST_N-1:0] lfst_clear;
+
+  always_comb begin
+    for (int set = 0; set < LFST_N; set++) begin
+      lfst_clear[set] = sweep_q || addr_written(lfst_sq_q[set]) ||
+          (flush_q && sq_at_or_after(lfst_sq_q[set], flush_sq_q));
+    end
+  end
+
   // Clears come first, and a store of this dispatch then takes its set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lfst_valid_q <= '0;
     end else begin
       for (int set = 0; set < LFST_N; set++) begin
-        if (sweep_q || (addr_event && lfst_sq_q[set] == sp_ssp_addr_sm_i.sq) ||
-            (flush_q && sq_at_or_after(
-                lfst_sq_q[set], flush_sq_q
-            ))) begin
-          lfst_valid_q[set] <= 1'b0;
-        end
+        if (lfst_clear[set]) lfst_valid_q[set] <= 1'b0;
       end
       for (int slot = 0; slot < DISP_N; slot++) begin
         if (d1_update && d1_store_live[slot] && d1_entry[slot].valid) begin
@@ -436,7 +472,7 @@ module lgh_ssp
           wait_valid_q[entry] <= 1'b0;
         end else if (wait_set[entry]) begin
           wait_valid_q[entry] <= wait_new[entry].valid;
-        end else if (addr_event && wait_sq_q[entry].idx == sp_ssp_addr_sm_i.sq.idx) begin
+        end else if (addr_idx_written(wait_sq_q[entry].idx)) begin
           wait_valid_q[entry] <= 1'b0;
         end
       end
@@ -449,14 +485,14 @@ module lgh_ssp
     end
   end
 
-  // The address written in this cycle releases the load at once, because
+  // An address written in this cycle releases the load at once, because
   // the LQ only keeps the wake events of later cycles for a parking load.
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       ssp_lp_wait_la_o[pipe].sq = wait_sq_q[lp_ssp_idx_la_i[pipe].idx];
       ssp_lp_wait_la_o[pipe].valid = regs_ssp_enable_i &&
           wait_valid_q[lp_ssp_idx_la_i[pipe].idx] &&
-          !(addr_event && wait_sq_q[lp_ssp_idx_la_i[pipe].idx].idx == sp_ssp_addr_sm_i.sq.idx);
+          !addr_idx_written(wait_sq_q[lp_ssp_idx_la_i[pipe].idx].idx);
     end
   end
 
@@ -497,7 +533,7 @@ module lgh_ssp
           store_wait_valid_q[entry] <= 1'b0;
         end else if (store_wait_set[entry]) begin
           store_wait_valid_q[entry] <= store_wait_new[entry].valid;
-        end else if (addr_event && store_wait_sq_q[entry].idx == sp_ssp_addr_sm_i.sq.idx) begin
+        end else if (addr_idx_written(store_wait_sq_q[entry].idx)) begin
           store_wait_valid_q[entry] <= 1'b0;
         end
       end
@@ -510,23 +546,24 @@ module lgh_ssp
     end
   end
 
-  // Hold of the store in ST, registered for SM. The address written now
-  // releases the store in ST, since only one address is in SM at a time.
-  logic    hold_sm_q;
-  sq_idx_t st_idx;
-
-  assign st_idx = sp_ssp_sq_st_i.idx;
+  // Hold of each store in ST, registered for SM. An address written in SM
+  // by either pipe releases a store in ST. A store held in SM whose
+  // predecessor writes its address in the same cycle is parked, and the SQ
+  // replays it once the wait bit is clear in the next cycle.
+  logic [SP_N-1:0] hold_sm_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_sm_q <= 1'b0;
+      hold_sm_q <= '0;
     end else begin
-      hold_sm_q <= !sweep_q && store_wait_valid_q[st_idx] &&
-          !(addr_event && store_wait_sq_q[st_idx].idx == sp_ssp_addr_sm_i.sq.idx);
+      for (int pipe = 0; pipe < SP_N; pipe++) begin
+        hold_sm_q[pipe] <= !sweep_q && store_wait_valid_q[sp_ssp_sq_st_i[pipe].idx] &&
+            !addr_idx_written(store_wait_sq_q[sp_ssp_sq_st_i[pipe].idx].idx);
+      end
     end
   end
 
-  assign ssp_sp_hold_sm_o = regs_ssp_enable_i && hold_sm_q;
+  assign ssp_sp_hold_sm_o = regs_ssp_enable_i ? hold_sm_q : '0;
   assign ssp_sq_wait_o    = regs_ssp_enable_i ? store_wait_valid_q : '0;
 
   // --------------------------------------------------------------------------
@@ -553,6 +590,14 @@ module lgh_ssp
     end
   end
 
-  assign ssp_regs_stat_o = '{waits: waits_q, violations: 2'(viol.valid)};
+  // Every violation found is counted, also one that does not train
+  logic [1:0] violations;
+
+  always_comb begin
+    violations = '0;
+    for (int pipe = 0; pipe < SP_N; pipe++) violations += 2'(viol_found[pipe]);
+  end
+
+  assign ssp_regs_stat_o = '{waits: waits_q, violations: violations};
 
 endmodule

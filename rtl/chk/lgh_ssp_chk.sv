@@ -9,7 +9,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module lgh_ssp_chk
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic                       clk_i,
     input logic                       rst_ni,
     input logic                       sweep_q,
@@ -19,6 +21,7 @@ module lgh_ssp_chk
     input logic      [      LQ_N-1:0] wait_valid_q,
     input ssit_wr_t                   ssit_wr,
     input ssp_viol_t                  viol,
+    input logic      [      SP_N-1:0] viol_found,
     input logic      [    DISP_N-1:0] d1_load_q,
     input logic      [    DISP_N-1:0] d1_store_q,
     input ssp_wait_t [    DISP_N-1:0] d1_wait,
@@ -27,7 +30,7 @@ module lgh_ssp_chk
     input ssp_wait_t [      LP_N-1:0] ssp_lp_wait_la_o,
     input logic      [      SQ_N-1:0] store_wait_valid_q,
     input logic      [      SQ_N-1:0] ssp_sq_wait_o,
-    input logic                       ssp_sp_hold_sm_o,
+    input logic      [      SP_N-1:0] ssp_sp_hold_sm_o,
     input logic                       regs_ssp_enable_i
 );
 
@@ -63,7 +66,7 @@ module lgh_ssp_chk
   // Clearing CONTROL bit 1 releases every held store at once
   a_disabled_no_store_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !regs_ssp_enable_i |-> ssp_sq_wait_o == '0 && !ssp_sp_hold_sm_o);
+                   !regs_ssp_enable_i |-> ssp_sq_wait_o == '0 && ssp_sp_hold_sm_o == '0);
 
   // --------------------------------------------------------------------------
   // Flush
@@ -110,11 +113,14 @@ module lgh_ssp_chk
   c_violation :
   cover property (@(posedge clk_i) disable iff (!rst_ni) viol.valid);
 
+  c_violation_both_pipes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &viol_found);
+
   c_load_parks :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ssp_lp_wait_la_o[0].valid);
 
   c_store_held :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ssp_sp_hold_sm_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |ssp_sp_hold_sm_o);
 
   c_same_row_training :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_q && ssit_wr.valid && $countones(
@@ -125,4 +131,4 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on SYNCASYNCNET */
 
-bind lgh_ssp lgh_ssp_chk u_lgh_ssp_chk (.*);
+bind lgh_ssp lgh_ssp_chk #(.SP_N(SP_N)) u_lgh_ssp_chk (.*);

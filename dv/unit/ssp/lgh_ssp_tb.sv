@@ -5,7 +5,9 @@
 
 module lgh_ssp_tb
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -21,24 +23,28 @@ module lgh_ssp_tb
     input logic              flush_valid_i,
     input logic [SQ_IDX_W:0] flush_sq_i,
 
-    // Store address and violation
-    input logic              addr_valid_i,
-    input logic              addr_park_i,
-    input logic [SQ_IDX_W:0] addr_sq_i,
-    input logic              viol_valid_i,
-    input logic [SQ_IDX_W:0] viol_sq_i,
-    input logic [LQ_IDX_W:0] viol_lq_younger_i,
-    input logic [  LQ_N-1:0] viol_marks_i,
+    // Store addresses and violations, one of each per store pipe
+    input  logic [  SP_N-1:0]             addr_valid_i,
+    input  logic [  SP_N-1:0]             addr_park_i,
+    input  logic [  SP_N-1:0][SQ_IDX_W:0] addr_sq_i,
+    input  logic [  SP_N-1:0]             viol_valid_i,
+    input  logic [  SP_N-1:0][SQ_IDX_W:0] viol_sq_i,
+    input  logic [  SP_N-1:0][LQ_IDX_W:0] viol_lq_younger_i,
+    input  logic [  LQ_N-1:0]             viol_marks0_i,
+    input  logic [  LQ_N-1:0]             viol_marks1_i,
+    output logic                          train_valid_o,
+    output logic [LQ_IDX_W:0]             train_lq_o,
+    output logic [SQ_IDX_W:0]             train_sq_o,
 
     // Load pipes
     input  logic [LP_N-1:0][LQ_IDX_W:0] la_lq_i,
     output logic [LP_N-1:0]             wait_valid_o,
     output logic [LP_N-1:0][SQ_IDX_W:0] wait_sq_o,
 
-    // Store pipe and store queue
-    input  logic [SQ_IDX_W:0] st_sq_i,
-    output logic              hold_o,
-    output logic [  SQ_N-1:0] store_wait_o,
+    // Store pipes and store queue
+    input  logic [SP_N-1:0][SQ_IDX_W:0] st_sq_i,
+    output logic [SP_N-1:0]             hold_o,
+    output logic [SQ_N-1:0]             store_wait_o,
 
     // Registers
     input  logic                   enable_i,
@@ -50,8 +56,10 @@ module lgh_ssp_tb
   disp_t     [DISP_N-1:0] disp;
   lq_pos_t   [DISP_N-1:0] disp_lq;
   sq_pos_t   [DISP_N-1:0] disp_sq;
-  sp_sq_wr_t              addr;
-  sp_viol_t               viol;
+  sp_sq_wr_t [  SP_N-1:0] addr;
+  sp_viol_t  [  SP_N-1:0] viol;
+  lq_vec_t   [  SP_N-1:0] marks;
+  sq_pos_t   [  SP_N-1:0] st_sq;
   lp_lq_wb_t [  LP_N-1:0] wb;
   lq_pos_t   [  LP_N-1:0] la_lq;
   ssp_wait_t [  LP_N-1:0] wait_la;
@@ -65,15 +73,19 @@ module lgh_ssp_tb
       disp_lq[slot] = disp_lq_i[slot];
       disp_sq[slot] = disp_sq_i[slot];
     end
-    addr            = '0;
-    addr.valid      = addr_valid_i;
-    addr.park       = addr_park_i;
-    addr.sq         = addr_sq_i;
-    viol            = '0;
-    viol.valid      = viol_valid_i;
-    viol.sq         = viol_sq_i;
-    viol.lq_younger = viol_lq_younger_i;
-    wb              = '0;
+    addr  = '0;
+    viol  = '0;
+    marks = {viol_marks1_i, viol_marks0_i};
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      addr[pipe].valid      = addr_valid_i[pipe];
+      addr[pipe].park       = addr_park_i[pipe];
+      addr[pipe].sq         = addr_sq_i[pipe];
+      viol[pipe].valid      = viol_valid_i[pipe];
+      viol[pipe].sq         = viol_sq_i[pipe];
+      viol[pipe].lq_younger = viol_lq_younger_i[pipe];
+      st_sq[pipe]           = st_sq_i[pipe];
+    end
+    wb = '0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       la_lq[pipe]        = la_lq_i[pipe];
       wait_valid_o[pipe] = wait_la[pipe].valid;
@@ -83,7 +95,9 @@ module lgh_ssp_tb
     stat_violations_o = stat.violations;
   end
 
-  lgh_ssp u_ssp (
+  lgh_ssp #(
+      .SP_N(SP_N)
+  ) u_ssp (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .core_ssp_disp_valid_i (disp_valid_i),
@@ -95,16 +109,21 @@ module lgh_ssp_tb
       .core_ssp_flush_sq_i   (flush_sq_i),
       .sp_ssp_addr_sm_i      (addr),
       .sp_ssp_viol_sm_i      (viol),
-      .lq_ssp_viol_i         (viol_marks_i),
+      .lq_ssp_viol_i         (marks),
       .lp_ssp_wb_lw_i        (wb),
       .lp_ssp_idx_la_i       (la_lq),
       .ssp_lp_wait_la_o      (wait_la),
-      .sp_ssp_sq_st_i        (st_sq_i),
+      .sp_ssp_sq_st_i        (st_sq),
       .ssp_sp_hold_sm_o      (hold_o),
       .ssp_sq_wait_o         (store_wait_o),
       .regs_ssp_enable_i     (enable_i),
       .regs_ssp_cfg_i        ('{interval: interval_i}),
       .ssp_regs_stat_o       (stat)
   );
+
+  // Violation chosen for training
+  assign train_valid_o = u_ssp.viol.valid;
+  assign train_lq_o    = u_ssp.viol.lq;
+  assign train_sq_o    = u_ssp.viol.sq;
 
 endmodule

@@ -22,6 +22,7 @@ namespace {
 
 constexpr int kSlots    = 4;
 constexpr int kPipes    = 2;
+constexpr int kStorePipes = 2;
 constexpr int kLq       = 64;
 constexpr int kSq       = 48;
 constexpr int kSsit     = 1024;
@@ -68,6 +69,10 @@ bool AtOrAfter(Pos pos, Pos limit) {
   return pos.wrap == limit.wrap ? pos.idx >= limit.idx : pos.idx < limit.idx;
 }
 
+bool Older(Pos first, Pos second) {
+  return first.wrap == second.wrap ? first.idx < second.idx : first.idx > second.idx;
+}
+
 int Index(uint16_t pc) { return (pc & 0x3ff) ^ (pc >> 10); }
 
 // ----------------------------------------------------------------------------
@@ -87,17 +92,31 @@ struct Inputs {
   bool     ready       = true;
   bool     flush       = false;
   Pos      flush_sq;
-  bool     addr        = false;
-  bool     addr_park   = false;
-  Pos      addr_sq;
-  bool     viol        = false;
-  Pos      viol_sq;
-  Pos      viol_younger;
-  uint64_t marks       = 0;
+  bool     addr[kStorePipes]      = {};
+  bool     addr_park[kStorePipes] = {};
+  Pos      addr_sq[kStorePipes];
+  bool     viol[kStorePipes]      = {};
+  Pos      viol_sq[kStorePipes];
+  Pos      viol_younger[kStorePipes];
+  uint64_t marks[kStorePipes]     = {};
   Pos      la[kPipes];
-  Pos      st;
+  Pos      st[kStorePipes];
   bool     enable      = true;
   uint32_t interval    = kIntervalReset;
+
+  // Address written into the SQ by either pipe in this cycle
+  bool Written(const Pos& sq) const {
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      if (addr[pipe] && !addr_park[pipe] && addr_sq[pipe] == sq) return true;
+    }
+    return false;
+  }
+  bool IdxWritten(int idx) const {
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      if (addr[pipe] && !addr_park[pipe] && addr_sq[pipe].idx == idx) return true;
+    }
+    return false;
+  }
 };
 
 struct Wait {
@@ -108,8 +127,11 @@ struct Wait {
 struct Outputs {
   Wait     wait[kPipes];
   int      violations = 0;
-  bool     hold       = false;
+  bool     hold[kStorePipes] = {};
   uint64_t store_wait = 0;
+  bool     train      = false;
+  Pos      train_lq;
+  Pos      train_sq;
 };
 
 // ----------------------------------------------------------------------------
@@ -138,18 +160,23 @@ class Model {
   uint64_t interval_sweeps = 0;
   uint64_t predictions    = 0;
   uint64_t store_predictions = 0;
+  uint64_t released_by_other = 0;
+
+  uint64_t double_violations = 0;
+  uint64_t younger_pipe_wins = 0;
 
   Outputs Evaluate(const Inputs& in) const {
     Outputs out;
-    const bool event = in.addr && !in.addr_park;
     for (int pipe = 0; pipe < kPipes; pipe++) {
       const int entry = in.la[pipe].idx;
-      out.wait[pipe].valid = in.enable && wait_valid_[entry] &&
-                             !(event && wait_sq_[entry].idx == in.addr_sq.idx);
+      out.wait[pipe].valid = in.enable && wait_valid_[entry] && !in.IdxWritten(wait_sq_[entry].idx);
       out.wait[pipe].sq = wait_sq_[entry];
     }
-    out.violations = viol_counted_ ? 1 : 0;
-    out.hold       = in.enable && hold_;
+    out.violations = viol_counted_;
+    out.train      = chosen_;
+    out.train_lq   = chosen_lq_;
+    out.train_sq   = chosen_sq_;
+    for (int pipe = 0; pipe < kStorePipes; pipe++) out.hold[pipe] = in.enable && hold_[pipe];
     for (int entry = 0; entry < kSq; entry++) {
       if (in.enable && store_wait_valid_[entry]) out.store_wait |= 1ull << entry;
     }
@@ -157,7 +184,6 @@ class Model {
   }
 
   void Step(const Inputs& in) {
-    const bool event     = in.addr && !in.addr_park;
     const bool sweep_now = sweep_;
 
     // Interval
@@ -192,13 +218,31 @@ class Model {
       left.store_write                     = false;
     }
 
-    // Training request from the violation of the previous cycle
+    // Violation of the previous cycle chosen for training, the one with the
+    // older load and pipe 0 on a tie
+    int chosen = -1;
+    int found  = 0;
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      if (!viol_store_[pipe] || !viol_found_[pipe]) continue;
+      found++;
+      if (chosen < 0 || Older(viol_load_[pipe], viol_load_[chosen])) chosen = pipe;
+    }
+    if (found == kStorePipes) {
+      double_violations++;
+      if (chosen > 0) younger_pipe_wins++;
+    }
+    viol_counted_ = found;
+    chosen_       = chosen >= 0;
+    chosen_lq_    = chosen >= 0 ? viol_load_[chosen] : Pos();
+    chosen_sq_    = chosen >= 0 ? viol_sq_[chosen] : Pos();
+
+    // Training request from the chosen violation
     Train request;
-    if (viol_store_ && viol_found_ && sq_store_[viol_sq_.idx]) {
-      const Entry load  = lq_entry_[viol_load_.idx];
-      const Entry store = sq_entry_[viol_sq_.idx];
-      request.load_idx  = lq_index_[viol_load_.idx];
-      request.store_idx = sq_index_[viol_sq_.idx];
+    if (chosen >= 0 && sq_store_[chosen_sq_.idx]) {
+      const Entry load  = lq_entry_[chosen_lq_.idx];
+      const Entry store = sq_entry_[chosen_sq_.idx];
+      request.load_idx  = lq_index_[chosen_lq_.idx];
+      request.store_idx = sq_index_[chosen_sq_.idx];
       if (!load.valid && !store.valid) {
         request.load_write  = true;
         request.store_write = true;
@@ -234,11 +278,11 @@ class Model {
     for (int slot = 0; slot < kSlots; slot++) {
       entry[slot]       = d1_read_[slot];
       entry[slot].valid = entry[slot].valid && !d1_sweep_;
-      live_store[slot]  = d1_store_[slot] && !(event && d1_sq_[slot] == in.addr_sq);
+      live_store[slot]  = d1_store_[slot] && !in.Written(d1_sq_[slot]);
     }
     for (int slot = 0; slot < kSlots; slot++) {
       const int set = entry[slot].ssid;
-      wait[slot].valid = lfst_valid_[set] && !(event && lfst_sq_[set] == in.addr_sq);
+      wait[slot].valid = lfst_valid_[set] && !in.Written(lfst_sq_[set]);
       wait[slot].sq    = lfst_sq_[set];
       for (int older = 0; older < slot; older++) {
         if (live_store[older] && entry[older].valid && entry[older].ssid == set) {
@@ -252,7 +296,7 @@ class Model {
       if (d1_store_[slot]) sq_entry_[d1_sq_[slot].idx] = entry[slot];
     }
     for (int set = 0; set < kLfst; set++) {
-      if (sweep_ || (event && lfst_sq_[set] == in.addr_sq) ||
+      if (sweep_ || in.Written(lfst_sq_[set]) ||
           (in.flush && AtOrAfter(lfst_sq_[set], in.flush_sq))) {
         lfst_valid_[set] = false;
       }
@@ -299,7 +343,7 @@ class Model {
         wait_valid_[entry_idx] = false;
       } else if (set_wait[entry_idx]) {
         wait_valid_[entry_idx] = new_wait[entry_idx].valid;
-      } else if (event && wait_sq_[entry_idx].idx == in.addr_sq.idx) {
+      } else if (in.IdxWritten(wait_sq_[entry_idx].idx)) {
         wait_valid_[entry_idx] = false;
       }
       if (set_wait[entry_idx]) wait_sq_[entry_idx] = new_wait[entry_idx].sq;
@@ -315,26 +359,37 @@ class Model {
       }
     }
 
-    // Violation record, counted a cycle after it trains
-    viol_counted_ = viol_store_ && viol_found_;
-    viol_store_ = in.viol;
-    viol_sq_    = in.viol_sq;
-    viol_found_ = in.viol && in.marks != 0;
-    if (viol_found_) {
-      int low = -1;
-      int upper = -1;
-      for (int entry_idx = kLq - 1; entry_idx >= 0; entry_idx--) {
-        if (!((in.marks >> entry_idx) & 1)) continue;
-        low = entry_idx;
-        if (entry_idx >= in.viol_younger.idx) upper = entry_idx;
+    // Violation records of both pipes, each with its oldest marked load
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      viol_store_[pipe] = in.viol[pipe];
+      viol_sq_[pipe]    = in.viol_sq[pipe];
+      viol_found_[pipe] = in.viol[pipe] && in.marks[pipe] != 0;
+      if (viol_found_[pipe]) {
+        int low = -1;
+        int upper = -1;
+        for (int entry_idx = kLq - 1; entry_idx >= 0; entry_idx--) {
+          if (!((in.marks[pipe] >> entry_idx) & 1)) continue;
+          low = entry_idx;
+          if (entry_idx >= in.viol_younger[pipe].idx) upper = entry_idx;
+        }
+        viol_load_[pipe].idx  = upper >= 0 ? upper : low;
+        viol_load_[pipe].wrap = in.viol_younger[pipe].wrap ^ (upper < 0);
       }
-      viol_load_.idx  = upper >= 0 ? upper : low;
-      viol_load_.wrap = in.viol_younger.wrap ^ (upper < 0);
     }
 
-    // Store waits and the hold of the store in ST
-    hold_ = !sweep_ && store_wait_valid_[in.st.idx] &&
-            !(event && store_wait_sq_[in.st.idx].idx == in.addr_sq.idx);
+    // Store waits and the hold of each store in ST
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      const int st = in.st[pipe].idx;
+      hold_[pipe] = !sweep_ && store_wait_valid_[st] && !in.IdxWritten(store_wait_sq_[st].idx);
+      if (store_wait_valid_[st] && !sweep_) {
+        for (int other = 0; other < kStorePipes; other++) {
+          if (other != pipe && in.addr[other] && !in.addr_park[other] &&
+              in.addr_sq[other].idx == store_wait_sq_[st].idx) {
+            released_by_other++;
+          }
+        }
+      }
+    }
     bool store_alloc[kSq] = {};
     bool store_set[kSq]   = {};
     Wait store_new[kSq];
@@ -351,7 +406,7 @@ class Model {
       } else if (store_set[entry_idx]) {
         store_wait_valid_[entry_idx] = store_new[entry_idx].valid;
         if (store_new[entry_idx].valid) store_predictions++;
-      } else if (event && store_wait_sq_[entry_idx].idx == in.addr_sq.idx) {
+      } else if (in.IdxWritten(store_wait_sq_[entry_idx].idx)) {
         store_wait_valid_[entry_idx] = false;
       }
       if (store_set[entry_idx]) store_wait_sq_[entry_idx] = store_new[entry_idx].sq;
@@ -417,11 +472,14 @@ class Model {
   Pos      d1_sq_[kSlots];
   Entry    d1_read_[kSlots];
   bool     d1_sweep_ = true;
-  bool     viol_store_ = false;
-  bool     viol_found_ = false;
-  bool     viol_counted_ = false;
-  Pos      viol_sq_;
-  Pos      viol_load_;
+  bool     viol_store_[kStorePipes] = {};
+  bool     viol_found_[kStorePipes] = {};
+  int      viol_counted_ = 0;
+  Pos      viol_sq_[kStorePipes];
+  Pos      viol_load_[kStorePipes];
+  bool     chosen_ = false;
+  Pos      chosen_lq_;
+  Pos      chosen_sq_;
   Train    train_;
   bool     wr_valid_     = false;
   int      wr_row_       = 0;
@@ -429,7 +487,7 @@ class Model {
   Entry    wr_entry_;
   bool     store_wait_valid_[kSq] = {};
   Pos      store_wait_sq_[kSq];
-  bool     hold_ = false;
+  bool     hold_[kStorePipes] = {};
 };
 
 // ----------------------------------------------------------------------------
@@ -467,43 +525,48 @@ class Stimulus {
       rob_.pop_front();
     }
 
-    // Store address, sometimes a DTLB park, sometimes with a violation
+    // Store addresses, up to one a pipe, sometimes a DTLB park, sometimes
+    // with a violation. Both pipes often find a violation in one cycle.
     std::vector<size_t> pending;
     for (size_t i = 0; i < rob_.size(); i++) {
       if ((rob_[i].kind == kOpStore || rob_[i].kind == kOpAmo) && !rob_[i].addr_known) {
         pending.push_back(i);
       }
     }
-    if (!pending.empty() && Chance(0.25)) {
-      const size_t pick = pending[Chance(0.6) ? 0 : Range(0, static_cast<int>(pending.size()) - 1)];
-      Op& op       = rob_[pick];
-      in.addr      = true;
-      in.addr_sq   = op.sq;
-      in.addr_park = Chance(0.1);
-      if (!in.addr_park) op.addr_known = true;
-      if (!in.addr_park && Chance(0.35)) {
+    const bool both_violate = Chance(0.05);
+    size_t picked[kStorePipes] = {};
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      if (pending.empty() || !(both_violate || Chance(0.25))) continue;
+      const size_t choice = Chance(0.6) ? 0 : Range(0, static_cast<int>(pending.size()) - 1);
+      const size_t pick   = pending[choice];
+      pending.erase(pending.begin() + static_cast<long>(choice));
+      picked[pipe]        = pick;
+      Op& op              = rob_[pick];
+      in.addr[pipe]       = true;
+      in.addr_sq[pipe]    = op.sq;
+      in.addr_park[pipe]  = !both_violate && Chance(0.1);
+      if (!in.addr_park[pipe]) op.addr_known = true;
+      if (!in.addr_park[pipe] && (both_violate || Chance(0.35))) {
         std::vector<size_t> younger;
         for (size_t i = pick + 1; i < rob_.size(); i++) {
           if (rob_[i].kind == kOpLoad) younger.push_back(i);
         }
+        in.viol_sq[pipe]      = op.sq;
+        in.viol_younger[pipe] = op.lq_at;
         if (!younger.empty()) {
-          in.viol         = true;
-          in.viol_sq      = op.sq;
-          in.viol_younger = op.lq_at;
+          in.viol[pipe]   = true;
           const int marks = Range(1, 2);
           for (int m = 0; m < marks; m++) {
-            in.marks |= 1ull << rob_[younger[Range(0, static_cast<int>(younger.size()) - 1)]].lq.idx;
+            in.marks[pipe] |= 1ull << rob_[younger[Range(0, static_cast<int>(younger.size()) - 1)]].lq.idx;
           }
         } else {
-          in.viol         = Chance(0.2);
-          in.viol_sq      = op.sq;
-          in.viol_younger = op.lq_at;
+          in.viol[pipe] = Chance(0.2);
         }
       }
     }
 
     // Flush from a random operation, never in the cycle of a store address
-    if (!in.addr && !rob_.empty() && Chance(0.01)) {
+    if (!in.addr[0] && !in.addr[1] && !rob_.empty() && Chance(0.01)) {
       const size_t from = Range(0, static_cast<int>(rob_.size()) - 1);
       in.flush    = true;
       in.flush_sq = sq_tail_;
@@ -573,7 +636,25 @@ class Stimulus {
     for (size_t i = 0; i < rob_.size(); i++) {
       if (rob_[i].kind != kOpLoad && rob_[i].dispatched + 1 < cycle) stores.push_back(i);
     }
-    in.st = stores.empty() ? Pos() : rob_[stores[Range(0, static_cast<int>(stores.size()) - 1)]].sq;
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      in.st[pipe] = stores.empty() ? Pos() : rob_[stores[Range(0, static_cast<int>(stores.size()) - 1)]].sq;
+    }
+
+    // Often a store in ST behind the store whose address the other pipe
+    // writes, with the same pc, so that the write releases its hold
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      const int other = 1 - pipe;
+      if (!in.addr[other] || in.addr_park[other] || !Chance(0.5)) continue;
+      const size_t writer = picked[other];
+      if (writer >= rob_.size() || rob_[writer].sq != in.addr_sq[other]) continue;
+      for (size_t i = writer + 1; i < rob_.size(); i++) {
+        if (rob_[i].kind == kOpStore && rob_[i].pc == rob_[writer].pc &&
+            rob_[i].dispatched + 1 < cycle) {
+          in.st[pipe] = rob_[i].sq;
+          break;
+        }
+      }
+    }
     return in;
   }
 
@@ -629,15 +710,16 @@ void Apply(Vlgh_ssp_tb* dut, const Inputs& in) {
   dut->disp_sq_i         = sqs;
   dut->flush_valid_i     = in.flush;
   dut->flush_sq_i        = in.flush_sq.Raw();
-  dut->addr_valid_i      = in.addr;
-  dut->addr_park_i       = in.addr_park;
-  dut->addr_sq_i         = in.addr_sq.Raw();
-  dut->viol_valid_i      = in.viol;
-  dut->viol_sq_i         = in.viol_sq.Raw();
-  dut->viol_lq_younger_i = in.viol_younger.Raw();
-  dut->viol_marks_i      = in.marks;
+  dut->addr_valid_i      = in.addr[0] | (in.addr[1] << 1);
+  dut->addr_park_i       = in.addr_park[0] | (in.addr_park[1] << 1);
+  dut->addr_sq_i         = in.addr_sq[0].Raw() | (in.addr_sq[1].Raw() << kPosW);
+  dut->viol_valid_i      = in.viol[0] | (in.viol[1] << 1);
+  dut->viol_sq_i         = in.viol_sq[0].Raw() | (in.viol_sq[1].Raw() << kPosW);
+  dut->viol_lq_younger_i = in.viol_younger[0].Raw() | (in.viol_younger[1].Raw() << kPosW);
+  dut->viol_marks0_i     = in.marks[0];
+  dut->viol_marks1_i     = in.marks[1];
   dut->la_lq_i           = in.la[0].Raw() | (in.la[1].Raw() << kPosW);
-  dut->st_sq_i           = in.st.Raw();
+  dut->st_sq_i           = in.st[0].Raw() | (in.st[1].Raw() << kPosW);
   dut->enable_i          = in.enable;
   dut->interval_i        = in.interval;
 }
@@ -649,8 +731,11 @@ Outputs Read(const Vlgh_ssp_tb* dut) {
     out.wait[pipe].sq    = Pos::FromRaw((dut->wait_sq_o >> (kPosW * pipe)) & 0x7f);
   }
   out.violations = dut->stat_violations_o;
-  out.hold       = dut->hold_o;
+  for (int pipe = 0; pipe < kStorePipes; pipe++) out.hold[pipe] = (dut->hold_o >> pipe) & 1;
   out.store_wait = dut->store_wait_o;
+  out.train      = dut->train_valid_o;
+  out.train_lq   = Pos::FromRaw(dut->train_lq_o);
+  out.train_sq   = Pos::FromRaw(dut->train_sq_o);
   return out;
 }
 
@@ -667,6 +752,9 @@ int main(int argc, char** argv) {
   uint64_t waits_seen = 0;
   uint64_t violations = 0;
   uint64_t holds      = 0;
+  uint64_t holds_by_pipe[kStorePipes] = {};
+  uint64_t addr_writes_by_pipe[kStorePipes] = {};
+  uint64_t addr_pairs = 0;
 
   // Reset
   dut->clk_i  = 0;
@@ -713,14 +801,34 @@ int main(int argc, char** argv) {
       failures++;
     }
     violations += got.violations;
-    if (got.hold != expect.hold || got.store_wait != expect.store_wait) {
-      std::printf("FAIL cycle %llu: hold %d waits %012llx, model %d waits %012llx\n",
-                  static_cast<unsigned long long>(cycle), got.hold,
-                  static_cast<unsigned long long>(got.store_wait), expect.hold,
+    if (got.train != expect.train ||
+        (got.train && (got.train_lq != expect.train_lq || got.train_sq != expect.train_sq))) {
+      std::printf("FAIL cycle %llu: training %d lq %u sq %u, model %d lq %u sq %u\n",
+                  static_cast<unsigned long long>(cycle), got.train, got.train_lq.Raw(),
+                  got.train_sq.Raw(), expect.train, expect.train_lq.Raw(), expect.train_sq.Raw());
+      failures++;
+    }
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      if (got.hold[pipe] != expect.hold[pipe]) {
+        std::printf("FAIL cycle %llu: pipe %d hold %d, model %d\n",
+                    static_cast<unsigned long long>(cycle), pipe, got.hold[pipe],
+                    expect.hold[pipe]);
+        failures++;
+      }
+      holds += got.hold[pipe];
+      holds_by_pipe[pipe] += got.hold[pipe];
+    }
+    if (got.store_wait != expect.store_wait) {
+      std::printf("FAIL cycle %llu: waits %012llx, model %012llx\n",
+                  static_cast<unsigned long long>(cycle),
+                  static_cast<unsigned long long>(got.store_wait),
                   static_cast<unsigned long long>(expect.store_wait));
       failures++;
     }
-    holds += got.hold;
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      addr_writes_by_pipe[pipe] += in.addr[pipe] && !in.addr_park[pipe];
+    }
+    addr_pairs += in.addr[0] && !in.addr_park[0] && in.addr[1] && !in.addr_park[1];
 
     dut->clk_i = 1;
     dut->eval();
@@ -743,9 +851,17 @@ int main(int argc, char** argv) {
       {"violations", violations, 100},
       {"trainings", model.trainings, 20},
       {"interval sweeps", model.interval_sweeps, 1},
+      {"pipe 0 holds", holds_by_pipe[0], 20},
+      {"pipe 1 holds", holds_by_pipe[1], 20},
+      {"pipe 0 addresses", addr_writes_by_pipe[0], 1000},
+      {"pipe 1 addresses", addr_writes_by_pipe[1], 1000},
+      {"address pairs", addr_pairs, 200},
+      {"other pipe releases", model.released_by_other, 20},
+      {"double violations", model.double_violations, 50},
+      {"pipe 1 trains", model.younger_pipe_wins, 10},
   };
   for (const Goal& goal : goals) {
-    std::printf("  %-16s %llu\n", goal.name, static_cast<unsigned long long>(goal.reached));
+    std::printf("  %-20s %llu\n", goal.name, static_cast<unsigned long long>(goal.reached));
     if (goal.reached < goal.needed) {
       std::printf("FAIL %s: %llu, at least %llu needed\n", goal.name,
                   static_cast<unsigned long long>(goal.reached),
