@@ -346,7 +346,9 @@ module lgh_lsu
   // --------------------------------------------------------------------------
 
   if (STORE_SET_EN) begin : g_ssp
-    lgh_ssp u_ssp (
+    lgh_ssp #(
+        .SP_N(SP_N)
+    ) u_ssp (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .core_ssp_disp_valid_i(core_lsu_disp_valid_i),
@@ -356,22 +358,19 @@ module lgh_lsu
         .sq_ssp_disp_pos_i    (sq_disp_pos),
         .core_ssp_flush_valid_i(core_lsu_flush_valid_i),
         .core_ssp_flush_sq_i  (core_lsu_flush_i.sq),
-        .sp_ssp_addr_sm_i     (sp_sq_wr_sm[0]),
-        .sp_ssp_viol_sm_i     (sp_viol_sm[0]),
-        .lq_ssp_viol_i        (lq_ssp_viol[0]),
+        .sp_ssp_addr_sm_i     (sp_sq_wr_sm),
+        .sp_ssp_viol_sm_i     (sp_viol_sm),
+        .lq_ssp_viol_i        (lq_ssp_viol),
         .lp_ssp_wb_lw_i       (lp_lq_wb_le),
         .lp_ssp_idx_la_i      (lp_lq_info_idx_la),
         .ssp_lp_wait_la_o     (ssp_lp_wait_la),
-        .sp_ssp_sq_st_i       (sp_ssp_sq_st[0]),
-        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm[0]),
+        .sp_ssp_sq_st_i       (sp_ssp_sq_st),
+        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm),
         .ssp_sq_wait_o        (ssp_sq_wait),
         .regs_ssp_enable_i    (regs_ctrl.predictor_en),
         .regs_ssp_cfg_i       (regs_ssp_cfg),
         .ssp_regs_stat_o      (ssp_regs_stat)
     );
-    if (SP_N > 1) begin : g_hold1
-      assign ssp_sp_hold_sm[1] = 1'b0;
-    end
   end else begin : g_no_ssp
     // Loads and stores never wait for a prediction, and the pc field stays
     // unused
@@ -520,22 +519,13 @@ module lgh_lsu
     );
   end
 
-  // Integration of pipe 1, unit by unit
-  if (SP_N > 1) begin : g_pipe1_interim
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_pipe1;
-    assign unused_pipe1 = ^{sp_tlb_lookup_st[1], sp_tlb_miss_sm[1], sp_ssp_sq_st[1],
-                            lq_ssp_viol[1]};
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign tlb_sp_result_st[1] = '0;
-    assign tlb_sp_miss_sm[1]   = '0;
-  end
-
   // --------------------------------------------------------------------------
   // DTLB
   // --------------------------------------------------------------------------
 
-  lgh_dtlb u_tlb (
+  lgh_dtlb #(
+      .SP_N(SP_N)
+  ) u_tlb (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .core_tlb_ctx_i       (core_lsu_ctx_i),
@@ -543,10 +533,10 @@ module lgh_lsu
       .tlb_lp_result_lt_o   (tlb_lp_result_lt),
       .lp_tlb_miss_lm_i     (lp_tlb_miss_lm),
       .tlb_lp_miss_lm_o     (tlb_lp_miss_lm),
-      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st[0]),
-      .tlb_sp_result_st_o   (tlb_sp_result_st[0]),
-      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm[0]),
-      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm[0]),
+      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st),
+      .tlb_sp_result_st_o   (tlb_sp_result_st),
+      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm),
+      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm),
       .tlb_ptw_req_valid_o  (lsu_ptw_req_valid_o),
       .ptw_tlb_req_ready_i  (ptw_lsu_req_ready_i),
       .tlb_ptw_req_o        (lsu_ptw_req_o),
