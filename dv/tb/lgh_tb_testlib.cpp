@@ -319,7 +319,7 @@ Phase Registers(Harness* harness, std::vector<RegAccess> accesses, std::function
 }
 
 std::vector<RegAccess> RegisterChecks() {
-  const uint64_t feature = (0x4c474831ull << 32) | 0x70 | kFeatureBits;
+  const uint64_t feature = (0x4c474831ull << 32) | 0x70 | (kStorePipes > 1 ? 0x80 : 0) | kFeatureBits;
   return {Read(0x00, feature), Read(0x08, ControlReset())};
 }
 
