@@ -292,8 +292,11 @@ to pipe 1. The result may come after any number of replays. A result
 with ``exc.valid`` set is a fault, and ``data`` is then undefined.
 
 Every store address issue reports exactly once, with or without a fault,
-unless flushed first, on the store completion port of the pipe that took the
-issue. The reports of the two ports have no order between them. A FENCE and an operand entry
+unless flushed first, on the store completion port of the pipe that completes
+it. That is the pipe that took the issue, or pipe 0 when the operation
+replayed (a DTLB miss, the second half of a store that crosses a page, or a
+store held by the store-set predictor), so an operation issued on port 1 may
+report on port 0. The reports of the two ports have no order between them. A FENCE and an operand entry
 of an AMOCAS group never report there.
 
 Every committed ordering operation reports exactly once on the ordering
@@ -2038,11 +2041,13 @@ commit, flush and every other port are the same in both builds.
 Each pipe has its own address generation and its own DTLB lookup, and
 accepts a store, AMO, LR, SC, AMOCAS or SFENCE.VMA. SQ replays enter pipe 0
 only, one a cycle, and pipe 0 lowers its ready for the cycle it reserves for
-a replay. Pipe 1 is ready in every cycle after reset. The two pipes write the
+a replay. A store held behind an older store of its set (section 14.2) also
+returns through this replay. Pipe 1 is ready in every cycle after reset. The two pipes write the
 addresses of two different SQ entries in one cycle, because the core issues
 each entry once. Each pipe reports on its own completion port with the
 latency of section 2.6. An operation issued on pipe 1 completes, faults and
-orders exactly as on pipe 0.
+orders exactly as on pipe 0, and it reports on port 0 when it replays,
+because the replay runs in pipe 0.
 
 Each data port writes the data of one SQ entry, and the two ports together
 write two different entries in a cycle. The data of an AMOCAS operand entry
