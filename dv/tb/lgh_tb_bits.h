@@ -451,16 +451,16 @@ inline void Pack(Bits* bits, unsigned index, const LdIssue& issue) {
   packer.Put(1, issue.sign);
 }
 
-inline void Pack(Bits* bits, const StIssue& issue) {
-  Packer packer(bits, kStIssueW);
+inline void Pack(Bits* bits, unsigned index, const StIssue& issue) {
+  Packer packer(bits, (index + 1) * kStIssueW);
   packer.Put(kSqPosW, issue.sq.Raw(kSqPosW));
   packer.Put(64, issue.base);
   packer.Put(12, issue.imm);
   packer.Put(3, issue.size);
 }
 
-inline void Pack(Bits* bits, const StData& data) {
-  Packer packer(bits, kStDataW);
+inline void Pack(Bits* bits, unsigned index, const StData& data) {
+  Packer packer(bits, (index + 1) * kStDataW);
   packer.Put(kSqPosW, data.sq.Raw(kSqPosW));
   packer.Put(64, data.data);
 }
@@ -530,8 +530,8 @@ inline LdResult UnpackLdResult(const Bits& bits, unsigned index) {
   return result;
 }
 
-inline StDone UnpackStDone(const Bits& bits) {
-  Unpacker unpacker(bits, kStDoneW);
+inline StDone UnpackStDone(const Bits& bits, unsigned index) {
+  Unpacker unpacker(bits, (index + 1) * kStDoneW);
   StDone done;
   done.rob_id = static_cast<uint8_t>(unpacker.Take(8));
   done.sq     = TakePos(&unpacker, kSqPosW);

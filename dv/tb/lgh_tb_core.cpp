@@ -110,7 +110,9 @@ std::vector<AccessPart> PhysicalParts(const ProgOp& op) {
 }
 
 Core::Core(unsigned hart, const CoreConfig& config, uint64_t seed, Report* report)
-    : hart_(hart), config_(config), random_(seed), report_(report) {}
+    : hart_(hart), config_(config), random_(seed), report_(report) {
+  held_store_.fill(-1);
+}
 
 void Core::SetProgram(std::vector<Phase> phases) {
   phases_  = std::move(phases);
@@ -127,7 +129,7 @@ void Core::Reset() {
   lq_tail_         = Pos{};
   sq_tail_         = Pos{};
   held_load_       = {-1, -1};
-  held_store_      = -1;
+  held_store_.fill(-1);
   refetch_pending_ = false;
   phase_           = 0;
   fetch_           = 0;
@@ -225,6 +227,9 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
   flushed_now_.clear();
   *drive     = CoreDrive{};
   drive->ctx = ctx_;
+
+  // Port 1 takes no SQ replays, so its ready never falls after reset
+  if (kStorePipes > 1 && !view.st_ready[kStorePipes - 1]) Fail("store-address port 1 not ready");
 
   // A new context is presented in a cycle without dispatch
   bool starting = false;
@@ -389,13 +394,18 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
                                               : static_cast<int>(random_.Range(1, config_.issue_delay_max));
       entry.data_delay  = op.data_delay >= 0 ? op.data_delay
                                              : static_cast<int>(random_.Range(1, config_.data_delay_max));
-      entry.member_delay[0] = entry.data_delay;
+      entry.member_delay[0]    = entry.data_delay;
+      entry.member_directed[0] = op.data_delay >= 0;
+      entry.member_port[0]     = op.data_port;
       for (unsigned member = 1; member < entry.width; member++) {
         const int directed = op.operand_delay[member - 1];
         entry.member_delay[member] =
             directed >= 0        ? directed
             : op.data_delay >= 0 ? op.data_delay
                                  : static_cast<int>(random_.Range(1, config_.data_delay_max));
+        entry.member_directed[member] = directed >= 0 || op.data_delay >= 0;
+        const int port                = op.operand_port[member - 1];
+        entry.member_port[member]     = port >= 0 ? port : op.data_port;
       }
 
       const uint64_t pc = ProgramPc(phases_[phase_], entry.index);
@@ -488,77 +498,190 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
     }
   }
 
-  // Store address issue
-  {
-    int index = -1;
-    if (held_store_ >= 0) {
-      for (size_t i = 0; i < rob_.size(); i++)
-        if (rob_[i].rob_id == held_store_ && !IsLoad(rob_[i]) && NeedsAddress(rob_[i]) &&
-            !rob_[i].addr_issued)
-          index = static_cast<int>(i);
-      if (index < 0) held_store_ = -1;
-    }
-    if (index < 0 && random_.Chance(config_.issue_chance)) {
-      std::vector<int> ready;
-      for (size_t i = 0; i < rob_.size(); i++) {
-        const Entry& entry = rob_[i];
-        if (IsLoad(entry) || !NeedsAddress(entry) || entry.addr_issued ||
-            entry.dispatched >= cycle)
-          continue;
-        if (cycle < entry.dispatched + entry.issue_delay) continue;
-        ready.push_back(static_cast<int>(i));
+  IssueStores(cycle, view, drive);
+  SendData(cycle, drive);
+}
+
+// ----------------------------------------------------------------------------
+// Store pipes
+// ----------------------------------------------------------------------------
+
+// Ports open to an operation, its directed port alone when it has one
+std::vector<unsigned> Core::PortsFor(int directed) const {
+  if (directed >= static_cast<int>(kStorePipes)) return {0};
+  if (directed >= 0) return {static_cast<unsigned>(directed)};
+  if (kStorePipes > 1 && config_.store_port1) return {0, 1};
+  return {0};
+}
+
+// An operation presented on a port and not taken stays there until it is.
+// With one usable port the choice is the single-pipe one, a random ready
+// operation. With two, operations with a directed issue delay are placed
+// first, so that two of them ready in one cycle issue together, and
+// issue_chance still gates both.
+void Core::IssueStores(uint64_t cycle, const CoreView& view, CoreDrive* drive) {
+  std::array<int, kStorePipes> chosen;
+  chosen.fill(-1);
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    if (held_store_[port] < 0) continue;
+    for (size_t i = 0; i < rob_.size(); i++)
+      if (rob_[i].rob_id == held_store_[port] && !IsLoad(rob_[i]) && NeedsAddress(rob_[i]) &&
+          !rob_[i].addr_issued)
+        chosen[port] = static_cast<int>(i);
+    if (chosen[port] < 0) held_store_[port] = -1;
+  }
+
+  std::vector<int>                usable_ready;
+  std::array<bool, kStorePipes>   usable{};
+  for (unsigned port : PortsFor(-1)) usable[port] = true;
+  for (size_t i = 0; i < rob_.size(); i++) {
+    const Entry& entry = rob_[i];
+    if (IsLoad(entry) || !NeedsAddress(entry) || entry.addr_issued || entry.dispatched >= cycle)
+      continue;
+    if (cycle < entry.dispatched + entry.issue_delay) continue;
+    if (std::find(chosen.begin(), chosen.end(), static_cast<int>(i)) != chosen.end()) continue;
+    for (unsigned port : PortsFor(Op(entry).addr_port)) usable[port] = true;
+    usable_ready.push_back(static_cast<int>(i));
+  }
+  unsigned open = 0;
+  for (unsigned port = 0; port < kStorePipes; port++) open += usable[port] && chosen[port] < 0;
+
+  // Place one operation on a random open port it may use
+  auto place = [&](int index) {
+    std::vector<unsigned> ports;
+    for (unsigned port : PortsFor(Op(rob_[index]).addr_port))
+      if (chosen[port] < 0) ports.push_back(port);
+    if (ports.empty()) return false;
+    const unsigned port = random_.Pick(ports);
+    chosen[port]        = index;
+    held_store_[port]   = rob_[index].rob_id;
+    return true;
+  };
+
+  unsigned usable_ports = 0;
+  for (bool port : usable) usable_ports += port;
+  if (open > 0 && random_.Chance(config_.issue_chance) && !usable_ready.empty()) {
+    if (usable_ports == 1) {
+      place(random_.Pick(usable_ready));
+    } else {
+      std::vector<int> free;
+      unsigned         placed = 0;
+      for (int index : usable_ready) {
+        if (Op(rob_[index]).issue_delay < 0) free.push_back(index);
+        else if (place(index)) placed++;
       }
-      if (!ready.empty()) {
-        index       = random_.Pick(ready);
-        held_store_ = rob_[index].rob_id;
-      }
-    }
-    if (index >= 0) {
-      Entry&        entry  = rob_[index];
-      const ProgOp& op     = Op(entry);
-      const bool    plain  = op.kind == Kind::Store;
-      const int64_t imm    = plain ? static_cast<int64_t>(random_.Range(0, 4095)) - 2048 : 0;
-      drive->st_valid      = true;
-      drive->st.sq         = entry.sq;
-      drive->st.base       = op.va - static_cast<uint64_t>(imm);
-      drive->st.imm        = static_cast<uint16_t>(imm & 0xfff);
-      drive->st.size       = op.kind == Kind::Sfence ? kSizeD : SizeCode(op.size);
-      if (view.st_ready) {
-        if (config_.trace)
-          std::printf("%llu hart %u store address %s\n", static_cast<unsigned long long>(cycle),
-                      hart_, Describe(entry).c_str());
-        entry.addr_issued = true;
-        entry.addr_cycle  = cycle;
-        held_store_       = -1;
-        timings_[{phase_, entry.index}] = {entry.dispatched, cycle, 0};
+      const bool dual    = random_.Chance(config_.dual_store_rate);
+      unsigned   wanted  = placed == 0 ? (dual && free.size() > 1 ? 2 : 1) : (dual ? 1 : 0);
+      while (wanted > 0 && !free.empty()) {
+        const size_t pick  = random_.Range(0, free.size() - 1);
+        const int    index = free[pick];
+        free.erase(free.begin() + static_cast<std::ptrdiff_t>(pick));
+        if (place(index)) wanted--;
       }
     }
   }
 
-  // Store data, always taken, each entry of a group once and in any order
-  {
-    std::vector<int> ready;
-    for (size_t i = 0; i < rob_.size(); i++) {
-      const Entry& entry = rob_[i];
-      if (IsLoad(entry) || !NeedsData(entry) || entry.data_sent || entry.dispatched >= cycle)
+  std::array<int, kStorePipes> taken;
+  taken.fill(-1);
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    if (chosen[port] < 0) continue;
+    Entry&        entry = rob_[chosen[port]];
+    const ProgOp& op    = Op(entry);
+    const bool    plain = op.kind == Kind::Store;
+    const int64_t imm   = plain ? static_cast<int64_t>(random_.Range(0, 4095)) - 2048 : 0;
+    StIssue&      issue = drive->st[port];
+    drive->st_valid[port] = true;
+    issue.sq              = entry.sq;
+    issue.base            = op.va - static_cast<uint64_t>(imm);
+    issue.imm             = static_cast<uint16_t>(imm & 0xfff);
+    issue.size            = op.kind == Kind::Sfence ? kSizeD : SizeCode(op.size);
+    if (!view.st_ready[port]) continue;
+    if (config_.trace)
+      std::printf("%llu hart %u store address %s port %u\n", static_cast<unsigned long long>(cycle),
+                  hart_, Describe(entry).c_str(), port);
+    entry.addr_issued = true;
+    entry.addr_cycle  = cycle;
+    entry.pipe        = static_cast<int>(port);
+    held_store_[port] = -1;
+    taken[port]       = chosen[port];
+    stats_.stores_issued[port]++;
+    if (op.addr_port >= 0) stats_.directed_ports++;
+    timings_[{phase_, entry.index}] = {entry.dispatched, cycle, 0};
+  }
+  if (kStorePipes > 1 && taken[0] >= 0 && taken[kStorePipes - 1] >= 0) {
+    stats_.dual_issue++;
+    if (Older(rob_[taken[0]].sq, rob_[taken[kStorePipes - 1]].sq)) stats_.dual_older_port0++;
+    else stats_.dual_older_port1++;
+  }
+}
+
+// Store data is always taken, each entry of a group once, in any order and
+// on either port, never one entry on both ports in a cycle. The choice
+// follows the rules of the address issue.
+void Core::SendData(uint64_t cycle, CoreDrive* drive) {
+  struct Ready {
+    size_t   index;
+    unsigned member;
+  };
+  std::vector<Ready>            ready;
+  std::array<bool, kStorePipes> usable{};
+  for (unsigned port : PortsFor(-1)) usable[port] = true;
+  for (size_t i = 0; i < rob_.size(); i++) {
+    const Entry& entry = rob_[i];
+    if (IsLoad(entry) || !NeedsData(entry) || entry.data_sent || entry.dispatched >= cycle)
+      continue;
+    for (unsigned member = 0; member < entry.width; member++) {
+      if (entry.member_sent[member] || cycle < entry.dispatched + entry.member_delay[member])
         continue;
-      for (unsigned member = 0; member < entry.width; member++)
-        if (!entry.member_sent[member] && cycle >= entry.dispatched + entry.member_delay[member])
-          ready.push_back(static_cast<int>(i * 4 + member));
-    }
-    if (!ready.empty() && random_.Chance(config_.issue_chance)) {
-      const int      pick   = random_.Pick(ready);
-      Entry&         entry  = rob_[pick / 4];
-      const unsigned member = static_cast<unsigned>(pick % 4);
-      drive->std_valid      = true;
-      drive->std.sq         = Advance(entry.sq, member);
-      drive->std.data       = GroupData(Op(entry), member);
-      entry.member_sent[member] = true;
-      entry.data_sent           = true;
-      for (unsigned other = 0; other < entry.width; other++)
-        entry.data_sent = entry.data_sent && entry.member_sent[other];
+      for (unsigned port : PortsFor(entry.member_port[member])) usable[port] = true;
+      ready.push_back({i, member});
     }
   }
+  if (ready.empty() || !random_.Chance(config_.issue_chance)) return;
+
+  std::array<bool, kStorePipes> used{};
+  unsigned                      sent = 0;
+  auto send = [&](const Ready& next) {
+    Entry&                entry = rob_[next.index];
+    std::vector<unsigned> ports;
+    for (unsigned port : PortsFor(entry.member_port[next.member]))
+      if (!used[port]) ports.push_back(port);
+    if (ports.empty()) return false;
+    const unsigned port    = random_.Pick(ports);
+    used[port]             = true;
+    drive->std_valid[port] = true;
+    drive->std[port].sq    = Advance(entry.sq, next.member);
+    drive->std[port].data  = GroupData(Op(entry), next.member);
+    entry.member_sent[next.member] = true;
+    entry.data_sent                = true;
+    for (unsigned other = 0; other < entry.width; other++)
+      entry.data_sent = entry.data_sent && entry.member_sent[other];
+    stats_.data_sent[port]++;
+    if (entry.member_port[next.member] >= 0) stats_.directed_ports++;
+    sent++;
+    return true;
+  };
+
+  unsigned usable_ports = 0;
+  for (bool port : usable) usable_ports += port;
+  if (usable_ports == 1) {
+    send(random_.Pick(ready));
+    return;
+  }
+  std::vector<Ready> free;
+  for (const Ready& next : ready) {
+    if (rob_[next.index].member_directed[next.member]) send(next);
+    else free.push_back(next);
+  }
+  const bool dual   = random_.Chance(config_.dual_store_rate);
+  unsigned   wanted = sent == 0 ? (dual && free.size() > 1 ? 2 : 1) : (dual ? 1 : 0);
+  while (wanted > 0 && !free.empty()) {
+    const size_t pick = random_.Range(0, free.size() - 1);
+    const Ready  next = free[pick];
+    free.erase(free.begin() + static_cast<std::ptrdiff_t>(pick));
+    if (send(next)) wanted--;
+  }
+  if (sent > 1) stats_.dual_data++;
 }
 
 void Core::FlushFrom(size_t index, size_t fetch, CoreDrive* drive) {
@@ -570,7 +693,8 @@ void Core::FlushFrom(size_t index, size_t fetch, CoreDrive* drive) {
   drive->flush_sq    = index < rob_.size() ? rob_[index].sq_at : sq_tail_;
   for (size_t i = index; i < rob_.size(); i++) {
     if (rob_[i].committed) Fail("flush would remove committed " + Describe(rob_[i]));
-    if (rob_[i].rob_id == held_store_) held_store_ = -1;
+    for (int& held : held_store_)
+      if (rob_[i].rob_id == held) held = -1;
     flushed_now_.push_back(rob_[i]);
   }
   rob_.erase(rob_.begin() + index, rob_.end());
@@ -648,32 +772,38 @@ void Core::Sample(uint64_t cycle, const CoreView& view) {
     CheckResult(entry);
   }
 
-  // Store address completions
-  if (view.st_done_valid) {
-    const StDone& done  = view.st_done;
+  // Store address completions, each on the port of its issue
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    if (!view.st_done_valid[port]) continue;
+    const StDone& done  = view.st_done[port];
     const int     index = FindSq(done.sq);
+    const std::string where = " on completion port " + std::to_string(port);
     if (index < 0 || rob_[index].rob_id != done.rob_id) {
       bool flushed = false;
       for (const auto& entry : flushed_now_)
         flushed |= !IsLoad(entry) && entry.sq == done.sq && entry.rob_id == done.rob_id;
       const int group = FindGroup(done.sq);
       if (group >= 0)
-        Fail("store completion for SQ " + std::to_string(done.sq.Raw(kSqPosW)) +
+        Fail("store completion for SQ " + std::to_string(done.sq.Raw(kSqPosW)) + where +
              ", an operand entry of " + Describe(rob_[group]));
       else if (!flushed)
         Fail("store completion for SQ " + std::to_string(done.sq.Raw(kSqPosW)) + " ROB " +
-             std::to_string(done.rob_id) + ", which is no issued SQ operation");
-    } else {
-      Entry& entry = rob_[index];
-      if (!entry.addr_issued || entry.addr_cycle >= cycle)
-        Fail("store completion for " + Describe(entry) + " before its address was issued");
-      else if (entry.done)
-        Fail("second store completion for " + Describe(entry));
-      entry.done = true;
-      entry.exc  = done.exc;
-      stats_.last_progress = cycle;
-      CheckResult(entry);
+             std::to_string(done.rob_id) + where + ", which is no issued SQ operation");
+      continue;
     }
+    Entry& entry = rob_[index];
+    if (!entry.addr_issued || entry.addr_cycle >= cycle)
+      Fail("store completion for " + Describe(entry) + where + " before its address was issued");
+    else if (entry.done)
+      Fail("second store completion for " + Describe(entry) + where);
+    else if (entry.pipe != static_cast<int>(port))
+      Fail("store completion for " + Describe(entry) + where + ", issued on port " +
+           std::to_string(entry.pipe));
+    entry.done = true;
+    entry.exc  = done.exc;
+    stats_.store_done[port]++;
+    stats_.last_progress = cycle;
+    CheckResult(entry);
   }
 
   // Ordering completions. An AMOCAS reports first, then its operand entries

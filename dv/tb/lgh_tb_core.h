@@ -53,6 +53,12 @@ struct ProgOp {
   int data_delay   = -1;  // every entry of an AMOCAS group unless operand_delay is set
   int commit_delay = -1;
   std::array<int, 3> operand_delay{-1, -1, -1};  // AMOCAS operand entries, in SQ order
+
+  // Directed store-address and store data ports, or -1 for the model's choice.
+  // A port the build lacks stands for port 0.
+  int addr_port = -1;
+  int data_port = -1;  // every entry of an AMOCAS group unless operand_port is set
+  std::array<int, 3> operand_port{-1, -1, -1};  // AMOCAS operand entries, in SQ order
 };
 
 // SQ entries of an operation, more than one for an AMOCAS group
@@ -85,19 +91,19 @@ std::vector<AccessPart> PhysicalParts(const ProgOp& op);
 
 // Flop outputs seen at the start of a cycle, and the comb outputs after
 struct CoreView {
-  bool                         disp_ready = false;
-  std::array<Pos, kDispSlots>  disp_lq{};
-  std::array<Pos, kDispSlots>  disp_sq{};
-  std::array<bool, kLoadPipes> ld_ready{};
-  bool                         st_ready = false;
-  std::array<bool, kLoadPipes> result_valid{};
+  bool                             disp_ready = false;
+  std::array<Pos, kDispSlots>      disp_lq{};
+  std::array<Pos, kDispSlots>      disp_sq{};
+  std::array<bool, kLoadPipes>     ld_ready{};
+  std::array<bool, kStorePipes>    st_ready{};
+  std::array<bool, kLoadPipes>     result_valid{};
   std::array<LdResult, kLoadPipes> result{};
-  bool                         st_done_valid = false;
-  StDone                       st_done;
-  bool                         ord_done_valid = false;
-  OrdDone                      ord_done;
-  bool                         squash_valid = false;
-  Squash                       squash;
+  std::array<bool, kStorePipes>    st_done_valid{};
+  std::array<StDone, kStorePipes>  st_done{};
+  bool                             ord_done_valid = false;
+  OrdDone                          ord_done;
+  bool                             squash_valid = false;
+  Squash                           squash;
 };
 
 struct CoreDrive {
@@ -105,10 +111,10 @@ struct CoreDrive {
   std::array<DispSlot, kDispSlots> disp{};
   std::array<bool, kLoadPipes>     ld_valid{};
   std::array<LdIssue, kLoadPipes>  ld{};
-  bool                             st_valid = false;
-  StIssue                          st;
-  bool                             std_valid = false;
-  StData                           std;
+  std::array<bool, kStorePipes>    st_valid{};
+  std::array<StIssue, kStorePipes> st{};
+  std::array<bool, kStorePipes>    std_valid{};
+  std::array<StData, kStorePipes>  std{};
   unsigned                         commit_ld = 0;
   unsigned                         commit_st = 0;
   bool                             flush_valid = false;
@@ -128,6 +134,11 @@ struct CoreConfig {
   bool     check_values     = true;  // single-hart reference
   bool     greedy           = false;  // full dispatch and commit width every cycle
   bool     trace            = false;
+
+  // Both store pipes in one cycle when two operations, or two data entries,
+  // are ready, and the second pipe at all for operations without a port
+  double   dual_store_rate  = kStorePipes > 1 ? 0.5 : 0.0;
+  bool     store_port1      = false;
 };
 
 struct CoreStats {
@@ -140,6 +151,16 @@ struct CoreStats {
   uint64_t exceptions      = 0;
   uint64_t last_progress   = 0;
   unsigned load_to_use_min = ~0u;
+
+  // Store pipes
+  std::array<uint64_t, kStorePipes> stores_issued{};  // address issues taken, by port
+  std::array<uint64_t, kStorePipes> data_sent{};      // data entries, by port
+  std::array<uint64_t, kStorePipes> store_done{};     // completions, by port
+  uint64_t                          dual_issue       = 0;  // both address ports taken
+  uint64_t                          dual_older_port0 = 0;  // of those, older on port 0
+  uint64_t                          dual_older_port1 = 0;
+  uint64_t                          dual_data        = 0;  // both data ports used
+  uint64_t                          directed_ports   = 0;  // issues and data on a set port
 };
 
 class Core {
@@ -205,7 +226,7 @@ class Core {
     uint64_t dispatched;
     bool     addr_issued = false;
     uint64_t addr_cycle  = 0;
-    int      pipe        = -1;
+    int      pipe        = -1;  // load pipe or store-address port
     bool     data_sent   = false;  // every entry of the group
     unsigned width       = 1;      // SQ entries
     std::array<bool, 4> member_sent{};
@@ -223,6 +244,8 @@ class Core {
     bool     must_squash = false;
     int      issue_delay = 0;
     int      data_delay  = 0;
+    std::array<bool, 4> member_directed{};  // data timing set by the test
+    std::array<int, 4>  member_port{};      // directed data port, or -1
   };
 
   const ProgOp& Op(const Entry& entry) const { return phases_[phase_].ops[entry.index]; }
@@ -232,6 +255,9 @@ class Core {
   bool NeedsAddress(const Entry& entry) const;
   void Fail(const std::string& text);
 
+  void IssueStores(uint64_t cycle, const CoreView& view, CoreDrive* drive);
+  void SendData(uint64_t cycle, CoreDrive* drive);
+  std::vector<unsigned> PortsFor(int directed) const;
   void FlushFrom(size_t rob_index, size_t fetch, CoreDrive* drive);
   void CommitOne(Entry& entry);
   void CheckResult(const Entry& entry);
@@ -257,7 +283,7 @@ class Core {
   Pos                     sq_tail_;
   uint8_t                 next_rob_id_ = 0;
   std::array<int, kLoadPipes> held_load_{-1, -1};  // ROB id presented but not taken
-  int                     held_store_     = -1;
+  std::array<int, kStorePipes> held_store_{};
   bool                    refetch_pending_ = false;
   size_t                  refetch_index_   = 0;
   std::array<int, kDispSlots> expected_slots_{-1, -1, -1, -1};

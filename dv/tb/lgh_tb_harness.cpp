@@ -34,16 +34,6 @@ void Zero(T* signal, unsigned width) {
   Drive(signal, Bits(width));
 }
 
-// Port 0 of a port array, the other ports idle
-Bits Widen(const Bits& port0, unsigned width) {
-  Bits wide(width);
-  for (unsigned lsb = 0; lsb < port0.Width(); lsb += 32) {
-    const unsigned chunk = std::min(32u, port0.Width() - lsb);
-    wide.Set(lsb, chunk, port0.Get(lsb, chunk));
-  }
-  return wide;
-}
-
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -125,15 +115,20 @@ void Harness::ApplyInputs(unsigned hart, Vlgh_lsu* model) {
   model->core_lsu_ld_valid_i = ld_valid;
   Drive(&model->core_lsu_ld_i, ld);
 
-  Bits st(kStIssueW);
-  Pack(&st, core.st);
-  model->core_lsu_st_valid_i = core.st_valid;
-  Drive(&model->core_lsu_st_i, Widen(st, kStorePipes * kStIssueW));
-
-  Bits std_data(kStDataW);
-  Pack(&std_data, core.std);
-  model->core_lsu_std_valid_i = core.std_valid;
-  Drive(&model->core_lsu_std_i, Widen(std_data, kStorePipes * kStDataW));
+  uint8_t st_valid  = 0;
+  uint8_t std_valid = 0;
+  Bits    st(kStorePipes * kStIssueW);
+  Bits    std_data(kStorePipes * kStDataW);
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    if (core.st_valid[port]) st_valid |= 1u << port;
+    if (core.std_valid[port]) std_valid |= 1u << port;
+    Pack(&st, port, core.st[port]);
+    Pack(&std_data, port, core.std[port]);
+  }
+  model->core_lsu_st_valid_i  = st_valid;
+  Drive(&model->core_lsu_st_i, st);
+  model->core_lsu_std_valid_i = std_valid;
+  Drive(&model->core_lsu_std_i, std_data);
 
   Bits commit(kCommitW);
   Pack(&commit, core.commit_ld, core.commit_st);
@@ -189,9 +184,12 @@ DutOutputs Harness::ReadOutputs(const Vlgh_lsu* model) const {
     view.result_valid[pipe] = (model->lsu_core_ld_result_valid_o >> pipe) & 1;
     view.result[pipe]       = UnpackLdResult(results, pipe);
   }
-  view.st_ready       = model->lsu_core_st_ready_o & 1;
-  view.st_done_valid  = model->lsu_core_st_done_valid_o & 1;
-  view.st_done        = UnpackStDone(Sample(model->lsu_core_st_done_o, kStDoneW));
+  const Bits done = Sample(model->lsu_core_st_done_o, kStorePipes * kStDoneW);
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    view.st_ready[port]      = (model->lsu_core_st_ready_o >> port) & 1;
+    view.st_done_valid[port] = (model->lsu_core_st_done_valid_o >> port) & 1;
+    view.st_done[port]       = UnpackStDone(done, port);
+  }
   view.ord_done_valid = model->lsu_core_ord_done_valid_o;
   view.ord_done       = UnpackOrdDone(Sample(model->lsu_core_ord_done_o, kOrdDoneW));
   view.squash_valid   = model->lsu_core_squash_valid_o;
@@ -216,8 +214,9 @@ DutOutputs Harness::ReadOutputs(const Vlgh_lsu* model) const {
 
 std::string DutOutputs::Image() const {
   std::ostringstream text;
-  text << std::hex << "ready " << view.disp_ready << view.ld_ready[0] << view.ld_ready[1]
-       << view.st_ready << reg_ready << " pos";
+  text << std::hex << "ready " << view.disp_ready << view.ld_ready[0] << view.ld_ready[1];
+  for (bool ready : view.st_ready) text << ready;
+  text << reg_ready << " pos";
   for (unsigned slot = 0; slot < kDispSlots; slot++)
     text << " " << view.disp_lq[slot].Raw(kLqPosW) << "/" << view.disp_sq[slot].Raw(kSqPosW);
   for (unsigned pipe = 0; pipe < kLoadPipes; pipe++) {
@@ -229,11 +228,13 @@ std::string DutOutputs::Image() const {
       else text << " " << result.data;
     }
   }
-  text << " st_done " << view.st_done_valid;
-  if (view.st_done_valid)
-    text << " " << unsigned(view.st_done.rob_id) << " " << view.st_done.sq.Raw(kSqPosW) << " "
-         << view.st_done.exc.valid << " " << unsigned(view.st_done.exc.cause) << " "
-         << view.st_done.exc.tval;
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    const StDone& done = view.st_done[port];
+    text << " st_done" << port << " " << view.st_done_valid[port];
+    if (view.st_done_valid[port])
+      text << " " << unsigned(done.rob_id) << " " << done.sq.Raw(kSqPosW) << " " << done.exc.valid
+           << " " << unsigned(done.exc.cause) << " " << done.exc.tval;
+  }
   text << " ord_done " << view.ord_done_valid;
   if (view.ord_done_valid)
     text << " " << unsigned(view.ord_done.rob_id) << " " << view.ord_done.sq.Raw(kSqPosW) << " "
@@ -263,15 +264,13 @@ std::string DutOutputs::Image() const {
 // ----------------------------------------------------------------------------
 
 void Harness::CheckResetOutputs(unsigned hart, const DutOutputs& out) {
-  const CoreView&                                    view   = out.view;
-  const std::vector<std::pair<const char*, bool>> outputs = {
+  const CoreView&                           view    = out.view;
+  std::vector<std::pair<std::string, bool>> outputs = {
       {"lsu_core_disp_ready_o", view.disp_ready},
       {"lsu_core_ld_ready_o[0]", view.ld_ready[0]},
       {"lsu_core_ld_ready_o[1]", view.ld_ready[1]},
-      {"lsu_core_st_ready_o", view.st_ready},
       {"lsu_core_ld_result_valid_o[0]", view.result_valid[0]},
       {"lsu_core_ld_result_valid_o[1]", view.result_valid[1]},
-      {"lsu_core_st_done_valid_o", view.st_done_valid},
       {"lsu_core_ord_done_valid_o", view.ord_done_valid},
       {"lsu_core_squash_valid_o", view.squash_valid},
       {"lsu_ptw_req_valid_o", out.ptw_req_valid},
@@ -281,6 +280,11 @@ void Harness::CheckResetOutputs(unsigned hart, const DutOutputs& out) {
       {"lsu_home_snp_credit_o", out.home.snp_credit},
       {"lsu_home_rspi_credit_o", out.home.rspi_credit},
       {"lsu_home_rspo_valid_o", out.home.rspo_valid}};
+  for (unsigned port = 0; port < kStorePipes; port++) {
+    const std::string index = "[" + std::to_string(port) + "]";
+    outputs.push_back({"lsu_core_st_ready_o" + index, view.st_ready[port]});
+    outputs.push_back({"lsu_core_st_done_valid_o" + index, view.st_done_valid[port]});
+  }
   for (const auto& [name, high] : outputs)
     if (high) Fail("hart " + std::to_string(hart) + ": " + name + " is high in reset");
 }
@@ -288,8 +292,9 @@ void Harness::CheckResetOutputs(unsigned hart, const DutOutputs& out) {
 void Harness::CheckFirstCycle(unsigned hart, const DutOutputs& out) {
   first_cycle_checks_++;
   const CoreView& view = out.view;
-  if (!view.disp_ready || !view.ld_ready[0] || !view.ld_ready[1] || !view.st_ready ||
-      !out.reg_ready)
+  bool st_ready = true;
+  for (bool ready : view.st_ready) st_ready = st_ready && ready;
+  if (!view.disp_ready || !view.ld_ready[0] || !view.ld_ready[1] || !st_ready || !out.reg_ready)
     Fail("hart " + std::to_string(hart) +
          ": dispatch, load issue, store address or register port not ready in the first "
          "cycle after reset");

@@ -6,6 +6,10 @@
 #include "lgh_tb_testlib.h"
 
 #include <cstdio>
+#include <cstdlib>
+#include <string>
+
+#include "verilated.h"
 
 namespace lgh {
 
@@ -175,12 +179,25 @@ void FillLines(Harness* harness, Random* random, uint64_t pa, unsigned lines) {
 // ----------------------------------------------------------------------------
 
 bool Finish(TestRun*, Harness* harness, Report* report, bool ok) {
+  CheckStorePorts(harness, report);
   ok = ok && report->Ok();
   std::printf("  cycles %llu, snoops %llu, max snoop latency %u, recalls %llu\n",
               static_cast<unsigned long long>(harness->Cycle()),
               static_cast<unsigned long long>(harness->HomeNode().Snoops()),
               harness->HomeNode().MaxSnoopLatency(),
               static_cast<unsigned long long>(harness->HomeNode().Recalls()));
+  const StorePortUse use = StorePorts(harness);
+  if (kStorePipes > 1)
+    std::printf("  store ports: issued %llu/%llu, data %llu/%llu, dual issue %llu (older on "
+                "port 0 %llu, on port 1 %llu), dual data %llu\n",
+                static_cast<unsigned long long>(use.issued[0]),
+                static_cast<unsigned long long>(use.issued[kStorePipes - 1]),
+                static_cast<unsigned long long>(use.data[0]),
+                static_cast<unsigned long long>(use.data[kStorePipes - 1]),
+                static_cast<unsigned long long>(use.dual),
+                static_cast<unsigned long long>(use.older_port0),
+                static_cast<unsigned long long>(use.older_port1),
+                static_cast<unsigned long long>(use.dual_data));
   for (const auto& line : report->Messages()) std::printf("  %s\n", line.c_str());
   return ok;
 }
@@ -190,7 +207,65 @@ TestConfig BaseConfig(TestRun* run, unsigned harts) {
   config.harts      = harts;
   config.seed       = run->seed;
   config.core.trace = run->trace;
+  StorePortArgs(run, &config.core);
   return config;
+}
+
+void StorePortArgs(TestRun* run, CoreConfig* core) {
+  const std::string port1 = run->context->commandArgsPlusMatch("store_port1=");
+  if (!port1.empty()) core->store_port1 = port1.back() != '0';
+  const std::string dual = run->context->commandArgsPlusMatch("dual_store_rate=");
+  if (!dual.empty()) core->dual_store_rate = std::atof(dual.c_str() + dual.find('=') + 1);
+}
+
+// ----------------------------------------------------------------------------
+// Store pipes
+// ----------------------------------------------------------------------------
+
+StorePortUse StorePorts(Harness* harness) {
+  StorePortUse use;
+  for (unsigned hart = 0; hart < harness->Config().harts; hart++) {
+    const CoreStats& stats = harness->CoreOf(hart).Stats();
+    for (unsigned port = 0; port < kStorePipes; port++) {
+      use.issued[port] += stats.stores_issued[port];
+      use.data[port] += stats.data_sent[port];
+    }
+    use.dual += stats.dual_issue;
+    use.older_port0 += stats.dual_older_port0;
+    use.older_port1 += stats.dual_older_port1;
+    use.dual_data += stats.dual_data;
+    use.directed += stats.directed_ports;
+  }
+  return use;
+}
+
+// The chooser puts an operation without a directed port on either port with
+// equal chance, so a long run that never used port 1, or never saw one of
+// the age orders, points at the model or the harness, not at chance
+bool CheckStorePorts(Harness* harness, Report* report) {
+  const CoreConfig&  core = harness->Config().core;
+  const StorePortUse use  = StorePorts(harness);
+  if (kStorePipes < 2 || !core.store_port1 || use.directed > 0) return true;
+
+  constexpr unsigned last  = kStorePipes - 1;
+  uint64_t           total = 0;
+  for (uint64_t issued : use.issued) total += issued;
+  bool ok = true;
+  if (total >= kPortSample && use.issued[last] == 0) {
+    report->Fail(harness->Cycle(), std::to_string(total) + " store-address issues, none on port 1");
+    ok = false;
+  }
+  if (total >= kPortSample && use.data[last] == 0) {
+    report->Fail(harness->Cycle(), "no store data on data port 1");
+    ok = false;
+  }
+  if (use.dual >= kDualSample && (use.older_port0 == 0 || use.older_port1 == 0)) {
+    report->Fail(harness->Cycle(), std::to_string(use.dual) +
+                                       " dual store issues, the older operation always on port " +
+                                       (use.older_port0 ? "0" : "1"));
+    ok = false;
+  }
+  return ok;
 }
 
 // ----------------------------------------------------------------------------
@@ -318,9 +393,14 @@ Phase Registers(Harness* harness, std::vector<RegAccess> accesses, std::function
   return phase;
 }
 
+// Zabha, Zacas and the RVWMO mode are in every build, and bit 7 follows the
+// store pipes of the build
+uint64_t FeatureReset() {
+  return (0x4c474831ull << 32) | (kStorePipes > 1 ? 0x80 : 0) | 0x70 | kFeatureBits;
+}
+
 std::vector<RegAccess> RegisterChecks() {
-  const uint64_t feature = (0x4c474831ull << 32) | 0x70 | kFeatureBits;
-  return {Read(0x00, feature), Read(0x08, ControlReset())};
+  return {Read(kRegFeature, FeatureReset()), Read(kRegControl, ControlReset())};
 }
 
 // ----------------------------------------------------------------------------

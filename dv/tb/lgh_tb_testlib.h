@@ -5,6 +5,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <map>
@@ -78,6 +79,36 @@ void                FillLines(Harness* harness, Random* random, uint64_t pa, uns
 
 bool       Finish(TestRun* run, Harness* harness, Report* report, bool ok);
 TestConfig BaseConfig(TestRun* run, unsigned harts);
+// Store port choices given on the command line (+store_port1=0,
+// +dual_store_rate=0.2), which BaseConfig applies and a test that sets its
+// own applies again
+void       StorePortArgs(TestRun* run, CoreConfig* core);
+
+// ----------------------------------------------------------------------------
+// Store pipes
+// ----------------------------------------------------------------------------
+
+// Store port use summed over the harts
+struct StorePortUse {
+  std::array<uint64_t, kStorePipes> issued{};
+  std::array<uint64_t, kStorePipes> data{};
+  uint64_t dual        = 0;
+  uint64_t older_port0 = 0;
+  uint64_t older_port1 = 0;
+  uint64_t dual_data   = 0;
+  uint64_t directed    = 0;
+};
+
+// Store-address issues after which a run must have used port 1, and dual
+// issues after which it must have seen both age orders
+constexpr uint64_t kPortSample = 64;
+constexpr uint64_t kDualSample = 40;
+
+StorePortUse StorePorts(Harness* harness);
+// Fails a run of the default build that never used port 1 or saw only one
+// age order among many dual issues. Finish calls it for every test, and it
+// passes a test that set any port itself.
+bool         CheckStorePorts(Harness* harness, Report* report);
 
 // ----------------------------------------------------------------------------
 // Random multi-hart TSO runs
@@ -103,6 +134,7 @@ HomeConfig          RecallingHome();
 // CONTROL bits 2:0 follow the built options (prefetcher, predictor, ECC
 // scrub) and bit 3, which belongs to no option, resets to 1
 uint64_t               ControlReset();
+uint64_t               FeatureReset();
 RegAccess              Read(uint8_t address, uint64_t expect, uint64_t mask = ~0ull);
 RegAccess              Write(uint8_t address, uint64_t data);
 RegAccess              Bad(bool write, uint8_t address);
@@ -122,6 +154,7 @@ std::vector<RegAccess> RegisterChecks();
 // Error registers and injections
 // ----------------------------------------------------------------------------
 
+constexpr uint8_t kRegFeature   = 0x00;
 constexpr uint8_t kRegControl   = 0x08;
 constexpr uint8_t kRegEccStatus = 0x10;
 constexpr uint8_t kRegEccAddr   = 0x18;

@@ -693,7 +693,7 @@ bool TestRegisters(TestRun* run) {
   TestConfig config = BaseConfig(run, 1);
   config.shadow     = true;
   Harness    harness(config, run->context, &report);
-  const uint64_t         feature  = (0x4c474831ull << 32) | 0x70 | kFeatureBits;
+  const uint64_t         feature  = FeatureReset();
   const uint64_t         control  = ControlReset();
   std::vector<RegAccess> accesses = {
       Read(0x00, feature),      Read(0x08, control),
