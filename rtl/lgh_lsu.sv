@@ -253,7 +253,9 @@ module lgh_lsu
   // Load queue
   // --------------------------------------------------------------------------
 
-  lgh_lq u_lq (
+  lgh_lq #(
+      .SP_N(SP_N)
+  ) u_lq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .core_lq_rvwmo_i       (core_lsu_ctx_i.rvwmo),
@@ -272,10 +274,10 @@ module lgh_lsu
       .lp_lq_wb_le_i         (lp_lq_wb_le),
       .up_lq_inv_u4_i        (up_inv_u4),
       .up_lq_lost_u4_i       (up_lost_u4),
-      .sp_lq_viol_sm_i       (sp_viol_sm[0]),
-      .sp_lq_addr_sm_i       (sp_sq_wr_sm[0]),
-      .core_lq_std_valid_i   (core_lsu_std_valid_i[0]),
-      .core_lq_std_i         (core_lsu_std_i[0]),
+      .sp_lq_viol_sm_i       (sp_viol_sm),
+      .sp_lq_addr_sm_i       (sp_sq_wr_sm),
+      .core_lq_std_valid_i   (core_lsu_std_valid_i),
+      .core_lq_std_i         (core_lsu_std_i),
       .tlb_lq_wake_i         (tlb_wake),
       .up_lq_installed_u4_i  (up_installed_u4),
       .mshr_lq_retire_i      (mshr_lq_retire),
@@ -288,14 +290,16 @@ module lgh_lsu
       .lq_mshr_free_o        (lq_mshr_free),
       .lq_core_squash_valid_o(lsu_core_squash_valid_o),
       .lq_core_squash_o      (lsu_core_squash_o),
-      .lq_ssp_viol_o         (lq_ssp_viol[0])
+      .lq_ssp_viol_o         (lq_ssp_viol)
   );
 
   // --------------------------------------------------------------------------
   // Store queue
   // --------------------------------------------------------------------------
 
-  lgh_sq u_sq (
+  lgh_sq #(
+      .SP_N(SP_N)
+  ) u_sq (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .core_sq_disp_valid_i   (core_lsu_disp_valid_i),
@@ -306,11 +310,11 @@ module lgh_lsu
       .core_sq_commit_i       (core_lsu_commit_i),
       .core_sq_flush_valid_i  (core_lsu_flush_valid_i),
       .core_sq_flush_i        (core_lsu_flush_i),
-      .core_sq_std_valid_i    (core_lsu_std_valid_i[0]),
-      .core_sq_std_i          (core_lsu_std_i[0]),
-      .sp_sq_info_idx_sa_i    (sp_sq_info_idx_sa[0]),
-      .sq_sp_info_sa_o        (sq_sp_info_sa[0]),
-      .sp_sq_wr_sm_i          (sp_sq_wr_sm[0]),
+      .core_sq_std_valid_i    (core_lsu_std_valid_i),
+      .core_sq_std_i          (core_lsu_std_i),
+      .sp_sq_info_idx_sa_i    (sp_sq_info_idx_sa),
+      .sq_sp_info_sa_o        (sq_sp_info_sa),
+      .sp_sq_wr_sm_i          (sp_sq_wr_sm),
       .tlb_sq_wake_i          (tlb_wake),
       .sq_sp_replay_soon_o    (sq_sp_replay_soon),
       .sq_sp_replay_sa_o      (sq_sp_replay_sa),
@@ -342,7 +346,9 @@ module lgh_lsu
   // --------------------------------------------------------------------------
 
   if (STORE_SET_EN) begin : g_ssp
-    lgh_ssp u_ssp (
+    lgh_ssp #(
+        .SP_N(SP_N)
+    ) u_ssp (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .core_ssp_disp_valid_i(core_lsu_disp_valid_i),
@@ -352,22 +358,19 @@ module lgh_lsu
         .sq_ssp_disp_pos_i    (sq_disp_pos),
         .core_ssp_flush_valid_i(core_lsu_flush_valid_i),
         .core_ssp_flush_sq_i  (core_lsu_flush_i.sq),
-        .sp_ssp_addr_sm_i     (sp_sq_wr_sm[0]),
-        .sp_ssp_viol_sm_i     (sp_viol_sm[0]),
-        .lq_ssp_viol_i        (lq_ssp_viol[0]),
+        .sp_ssp_addr_sm_i     (sp_sq_wr_sm),
+        .sp_ssp_viol_sm_i     (sp_viol_sm),
+        .lq_ssp_viol_i        (lq_ssp_viol),
         .lp_ssp_wb_lw_i       (lp_lq_wb_le),
         .lp_ssp_idx_la_i      (lp_lq_info_idx_la),
         .ssp_lp_wait_la_o     (ssp_lp_wait_la),
-        .sp_ssp_sq_st_i       (sp_ssp_sq_st[0]),
-        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm[0]),
+        .sp_ssp_sq_st_i       (sp_ssp_sq_st),
+        .ssp_sp_hold_sm_o     (ssp_sp_hold_sm),
         .ssp_sq_wait_o        (ssp_sq_wait),
         .regs_ssp_enable_i    (regs_ctrl.predictor_en),
         .regs_ssp_cfg_i       (regs_ssp_cfg),
         .ssp_regs_stat_o      (ssp_regs_stat)
     );
-    if (SP_N > 1) begin : g_hold1
-      assign ssp_sp_hold_sm[1] = 1'b0;
-    end
   end else begin : g_no_ssp
     // Loads and stores never wait for a prediction, and the pc field stays
     // unused
@@ -387,7 +390,9 @@ module lgh_lsu
   // Store buffer
   // --------------------------------------------------------------------------
 
-  lgh_sb u_sb (
+  lgh_sb #(
+      .SP_N(SP_N)
+  ) u_sb (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .sq_sb_valid_i         (sq_sb_valid),
@@ -424,7 +429,8 @@ module lgh_lsu
     lgh_load_pipe #(
         .MISALIGN_EN(MISALIGN_EN),
         .ECC_EN     (ECC_EN),
-        .ECC_ARRAY  ((pipe == 0) ? ECC_ARR_TAG_LP0 : ECC_ARR_TAG_LP1)
+        .ECC_ARRAY  ((pipe == 0) ? ECC_ARR_TAG_LP0 : ECC_ARR_TAG_LP1),
+        .SP_N       (SP_N)
     ) u_lp (
         .clk_i                  (clk_i),
         .rst_ni                 (rst_ni),
@@ -451,8 +457,8 @@ module lgh_lsu
         .lp_fwd_lm_o            (lp_fwd_lm[pipe]),
         .sq_lp_fwd_lm_i         (sq_lp_fwd_lm[pipe]),
         .sb_lp_fwd_lm_i         (sb_lp_fwd_lm[pipe]),
-        .sp_lp_bypass_sm_i      (sp_lp_bypass_sm[0]),
-        .sp_lp_viol_sm_i        (sp_viol_sm[0]),
+        .sp_lp_bypass_sm_i      (sp_lp_bypass_sm),
+        .sp_lp_viol_sm_i        (sp_viol_sm),
         .up_lp_inv_u4_i         (up_inv_u4),
         .up_lp_lost_u4_i        (up_lost_u4),
         .lp_mshr_req_lw_o       (lp_mshr_req_lw[pipe]),
@@ -513,25 +519,13 @@ module lgh_lsu
     );
   end
 
-  // Integration of pipe 1, unit by unit
-  if (SP_N > 1) begin : g_pipe1_interim
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_pipe1;
-    assign unused_pipe1 = ^{sp_sq_info_idx_sa[1], sp_tlb_lookup_st[1], sp_tlb_miss_sm[1],
-                            sp_sq_wr_sm[1], sp_lp_bypass_sm[1], sp_viol_sm[1], sp_ssp_sq_st[1],
-                            core_lsu_std_valid_i[1], core_lsu_std_i[1], lq_ssp_viol[1]};
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign sq_sp_info_sa[1]    = '0;
-    assign tlb_sp_result_st[1] = '0;
-    assign tlb_sp_miss_sm[1]   = '0;
-    assign lq_ssp_viol[1]      = '0;
-  end
-
   // --------------------------------------------------------------------------
   // DTLB
   // --------------------------------------------------------------------------
 
-  lgh_dtlb u_tlb (
+  lgh_dtlb #(
+      .SP_N(SP_N)
+  ) u_tlb (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .core_tlb_ctx_i       (core_lsu_ctx_i),
@@ -539,10 +533,10 @@ module lgh_lsu
       .tlb_lp_result_lt_o   (tlb_lp_result_lt),
       .lp_tlb_miss_lm_i     (lp_tlb_miss_lm),
       .tlb_lp_miss_lm_o     (tlb_lp_miss_lm),
-      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st[0]),
-      .tlb_sp_result_st_o   (tlb_sp_result_st[0]),
-      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm[0]),
-      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm[0]),
+      .sp_tlb_lookup_st_i   (sp_tlb_lookup_st),
+      .tlb_sp_result_st_o   (tlb_sp_result_st),
+      .sp_tlb_miss_sm_i     (sp_tlb_miss_sm),
+      .tlb_sp_miss_sm_o     (tlb_sp_miss_sm),
       .tlb_ptw_req_valid_o  (lsu_ptw_req_valid_o),
       .ptw_tlb_req_ready_i  (ptw_lsu_req_ready_i),
       .tlb_ptw_req_o        (lsu_ptw_req_o),
