@@ -268,10 +268,72 @@ bool RunStreamSnoops(TestRun* run, bool reserve) {
   return Finish(run, &harness, &report, ok);
 }
 
+// Pairs of stores ready in one cycle with directed ports in both age
+// orders, their data on the crossed ports, and an AMOCAS whose swap and
+// operand data come on different ports. In the default build every pair
+// must issue in one cycle on the ports asked for.
+bool TestDirectedPorts(TestRun* run) {
+  Report     report;
+  TestConfig config        = BaseConfig(run, 1);
+  config.core.issue_chance = 1.0;
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 4);
+
+  constexpr unsigned kPairs = 16;
+  std::vector<Phase> phases;
+  for (unsigned pair = 0; pair < kPairs; pair++) {
+    const int swap = pair % 2;
+    ProgOp    older = StoreOp(kData + 16 * (pair % 8), 8, random.Next());
+    ProgOp    younger = StoreOp(kData + 16 * (pair % 8) + 8 * (pair / 8), 8, random.Next());
+    older.issue_delay = younger.issue_delay = 2;
+    older.data_delay  = younger.data_delay  = 3;
+    older.addr_port   = younger.data_port   = swap;
+    younger.addr_port = older.data_port     = 1 - swap;
+    phases.push_back(MakePhase(Bare(), {older, younger, FenceOp()}, harness.Tables()));
+    phases.back().dispatch_at_start = true;
+  }
+  ProgOp cas           = CasOp(kData + 128, 8, 0, random.Next(), 1);
+  cas.data_delay       = 2;
+  cas.data_port        = 0;
+  cas.operand_port[0]  = 1;
+  phases.push_back(MakePhase(Bare(), {cas, LoadOp(kData + 128, 8), FenceOp()}, harness.Tables()));
+  harness.CoreOf(0).SetProgram(phases);
+  bool ok = harness.Run();
+
+  const Core&  core  = harness.CoreOf(0);
+  const auto&  stats = core.Stats();
+  unsigned     together = 0;
+  for (size_t phase = 0; phase < kPairs; phase++) {
+    const auto older   = core.LoadTimings().find({phase, 0});
+    const auto younger = core.LoadTimings().find({phase, 1});
+    if (older == core.LoadTimings().end() || younger == core.LoadTimings().end()) continue;
+    together += older->second.issue == younger->second.issue;
+  }
+  std::printf("  %u of %u pairs issued in one cycle, older on port 0 %llu, on port 1 %llu\n",
+              together, kPairs, static_cast<unsigned long long>(stats.dual_older_port0),
+              static_cast<unsigned long long>(stats.dual_older_port1));
+  if (kStorePipes > 1) {
+    if (together != kPairs)
+      report.Fail(harness.Cycle(), std::to_string(kPairs - together) +
+                                       " directed pairs did not issue in one cycle");
+    if (stats.dual_older_port0 != kPairs / 2 || stats.dual_older_port1 != kPairs / 2)
+      report.Fail(harness.Cycle(), "dual issues with the older store on port 0 " +
+                                       std::to_string(stats.dual_older_port0) + " and on port 1 " +
+                                       std::to_string(stats.dual_older_port1) + ", expected " +
+                                       std::to_string(kPairs / 2) + " each");
+    if (stats.dual_data < kPairs + 1)
+      report.Fail(harness.Cycle(), "store data on both ports in " + std::to_string(stats.dual_data) +
+                                       " cycles, expected at least " + std::to_string(kPairs + 1));
+  }
+  return Finish(run, &harness, &report, ok);
+}
+
 TestTable tests({
     {"measure_store_throughput", TestStoreThroughput},
     {"stream_snoops", [](TestRun* run) { return RunStreamSnoops(run, false); }},
     {"stream_snoops_lr", [](TestRun* run) { return RunStreamSnoops(run, true); }},
+    {"store_ports_directed", TestDirectedPorts},
 });
 
 }  // namespace
