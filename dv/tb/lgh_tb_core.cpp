@@ -772,7 +772,8 @@ void Core::Sample(uint64_t cycle, const CoreView& view) {
     CheckResult(entry);
   }
 
-  // Store address completions, each on the port of its issue
+  // Store address completions, each on the port of its issue or, after a
+  // replay, which runs in pipe 0, on port 0
   for (unsigned port = 0; port < kStorePipes; port++) {
     if (!view.st_done_valid[port]) continue;
     const StDone& done  = view.st_done[port];
@@ -796,7 +797,7 @@ void Core::Sample(uint64_t cycle, const CoreView& view) {
       Fail("store completion for " + Describe(entry) + where + " before its address was issued");
     else if (entry.done)
       Fail("second store completion for " + Describe(entry) + where);
-    else if (entry.pipe != static_cast<int>(port))
+    else if (port != 0 && entry.pipe != static_cast<int>(port))
       Fail("store completion for " + Describe(entry) + where + ", issued on port " +
            std::to_string(entry.pipe));
     entry.done = true;
