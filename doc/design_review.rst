@@ -468,3 +468,47 @@ they hold. Each has the test or run listed.
      - ``test-top`` zabha_ops
    * - Depth of the 128-bit compare in U3
      - ``make synth DESIGN=lgh_update_pipe``
+
+6. Second Store-Address Pipe
+============================
+
+The second store-address pipe was reviewed before its RTL by a reader who had
+no part in it, with the requirements and the plan. The reader worked
+same-cycle cases of the two pipes, the paired departures, the DTLB ports, the
+store-set holds, AMOCAS groups and RVWMO mode through the plan, and computed
+the store, load and snoop budgets again. One fault was confirmed and the plan
+was changed, and one budget margin was recorded. The IDs S1 and S2 of this
+section are those of that review and are not the S1 and S2 of section 2. The
+paired departures are also checked by the pair model of the protocol models
+(``make model``, ``lgh_pair`` and its two broken variants).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - S1
+     - A load parks on an older store that has its address but no data. The
+       data comes on data port 1, which the load's one data wake-up compare
+       does not watch, so the load is never woken and the core hangs once
+       the store has drained.
+     - Medium
+     - Everything that waits for store data watches both data ports
+       (specification section 18.1).
+     - ``test-top`` std_wake_port1 and std_wake_both on both builds;
+       ``unit-lq``
+   * - S2
+     - Under the paired store stream a snoop can meet a drain held in U0 and
+       a same-set interlock, about 3 cycles more than with one pipe, for 46
+       to 47 cycles against the bound of 48.
+     - Low
+     - None needed. The bound holds with a thin margin (specification
+       section 18.5).
+     - ``test-top`` stream_snoops, snoops to the stream's lines and to other
+       lines during the paired stream, each within 48 cycles; snoop latency
+       checked on every snoop of every test
+
