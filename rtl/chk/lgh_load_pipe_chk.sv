@@ -7,7 +7,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module lgh_load_pipe_chk
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -27,7 +29,11 @@ module lgh_load_pipe_chk
 
     input logic    lm_valid_q,
     input logic    lw_valid_q,
-    input lq_pos_t lw_lq
+    input lq_pos_t lw_lq,
+
+    input logic                  lt_valid_q,
+    input ld_ctl_t               lt_q,
+    input sp_bypass_t [SP_N-1:0] sp_lp_bypass_sm_i
 );
 
   logic wb_final;
@@ -126,6 +132,65 @@ module lgh_load_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) le_flushed |-> !lp_lq_wb_le_o.valid);
 
   // --------------------------------------------------------------------------
+  // Stores in SM seen from LT
+  // --------------------------------------------------------------------------
+
+  logic [SP_N-1:0] lt_store_older;
+  logic [SP_N-1:0] lt_store_overlap;
+  logic [SP_N-1:0] lt_store_seen;
+  logic            lm_store_seen_q;
+  logic            lw_store_seen_q;
+
+  always_comb begin
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      lt_store_older[pipe] = (sp_lp_bypass_sm_i[pipe].sq.wrap == lt_q.sq_older.wrap) ?
+          (sp_lp_bypass_sm_i[pipe].sq.idx < lt_q.sq_older.idx) :
+          (sp_lp_bypass_sm_i[pipe].sq.idx >= lt_q.sq_older.idx);
+      lt_store_overlap[pipe] =
+          ((sp_lp_bypass_sm_i[pipe].va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
+           (|(sp_lp_bypass_sm_i[pipe].mask & lt_q.mask))) ||
+          ((sp_lp_bypass_sm_i[pipe].second_va == lt_q.va[XLEN-1:WORD_OFF_W]) &&
+           (|(sp_lp_bypass_sm_i[pipe].second_mask & lt_q.mask)));
+      lt_store_seen[pipe] = lt_valid_q && sp_lp_bypass_sm_i[pipe].valid &&
+          lt_store_older[pipe] && lt_store_overlap[pipe];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lm_store_seen_q <= 1'b0;
+      lw_store_seen_q <= 1'b0;
+    end else begin
+      if (lt_valid_q) lm_store_seen_q <= |lt_store_seen;
+      if (lm_valid_q) lw_store_seen_q <= lm_store_seen_q;
+    end
+  end
+
+  // An older store that was in SM while the load was in LT is in neither the
+  // load's forwarding search nor the store's violation search, so the pass
+  // must not complete whichever pipe carried the store.
+  a_store_in_sm_not_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lw_wb.valid && lw_store_seen_q |-> lw_wb.outcome != LDO_DONE);
+
+  c_store_in_sm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |lt_store_seen);
+
+  if (SP_N > 1) begin : g_two_stores
+    logic first_older;
+
+    assign first_older = (sp_lp_bypass_sm_i[0].sq.wrap == sp_lp_bypass_sm_i[1].sq.wrap) ?
+        (sp_lp_bypass_sm_i[0].sq.idx < sp_lp_bypass_sm_i[1].sq.idx) :
+        (sp_lp_bypass_sm_i[0].sq.idx > sp_lp_bypass_sm_i[1].sq.idx);
+
+    c_two_stores_first_older :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) (&lt_store_seen) && first_older);
+
+    c_two_stores_second_older :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) (&lt_store_seen) && !first_older);
+  end
+
+  // --------------------------------------------------------------------------
   // Split loads
   // --------------------------------------------------------------------------
 
@@ -188,7 +253,9 @@ module lgh_load_pipe_chk
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind lgh_load_pipe lgh_load_pipe_chk u_load_pipe_chk (
+bind lgh_load_pipe lgh_load_pipe_chk #(
+    .SP_N(SP_N)
+) u_load_pipe_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .core_lp_flush_valid_i (core_lp_flush_valid_i),
@@ -206,5 +273,8 @@ bind lgh_load_pipe lgh_load_pipe_chk u_load_pipe_chk (
     .lp_core_result_o      (lp_core_result_o),
     .lm_valid_q            (lm_valid_q),
     .lw_valid_q            (lw_valid_q),
-    .lw_lq                 (lw_q.lq)
+    .lw_lq                 (lw_q.lq),
+    .lt_valid_q            (lt_valid_q),
+    .lt_q                  (lt_q),
+    .sp_lp_bypass_sm_i     (sp_lp_bypass_sm_i)
 );

@@ -649,7 +649,7 @@ void Bench::DrainRace() {
   if (race_armed_) Fail("entry of the race line never presented for drain");
   const uint64_t drains_before = drains_;
   StepUntilEmpty("drain race");
-  if (drains_ - drains_before < 1) Fail("drain race left no drain");
+  if (drains_ - drains_before != 2) Fail("pair at a drain offer did not take its own entry");
 }
 
 // With every entry written and drains held, a pair to the youngest entry's
