@@ -42,14 +42,14 @@ module lgh_lq
     input sp_sq_wr_t   [SP_N-1:0] sp_lq_addr_sm_i,
     input logic        [SP_N-1:0] core_lq_std_valid_i,
     input st_data_t    [SP_N-1:0] core_lq_std_i,
-    input tlb_wake_t   tlb_lq_wake_i,
-    input mshr_event_t up_lq_installed_u4_i,
-    input mshr_event_t mshr_lq_retire_i,
-    input logic        coh_lq_wb_retire_i,
-    input up_sb_done_t up_lq_drain_done_u4_i,
-    input logic        up_lq_scrub_done_u4_i,
-    input sq_order_t   sq_lq_order_i,
-    input logic        sq_lq_ord_done_i,
+    input tlb_wake_t              tlb_lq_wake_i,
+    input mshr_event_t            up_lq_installed_u4_i,
+    input mshr_event_t            mshr_lq_retire_i,
+    input logic                   coh_lq_wb_retire_i,
+    input up_sb_done_t            up_lq_drain_done_u4_i,
+    input logic                   up_lq_scrub_done_u4_i,
+    input sq_order_t              sq_lq_order_i,
+    input logic                   sq_lq_ord_done_i,
 
     // Oldest incomplete operation that orders reads, for RVWMO mode
     input sq_rd_order_t sq_lq_rd_order_i,
@@ -302,18 +302,18 @@ module lgh_lq
   // Split loads
   // --------------------------------------------------------------------------
 
-  logic       [LQ_N-1:0] split_half;
-  xlen_t      [LQ_N-1:0] split_held;
-  logic       [LQ_N-1:0] split_inv;
+  logic       [LQ_N-1:0]           split_half;
+  xlen_t      [LQ_N-1:0]           split_held;
+  logic       [LQ_N-1:0]           split_inv;
   logic       [SP_N-1:0][LQ_N-1:0] split_viol;
 
-  logic       [LQ_N-1:0] wb_half;
-  logic       [LQ_N-1:0] wb_second;
-  logic       [LQ_N-1:0] wb_done;
-  logic       [LQ_N-1:0] wb_pa_valid;
-  word_addr_t [LQ_N-1:0] wb_word;
-  byte_mask_t [LQ_N-1:0] wb_bytes;
-  xlen_t      [LQ_N-1:0] wb_held;
+  logic       [LQ_N-1:0]           wb_half;
+  logic       [LQ_N-1:0]           wb_second;
+  logic       [LQ_N-1:0]           wb_done;
+  logic       [LQ_N-1:0]           wb_pa_valid;
+  word_addr_t [LQ_N-1:0]           wb_word;
+  byte_mask_t [LQ_N-1:0]           wb_bytes;
+  xlen_t      [LQ_N-1:0]           wb_held;
 
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin

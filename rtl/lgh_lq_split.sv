@@ -31,10 +31,10 @@ module lgh_lq_split
     input sp_viol_t    [SP_N-1:0] sp_split_viol_sm_i,
 
     // Entry state
-    output logic  [LQ_N-1:0] split_lq_half_o,
+    output logic [LQ_N-1:0] split_lq_half_o,
     output xlen_t [LQ_N-1:0] split_lq_held_o,
-    output logic  [LQ_N-1:0] split_lq_inv_o,
-    output logic  [SP_N-1:0][LQ_N-1:0] split_lq_viol_o
+    output logic [LQ_N-1:0] split_lq_inv_o,
+    output logic [SP_N-1:0][LQ_N-1:0] split_lq_viol_o
 );
 
   localparam int unsigned LINE_LO = LINE_OFF_W - WORD_OFF_W;

@@ -70,21 +70,30 @@ module lgh_lq_squash
   // the registered address and added to its own flags.
   logic [SP_N-1:0][LP_N-1:0] wb_port_viol;
 
+  function automatic logic overlap(word_addr_t word, byte_mask_t bytes, word_addr_t store_word,
+                                   byte_mask_t store_bytes);
+    return word == store_word && |(bytes & store_bytes);
+  endfunction
+
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
+      word_addr_t wb_word;
+      byte_mask_t wb_bytes;
+      logic       wb_younger;
       squash_wb_inv_o[pipe] =
           (up_lq_inv_u4_i.valid &&
            lp_lq_wb_le_i[pipe].pa[PA_W-1:LINE_OFF_W] == up_lq_inv_u4_i.line) ||
           (up_lq_lost_u4_i.valid &&
            lp_lq_wb_le_i[pipe].pa[LINE_OFF_W+:SET_W] == up_lq_lost_u4_i.set);
 
+      wb_word = lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W];
+      wb_bytes = lp_lq_wb_le_i[pipe].pass_mask;
       for (int port = 0; port < SP_N; port++) begin
-        wb_port_viol[port][pipe] = sp_lq_viol_sm_i[port].valid &&
-            !lq_older(lp_lq_wb_le_i[pipe].lq, sp_lq_viol_sm_i[port].lq_younger) &&
-            ((lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i[port].pa &&
-              |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i[port].mask)) ||
-             (lp_lq_wb_le_i[pipe].pa[PA_W-1:WORD_OFF_W] == sp_lq_viol_sm_i[port].second_pa &&
-              |(lp_lq_wb_le_i[pipe].pass_mask & sp_lq_viol_sm_i[port].second_mask)));
+        wb_younger = !lq_older(lp_lq_wb_le_i[pipe].lq, sp_lq_viol_sm_i[port].lq_younger);
+        wb_port_viol[port][pipe] = sp_lq_viol_sm_i[port].valid && wb_younger &&
+            (overlap(wb_word, wb_bytes, sp_lq_viol_sm_i[port].pa, sp_lq_viol_sm_i[port].mask) ||
+             overlap(wb_word, wb_bytes, sp_lq_viol_sm_i[port].second_pa,
+                     sp_lq_viol_sm_i[port].second_mask));
       end
     end
   end

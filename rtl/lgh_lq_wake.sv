@@ -15,13 +15,13 @@ module lgh_lq_wake
     input sp_sq_wr_t   [SP_N-1:0] sp_lq_addr_sm_i,
     input logic        [SP_N-1:0] core_lq_std_valid_i,
     input st_data_t    [SP_N-1:0] core_lq_std_i,
-    input tlb_wake_t   tlb_lq_wake_i,
-    input mshr_event_t up_lq_installed_u4_i,
-    input mshr_event_t mshr_lq_retire_i,
-    input logic        coh_lq_wb_retire_i,
-    input up_sb_done_t up_lq_drain_done_u4_i,
-    input logic        up_lq_scrub_done_u4_i,
-    input logic        sq_lq_ord_done_i,
+    input tlb_wake_t              tlb_lq_wake_i,
+    input mshr_event_t            up_lq_installed_u4_i,
+    input mshr_event_t            mshr_lq_retire_i,
+    input logic                   coh_lq_wb_retire_i,
+    input up_sb_done_t            up_lq_drain_done_u4_i,
+    input logic                   up_lq_scrub_done_u4_i,
+    input logic                   sq_lq_ord_done_i,
 
     // Parked entries
     input logic  [LQ_N-1:0]      wait_i,
@@ -47,18 +47,18 @@ module lgh_lq_wake
   // Events of this cycle that can wake a parked load, with one store data
   // and one store address event for each store pipe
   typedef struct packed {
-    logic                 walk;
-    walk_idx_t            walk_slot;
-    logic                 fill;
-    mshr_idx_t            fill_mshr;
-    logic                 mshr_free;
-    logic      [SP_N-1:0] store_data;
-    sq_pos_t   [SP_N-1:0] store_data_sq;
-    logic      [SP_N-1:0] store_addr;
-    sq_pos_t   [SP_N-1:0] store_addr_sq;
-    logic                 drain;
-    logic                 order;
-    logic                 scrub;
+    logic               walk;
+    walk_idx_t          walk_slot;
+    logic               fill;
+    mshr_idx_t          fill_mshr;
+    logic               mshr_free;
+    logic [SP_N-1:0]    store_data;
+    sq_pos_t [SP_N-1:0] store_data_sq;
+    logic [SP_N-1:0]    store_addr;
+    sq_pos_t [SP_N-1:0] store_addr_sq;
+    logic               drain;
+    logic               order;
+    logic               scrub;
   } wake_events_t;
 
   function automatic logic store_hit(wake_tag_t tag, logic [SP_N-1:0] valid,
@@ -102,20 +102,20 @@ module lgh_lq_wake
   wake_events_t events;
 
   always_comb begin
-    events.walk          = tlb_lq_wake_i.valid;
-    events.walk_slot     = tlb_lq_wake_i.slot;
-    events.fill          = up_lq_installed_u4_i.valid;
-    events.fill_mshr     = up_lq_installed_u4_i.mshr;
-    events.mshr_free     = mshr_lq_retire_i.valid || coh_lq_wb_retire_i;
+    events.walk      = tlb_lq_wake_i.valid;
+    events.walk_slot = tlb_lq_wake_i.slot;
+    events.fill      = up_lq_installed_u4_i.valid;
+    events.fill_mshr = up_lq_installed_u4_i.mshr;
+    events.mshr_free = mshr_lq_retire_i.valid || coh_lq_wb_retire_i;
     for (int port = 0; port < SP_N; port++) begin
       events.store_data[port]    = core_lq_std_valid_i[port];
       events.store_data_sq[port] = core_lq_std_i[port].sq;
       events.store_addr[port]    = sp_lq_addr_sm_i[port].valid && !sp_lq_addr_sm_i[port].park;
       events.store_addr_sq[port] = sp_lq_addr_sm_i[port].sq;
     end
-    events.drain         = up_lq_drain_done_u4_i.valid;
-    events.order         = sq_lq_ord_done_i;
-    events.scrub         = up_lq_scrub_done_u4_i;
+    events.drain = up_lq_drain_done_u4_i.valid;
+    events.order = sq_lq_ord_done_i;
+    events.scrub = up_lq_scrub_done_u4_i;
   end
 
   always_comb begin

@@ -5,7 +5,9 @@
 
 module lgh_lq_fv
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic                       clk_i,
     input logic                       rst_ni,
     input logic        [  DISP_N-1:0] disp_valid_i,
@@ -18,10 +20,10 @@ module lgh_lq_fv
     input lp_lq_wb_t   [    LP_N-1:0] wb_i,
     input line_event_t                inv_i,
     input set_event_t                 lost_i,
-    input sp_viol_t                   viol_i,
-    input sp_sq_wr_t                  addr_i,
-    input logic                       std_valid_i,
-    input st_data_t                   std_i,
+    input sp_viol_t    [    SP_N-1:0] viol_i,
+    input sp_sq_wr_t   [    SP_N-1:0] addr_i,
+    input logic        [    SP_N-1:0] std_valid_i,
+    input st_data_t    [    SP_N-1:0] std_i,
     input tlb_wake_t                  tlb_wake_i,
     input mshr_event_t                installed_i,
     input mshr_event_t                retire_i,
@@ -80,6 +82,7 @@ module lgh_lq_fv
   ptr_t              used;
   ptr_t              flush_offset;
   ptr_t              squash_offset;
+  ptr_t [  SP_N-1:0] viol_offset;
   logic [DISP_N-1:0] disp_load;
   ptr_t [DISP_N-1:0] disp_ptr;
   ptr_t              disp_count;
@@ -87,6 +90,12 @@ module lgh_lq_fv
   assign used          = tail_q - head_q;
   assign flush_offset  = ptr_t'(flush_i.lq) - head_q;
   assign squash_offset = ptr_t'(squash.lq) - head_q;
+
+  always_comb begin
+    for (int port = 0; port < SP_N; port++) begin
+      viol_offset[port] = ptr_t'(viol_i[port].lq_younger) - head_q;
+    end
+  end
 
   always_comb begin
     disp_count = '0;
@@ -105,6 +114,12 @@ module lgh_lq_fv
               (flush_offset >= ptr_t'(commit_i.ld_count) && flush_offset <= used));
       assume (!squash_valid || ptr_t'(commit_i.ld_count) <= squash_offset);
       assume (!(wb_i[0].valid && wb_i[1].valid && wb_i[0].lq.idx == wb_i[1].lq.idx));
+
+      // Each store in SM names the first load younger than itself, which
+      // lies in the queue or at its tail
+      for (int port = 0; port < SP_N; port++) begin
+        assume (!viol_i[port].valid || viol_offset[port] <= used);
+      end
 
       // The mode changes only with the LQ empty and no dispatch, the oldest
       // read-ordering operation is an ordering operation, and the halves of a
@@ -140,7 +155,9 @@ module lgh_lq_fv
   // Unit under proof
   // --------------------------------------------------------------------------
 
-  lgh_lq u_lq (
+  lgh_lq #(
+      .SP_N(SP_N)
+  ) u_lq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .core_lq_rvwmo_i       (rvwmo_i),
@@ -196,6 +213,12 @@ module lgh_lq_fv
   logic       watch_install;
   logic       wb_fill;
   line_addr_t watch_line_q;
+  word_addr_t watch_word_q;
+  byte_mask_t watch_bytes_q;
+  logic       [SP_N-1:0] watch_viol;
+  logic       [SP_N-1:0] watch_wb_viol;
+  logic       watch_viol_any;
+  logic       watch_wb_viol_any;
   logic       watch_mark_q;
   logic       watch_due_q;
   ptr_t       watch_offset;
@@ -271,6 +294,26 @@ module lgh_lq_fv
     end
   end
 
+  // Rule 5 from each search port, on the first word of the load. The second
+  // words of split loads are left out, which only drops marks.
+  always_comb begin
+    watch_viol_any    = 1'b0;
+    watch_wb_viol_any = 1'b0;
+    for (int port = 0; port < SP_N; port++) begin
+      watch_viol[port] = watch_exec_q && viol_i[port].valid &&
+          watch_offset >= viol_offset[port] && watch_word_q == viol_i[port].pa &&
+          |(watch_bytes_q & viol_i[port].mask);
+      watch_wb_viol[port] = watch_wb && watch_wb_data.outcome == LDO_DONE &&
+          viol_i[port].valid && watch_offset >= viol_offset[port] &&
+          ((watch_wb_data.pa[PA_W-1:WORD_OFF_W] == viol_i[port].pa &&
+            |(watch_wb_data.pass_mask & viol_i[port].mask)) ||
+           (watch_wb_data.pa[PA_W-1:WORD_OFF_W] == viol_i[port].second_pa &&
+            |(watch_wb_data.pass_mask & viol_i[port].second_mask)));
+      watch_viol_any    = watch_viol_any || watch_viol[port];
+      watch_wb_viol_any = watch_wb_viol_any || watch_wb_viol[port];
+    end
+  end
+
   // Rule 3 makes a load parked on its fill executed once the line is
   // installed, and a load that holds the line gives it up when it parks again
   assign watch_install = watch_wait_q && installed_i.valid &&
@@ -300,12 +343,16 @@ module lgh_lq_fv
       watch_held_q  <= 1'b0;
       watch_tag_q   <= '0;
       watch_line_q  <= '0;
+      watch_word_q  <= '0;
+      watch_bytes_q <= '0;
       watch_mark_q  <= 1'b0;
       watch_due_q   <= 1'b0;
     end else begin
       watch_mark_q <= (watch_mark_q ||
                        (watch_exec_q && watch_hit && (mode_q ? watch_rule : !watch_exempt)) ||
-                       (watch_wb_hit && !watch_exempt)) && watch_valid_q && !watch_free;
+                       (watch_wb_hit && !watch_exempt) || watch_viol_any || watch_wb_viol_any ||
+                       (watch_wb && watch_wb_data.outcome == LDO_DONE && watch_wb_data.viol_hit)) &&
+          watch_valid_q && !watch_free;
       watch_due_q <= watch_mark_q && watch_valid_q && !watch_free;
 
       if (watch_install) begin
@@ -327,6 +374,8 @@ module lgh_lq_fv
         watch_fill_q <= 1'b0;
         watch_tag_q  <= watch_wb_data.wake_tag;
         watch_line_q <= watch_wb_data.pa[PA_W-1:LINE_OFF_W];
+        watch_word_q <= watch_wb_data.pa[PA_W-1:WORD_OFF_W];
+        watch_bytes_q <= watch_wb_data.pass_mask;
 
         // A writeback in the cycle of the install wins, and the line is not taken
         if (watch_wb_data.outcome == LDO_PARK) begin
@@ -425,7 +474,8 @@ module lgh_lq_fv
       i_watch_exec :
       assert (!watch_exec_q || (u_lq.exec_q[watch_q] &&
                                 u_lq.word_q[watch_q][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
-                                watch_line_q));
+                                watch_line_q && u_lq.word_q[watch_q] == watch_word_q &&
+                                u_lq.bytes_q[watch_q] == watch_bytes_q));
       i_watch_wait :
       assert (watch_wait_q == (u_lq.wait_q[watch_q] && u_lq.wake_q[watch_q] == WAKE_FILL) &&
               (!watch_wait_q || u_lq.tag_q[watch_q] == watch_tag_q) &&
@@ -446,7 +496,10 @@ module lgh_lq_fv
       assert (!watch_fill_q || (u_lq.wait_q[watch_q] && u_lq.wake_q[watch_q] == WAKE_FILL &&
                                 u_lq.tag_q[watch_q] == watch_tag_q &&
                                 u_lq.word_q[watch_q][WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] ==
-                                watch_line_q));
+                                watch_line_q && u_lq.word_q[watch_q] == watch_word_q &&
+                                u_lq.bytes_q[watch_q] == watch_bytes_q));
+      i_watch_line :
+      assert (watch_word_q[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W] == watch_line_q);
     end
   end
 
@@ -465,6 +518,12 @@ module lgh_lq_fv
       c_fill_executed : cover (watch_filled);
       c_wmo_marked : cover (mode_q && watch_mark_q);
       c_wmo_kept : cover (watch_keep);
+      c_viol_port0 : cover (watch_viol[0] && !watch_mark_q);
+      c_viol_port1 : cover (watch_viol[SP_N-1] && !watch_viol[0] && !watch_mark_q);
+      c_viol_wb_port1 : cover (watch_wb_viol[SP_N-1] && !watch_wb_viol[0]);
+      c_viol_both : cover (viol_i[0].valid && viol_i[SP_N-1].valid && watch_viol[SP_N-1] &&
+                           u_lq.u_squash.viol_mark != '0 &&
+                           (u_lq.u_squash.viol_mark & ~u_lq.u_squash.port_mark[SP_N-1]) != '0);
     end
   end
 

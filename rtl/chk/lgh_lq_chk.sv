@@ -8,7 +8,9 @@
 /* verilator lint_off SYNCASYNCNET */
 module lgh_lq_chk
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic       [LQ_IDX_W:0] head_q,
@@ -34,7 +36,8 @@ module lgh_lq_chk
     input logic       [  LP_N-1:0] wb_live,
     input lq_replay_t [  LP_N-1:0] lq_lp_replay_la_o,
     input logic                    lq_core_squash_valid_o,
-    input squash_t                 lq_core_squash_o
+    input squash_t                 lq_core_squash_o,
+    input lq_vec_t    [  SP_N-1:0] lq_ssp_viol_o
 );
 
   localparam int unsigned PTR_W = LQ_IDX_W + 1;
@@ -150,6 +153,31 @@ module lgh_lq_chk
                    lq_core_squash_valid_o |->
                    lq_core_squash_o.rob_id == rob_id_q[lq_core_squash_o.lq.idx]);
 
+  // The request names the oldest load that held a mark in the cycle before
+  // and is still in the queue, whichever store pipe or broadcast set it
+  logic [    LQ_N-1:0] marks_seen_q;
+  logic [LQ_IDX_W-1:0] squash_offset;
+  logic                older_marked;
+
+  assign squash_offset = lq_core_squash_o.lq.idx - head_q[LQ_IDX_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) marks_seen_q <= '0;
+    else marks_seen_q <= marks;
+  end
+
+  always_comb begin
+    older_marked = 1'b0;
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      if (marks_seen_q[entry] && valid_q[entry] && offset[entry] < squash_offset) begin
+        older_marked = 1'b1;
+      end
+    end
+  end
+
+  a_squash_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_core_squash_valid_o |-> !older_marked);
+
   // A mark that survives a cycle is reported
   a_squash_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |(marks & $past(
@@ -167,6 +195,10 @@ module lgh_lq_chk
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   lq_lp_replay_la_o[0].valid && lq_lp_replay_la_o[0].fill);
 
+  c_viol_both_pipes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  lq_ssp_viol_o[0] != '0 && lq_ssp_viol_o[SP_N-1] != '0 && SP_N > 1);
+
   c_squash_and_commit :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   lq_core_squash_valid_o && core_lq_commit_i.ld_count != '0);
@@ -174,4 +206,4 @@ module lgh_lq_chk
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind lgh_lq lgh_lq_chk u_lgh_lq_chk (.*);
+bind lgh_lq lgh_lq_chk #(.SP_N(SP_N)) u_lgh_lq_chk (.*);
