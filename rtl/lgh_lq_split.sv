@@ -125,7 +125,9 @@ module lgh_lq_split
   logic [SP_N-1:0] unused_inputs;
 
   for (genvar port = 0; port < SP_N; port++) begin : g_unused
-    assign unused_inputs[port] = ^{sp_split_viol_sm_i[port].sq, sp_split_viol_sm_i[port].lq_younger};
+    assign unused_inputs[port] = ^{
+            sp_split_viol_sm_i[port].sq, sp_split_viol_sm_i[port].lq_younger
+        };
   end
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -30,6 +30,7 @@ constexpr int kEntries    = 64;
 constexpr int kSqEntries  = 48;
 constexpr int kPipes      = 2;
 constexpr int kStorePipes = lgh::kStorePipes;
+constexpr int kLastPipe   = kStorePipes - 1;
 constexpr int kSlots      = 4;
 constexpr int kCycles     = 36000;
 constexpr int kPipeDepth  = 4;
@@ -812,8 +813,9 @@ void Bench::Step() {
       const bool viol_second = (entry.word == v.word2 && (entry.bytes & v.mask2)) ||
                                (second_read && entry.word2 == v.word && (entry.bytes2 & v.mask)) ||
                                (second_read && entry.word2 == v.word2 && (entry.bytes2 & v.mask2));
-      if (v.valid && Distance(head_, PosOf(idx), kEntries) >= Distance(head_, v.younger, kEntries) &&
-          (viol_first || viol_second)) {
+      const bool younger =
+          Distance(head_, PosOf(idx), kEntries) >= Distance(head_, v.younger, kEntries);
+      if (v.valid && younger && (viol_first || viol_second)) {
         new_mark[idx] = true;
         port_marks[port][idx] = true;
         if (viol_second) second_marks_++;
@@ -898,10 +900,10 @@ void Bench::Step() {
       const bool woken = WakeHit(w.wake, w.tag, ev) || WakeHit(w.wake, w.tag, walk_last_) ||
                          WakeHit(w.wake, w.tag, recent_[0]) ||
                          WakeHit(w.wake, w.tag, recent_[1]) || WakeHit(w.wake, w.tag, recent_[2]);
-      if (kStorePipes > 1 && w.wake == kWakeStoreData && StoreDataHit(w.tag, ev, 1)) {
+      if (kStorePipes > 1 && w.wake == kWakeStoreData && StoreDataHit(w.tag, ev, kLastPipe)) {
         park_data_port1_++;
       }
-      if (kStorePipes > 1 && w.wake == kWakeStoreAddr && StoreAddrHit(w.tag, ev, 1)) {
+      if (kStorePipes > 1 && w.wake == kWakeStoreAddr && StoreAddrHit(w.tag, ev, kLastPipe)) {
         park_addr_port1_++;
       }
       const bool fill  = FillHit(w.wake, w.tag, ev);
@@ -984,10 +986,11 @@ void Bench::Step() {
     if (WakeHit(entry.wake, entry.tag, ev)) {
       entry.state = kWoken;
       if (kStorePipes > 1 && entry.wake == kWakeStoreData) {
-        if (StoreDataHit(entry.tag, ev, 1)) data_port1_wakes_++;
-        if (StoreDataHit(entry.tag, ev, 0) && ev.std_valid[1]) data_port0_busy_wakes_++;
+        if (StoreDataHit(entry.tag, ev, kLastPipe)) data_port1_wakes_++;
+        if (StoreDataHit(entry.tag, ev, 0) && ev.std_valid[kLastPipe]) data_port0_busy_wakes_++;
       }
-      if (kStorePipes > 1 && entry.wake == kWakeStoreAddr && StoreAddrHit(entry.tag, ev, 1)) {
+      if (kStorePipes > 1 && entry.wake == kWakeStoreAddr &&
+          StoreAddrHit(entry.tag, ev, kLastPipe)) {
         addr_port1_wakes_++;
       }
     }
