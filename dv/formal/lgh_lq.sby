@@ -16,8 +16,10 @@ cover: depth 6
 cover: vcd off
 
 [engines]
+# Yices stalls on the step 3 check once both search ports are driven, and
+# bitwuzla reaches every cover in well under a minute
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --top lgh_lq_fv lgh_pkg.sv lgh_age_prefix.sv lgh_lq_wmo.sv lgh_lq_split.sv lgh_lq_wake.sv lgh_lq_squash.sv lgh_lq.sv lgh_lq_fv.sv
