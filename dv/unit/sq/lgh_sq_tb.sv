@@ -5,7 +5,9 @@
 
 module lgh_sq_tb
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -179,6 +181,7 @@ module lgh_sq_tb
   sq_replay_t                replay;
   sq_info_t     [       1:0] info;
   sq_pos_t      [       1:0] info_sq;
+  logic         [       1:0] std_valid;
   lp_fwd_lt_t   [  LP_N-1:0] fwd_lt;
   lp_fwd_lm_t   [  LP_N-1:0] fwd_lm;
   fwd_rsp_t     [  LP_N-1:0] fwd_rsp;
@@ -216,6 +219,7 @@ module lgh_sq_tb
   assign store_data[0] = '{sq: std_sq_i, data: std_data_i};
   assign store_data[1] = '{sq: std1_sq_i, data: std1_data_i};
   assign info_sq = {info1_sq_i, info_sq_i};
+  assign std_valid = {std1_valid_i, std_valid_i};
   assign amo_done = '{
           sq: amo_done_sq_i,
           data: amo_done_data_i,
@@ -278,7 +282,7 @@ module lgh_sq_tb
   assign fwd_lm[1] = '{valid: lm1_valid_i, pa: lm1_pa_i};
 
   lgh_sq #(
-      .SP_N(2)
+      .SP_N(SP_N)
   ) u_sq (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -290,11 +294,11 @@ module lgh_sq_tb
       .core_sq_commit_i        (commit),
       .core_sq_flush_valid_i   (flush_valid_i),
       .core_sq_flush_i         (flush),
-      .core_sq_std_valid_i     ({std1_valid_i, std_valid_i}),
-      .core_sq_std_i           (store_data),
-      .sp_sq_info_idx_sa_i     (info_sq),
-      .sq_sp_info_sa_o         (info),
-      .sp_sq_wr_sm_i           (wr),
+      .core_sq_std_valid_i     (std_valid[SP_N-1:0]),
+      .core_sq_std_i           (store_data[SP_N-1:0]),
+      .sp_sq_info_idx_sa_i     (info_sq[SP_N-1:0]),
+      .sq_sp_info_sa_o         (info[SP_N-1:0]),
+      .sp_sq_wr_sm_i           (wr[SP_N-1:0]),
       .tlb_sq_wake_i           (wake),
       .sq_sp_replay_soon_o     (replay_soon_o),
       .sq_sp_replay_sa_o       (replay),
@@ -379,6 +383,16 @@ module lgh_sq_tb
   assign ord_done_sq_o       = ord_done.sq;
   assign ord_done_data_o     = ord_done.data;
   assign ord_done_refetch_o  = ord_done.refetch;
+
+  // A single pipe leaves the inputs of pipe 1 open and reads as zero on its
+  // info port
+  if (SP_N == 1) begin : g_single
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_pipe1;
+    assign unused_pipe1 = ^{std_valid[1], store_data[1], info_sq[1], wr[1]};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign info[1] = '0;
+  end
 
   // The atomic's kind is passed through untouched
   /* verilator lint_off UNUSEDSIGNAL */

@@ -25,6 +25,11 @@ constexpr unsigned kEntries     = 48;
 constexpr unsigned kSlots       = 4;
 constexpr unsigned kPipes       = 2;
 constexpr unsigned kStorePipes  = 2;
+#ifdef SQ_ONE_PIPE
+constexpr bool     kTwoPipes    = false;
+#else
+constexpr bool     kTwoPipes    = true;
+#endif
 constexpr unsigned kWalkSlots   = 8;
 constexpr unsigned kCycles      = 40000;
 constexpr unsigned kWords       = 6;
@@ -238,6 +243,7 @@ class Test {
   AddrWrite PickWrite(const std::vector<unsigned>& candidates);
   void ApplyWrite(const AddrWrite& wr, bool wake_valid, unsigned wake_slot, bool wake_xlat, uint64_t wake_ppn);
   bool CheckPair(const Entry& head, bool expect_sb);
+  bool Paired() const;
 
   std::unique_ptr<Vlgh_sq_tb> dut_;
   std::mt19937                rng_;
@@ -517,7 +523,7 @@ bool Test::CheckPair(const Entry& head, bool expect_sb) {
   const bool   pa     = (behind.pa >> 6) == (head.pa >> 6);
   const bool   va     = (behind.va >> 6) == (head.va >> 6);
   const bool   committed = Distance(commit_, head_) >= 2;
-  const bool   expect = plain && store && !split && ready && pa && va && committed;
+  const bool   expect = kTwoPipes && plain && store && !split && ready && pa && va && committed;
   if (plain && store && !split && ready && pa && va && !committed) count_.refused_commit++;
   if (plain && committed && !store) count_.refused_op++;
   if (plain && committed && store && split) count_.refused_split++;
@@ -646,7 +652,7 @@ void Test::Cycle(unsigned cycle) {
     for (unsigned idx : need_data) {
       if (port == 0 || !data_wr[0].valid || idx != data_wr[0].idx) open.push_back(idx);
     }
-    data_wr[port].valid = !open.empty() && Chance(45);
+    data_wr[port].valid = (port == 0 || kTwoPipes) && !open.empty() && Chance(45);
     data_wr[port].idx   = data_wr[port].valid ? open[Pick(open.size())] : 0;
     data_wr[port].data  = (static_cast<uint64_t>(rng_()) << 32) | rng_();
   }
@@ -661,7 +667,7 @@ void Test::Cycle(unsigned cycle) {
     for (unsigned idx : need_addr) {
       if (!entry_[idx].replayed && !(wr[0].valid && idx == wr[0].idx)) fresh.push_back(idx);
     }
-    wr[1] = PickWrite(fresh);
+    wr[1] = PickWrite(kTwoPipes ? fresh : std::vector<unsigned>{});
   }
   if (wr[0].valid && wr[1].valid) count_.two_addr_writes++;
 
@@ -899,9 +905,9 @@ void Test::Cycle(unsigned cycle) {
     if (dut_->info_lq_o != entry.lq_younger) Fail("info lq_younger", dut_->info_lq_o, entry.lq_younger);
     if (dut_->info_op_o != entry.op) Fail("info op", dut_->info_op_o, entry.op);
     const Entry& entry1 = entry_[info1_raw & 63];
-    if (dut_->info1_rob_o != entry1.rob) Fail("info 1 rob", dut_->info1_rob_o, entry1.rob);
-    if (dut_->info1_lq_o != entry1.lq_younger) Fail("info 1 lq_younger", dut_->info1_lq_o, entry1.lq_younger);
-    if (dut_->info1_op_o != entry1.op) Fail("info 1 op", dut_->info1_op_o, entry1.op);
+    if (kTwoPipes && dut_->info1_rob_o != entry1.rob) Fail("info 1 rob", dut_->info1_rob_o, entry1.rob);
+    if (kTwoPipes && dut_->info1_lq_o != entry1.lq_younger) Fail("info 1 lq_younger", dut_->info1_lq_o, entry1.lq_younger);
+    if (kTwoPipes && dut_->info1_op_o != entry1.op) Fail("info 1 op", dut_->info1_op_o, entry1.op);
   }
 
   // Oldest fence
@@ -1155,12 +1161,17 @@ int Test::Run() {
                        count_.split_handoffs > 10 && count_.second_replays > 10 && count_.hold_releases > 10 &&
                        count_.cas_words > 10 && count_.cas_quads > 10 && count_.operand_reports > 40 &&
                        count_.late_group_data > 10 && count_.quad_replays > 10 && count_.group_full > 10 &&
-                       count_.two_addr_writes > 100 && count_.two_data_writes > 100 && count_.pairs > 100 &&
-                       count_.pair_overlaps > 10 && count_.refused_commit > 5 && count_.refused_op > 10 &&
-                       count_.refused_split > 10 && count_.refused_data > 5 && count_.refused_pa_line > 10 &&
-                       count_.refused_va_line > 10;
+                       (!kTwoPipes || Paired());
   if (!covered) std::printf("seed %u: a case was not reached\n", seed_);
   return (errors_ == 0 && covered) ? 0 : 1;
+}
+
+// Every pair and refusal case is reached with two pipes
+bool Test::Paired() const {
+  return count_.two_addr_writes > 100 && count_.two_data_writes > 100 && count_.pairs > 100 &&
+         count_.pair_overlaps > 10 && count_.refused_commit > 5 && count_.refused_op > 10 &&
+         count_.refused_split > 10 && count_.refused_data > 5 && count_.refused_pa_line > 10 &&
+         count_.refused_va_line > 10;
 }
 
 }  // namespace

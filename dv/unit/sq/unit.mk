@@ -5,6 +5,7 @@
 
 SQ_UNIT_DIR   := dv/unit/sq
 SQ_BUILD_DIR  := build/unit-sq
+SQ_ONE_DIR    := build/unit-sq-one
 SQ_SEEDS      ?= 1 2 3
 SQ_SOURCES    := rtl/lgh_pkg.sv \
                  rtl/lgh_sq_fwd.sv \
@@ -25,7 +26,7 @@ SQ_SOURCES    := rtl/lgh_pkg.sv \
 include dv/run_limit.mk
 
 .PHONY: unit-sq
-UNIT_BINS += $(SQ_BUILD_DIR)/Vlgh_sq_tb
+UNIT_BINS += $(SQ_BUILD_DIR)/Vlgh_sq_tb $(SQ_ONE_DIR)/Vlgh_sq_tb
 
 $(SQ_BUILD_DIR)/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp
 	+verilator --cc --exe --build --assert -Wall \
@@ -33,7 +34,15 @@ $(SQ_BUILD_DIR)/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp
 	  -CFLAGS "-O1 -std=c++17" \
 	  $(SQ_SOURCES) $(abspath $(SQ_UNIT_DIR)/sq_test.cpp)
 
-unit-sq: $(SQ_BUILD_DIR)/Vlgh_sq_tb
+# The same test with one store pipe, as in the minimal build
+$(SQ_ONE_DIR)/Vlgh_sq_tb: $(SQ_SOURCES) $(SQ_UNIT_DIR)/sq_test.cpp
+	+verilator --cc --exe --build --assert -Wall -GSP_N=1 \
+	  --top-module lgh_sq_tb --Mdir $(SQ_ONE_DIR) \
+	  -CFLAGS "-O1 -std=c++17 -DSQ_ONE_PIPE" \
+	  $(SQ_SOURCES) $(abspath $(SQ_UNIT_DIR)/sq_test.cpp)
+
+unit-sq: $(SQ_BUILD_DIR)/Vlgh_sq_tb $(SQ_ONE_DIR)/Vlgh_sq_tb
 	@for seed in $(SQ_SEEDS); do \
 	  $(call unit_run,unit-sq seed $$seed,$(SQ_BUILD_DIR)/Vlgh_sq_tb $$seed); \
+	  $(call unit_run,unit-sq one pipe seed $$seed,$(SQ_ONE_DIR)/Vlgh_sq_tb $$seed); \
 	done
