@@ -624,7 +624,8 @@ module lgh_sq
         // translate it.
         parked_q[entry] <= wr_walk[entry] && !wr_wake_now[entry];
         hold_q[entry] <= addr_wr[entry].hold;
-        replay_pend_q[entry] <= (wr_walk[entry] && wr_wake_now[entry]) || addr_wr[entry].second_pending;
+        replay_pend_q[entry] <= (wr_walk[entry] && wr_wake_now[entry]) ||
+            addr_wr[entry].second_pending;
         walk_q[entry] <= addr_wr[entry].walk;
         xlat_q[entry] <= (wr_walk[entry] && wr_wake_now[entry]) ? tlb_sq_wake_i.xlat : '0;
         second_q[entry]      <= addr_wr[entry].second_pending ||

@@ -60,11 +60,15 @@ module lgh_sq_pair
     end
 
     // Decision from the registered copies
-    assign same_line = (head_entry_i.pa[PA_W-1:LINE_OFF_W] == behind_entry_i.pa[PA_W-1:LINE_OFF_W]) &&
+    assign same_line =
+        (head_entry_i.pa[PA_W-1:LINE_OFF_W] == behind_entry_i.pa[PA_W-1:LINE_OFF_W]) &&
         (head_entry_i.va[VWORD_ADDR_W-1:VLINE_LO] == behind_entry_i.va[VWORD_ADDR_W-1:VLINE_LO]);
 
-    assign pair_o = head_committed_i && behind_committed_q && plain_store(head_entry_i) &&
-        plain_store(behind_entry_i) && same_line;
+    assign pair_o = head_committed_i && behind_committed_q && plain_store(
+        head_entry_i
+    ) && plain_store(
+        behind_entry_i
+    ) && same_line;
   end else begin : g_single
     assign pair_o = 1'b0;
 

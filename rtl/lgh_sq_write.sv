@@ -16,10 +16,10 @@ module lgh_sq_write
     input walk_idx_t            tlb_sq_wake_slot_i,
 
     // Entries
-    input logic [SQ_N-1:0]                 sq_write_store_i,
-    input logic [SQ_N-1:0]                 sq_write_size_known_i,
-    input logic [SQ_N-1:0][WORD_OFF_W-1:0] sq_write_offset_i,
-    input xlen_t [SQ_N-1:0]                sq_write_data_i,
+    input logic  [SQ_N-1:0]                 sq_write_store_i,
+    input logic  [SQ_N-1:0]                 sq_write_size_known_i,
+    input logic  [SQ_N-1:0][WORD_OFF_W-1:0] sq_write_offset_i,
+    input xlen_t [SQ_N-1:0]                 sq_write_data_i,
 
     // Writes of each entry
     output logic      [SQ_N-1:0] write_addr_en_o,
@@ -80,7 +80,9 @@ module lgh_sq_write
 
     assign std_lanes[port] =
         (sq_write_store_i[std_idx] && (std_same_entry || sq_write_size_known_i[std_idx])) ?
-        lanes_from_value(core_sq_std_i[port].data, std_offset) : core_sq_std_i[port].data;
+        lanes_from_value(
+        core_sq_std_i[port].data, std_offset
+    ) : core_sq_std_i[port].data;
   end
 
   // --------------------------------------------------------------------------

@@ -289,7 +289,8 @@ module lgh_sq_chk
         (va_q[head_q.idx][XLEN-1:LINE_OFF_W] == va_q[behind_idx][XLEN-1:LINE_OFF_W]);
 
     a_pair_conditions :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) sq_sb_o.pair |-> sq_sb_valid_o && pair_allowed);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sq_sb_o.pair |-> sq_sb_valid_o && pair_allowed);
 
     a_pair_fields :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
