@@ -10,18 +10,20 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 seed=lagginhorn
 count=
+since=
 files=()
 
 usage() {
-  echo "usage: draw.sh [-n count] [-s seed] [-t table] [-f rtl/file.sv]..." >&2
+  echo "usage: draw.sh [-n count] [-s seed] [-t table] [-d revision] [-f rtl/file.sv]..." >&2
   exit 2
 }
 
-while getopts n:s:t:f: option; do
+while getopts n:s:t:d:f: option; do
   case $option in
     n) count=$OPTARG ;;
     s) seed=$OPTARG ;;
     t) table=$(realpath -m "$OPTARG") ;;
+    d) since=$OPTARG ;;
     f) files+=("$OPTARG") ;;
     *) usage ;;
   esac
@@ -194,6 +196,23 @@ awk "$operators"'
     }
   }
 ' "${files[@]}" >"$work/candidates"
+
+# With -d, only lines added or changed since that revision are candidates
+if [ -n "$since" ]; then
+  git rev-parse --verify -q "$since^{commit}" >/dev/null || { echo "draw.sh: no revision $since" >&2; exit 2; }
+  git diff -U0 "$since" -- "${files[@]}" | awk '
+    /^\+\+\+ b\// { file = substr($0, 7); next }
+    /^@@/ {
+      split($3, range, ",")
+      first = substr(range[1], 2) + 0
+      lines = (2 in range) ? range[2] + 0 : 1
+      for (line = first; line < first + lines; line++) print file "\t" line
+    }
+  ' >"$work/changed"
+  awk -F'\t' 'FILENAME == ARGV[1] { changed[$1 "\t" $2]; next } ($1 "\t" $2) in changed' \
+    "$work/changed" "$work/candidates" >"$work/candidates.new"
+  mv "$work/candidates.new" "$work/candidates"
+fi
 
 # ----------------------------------------------------------------------------
 # Existing rows
