@@ -83,7 +83,7 @@ module lgh_ssp
     return written;
   endfunction
 
-  // Index compare alone, as the waits have always matched
+  // Waits compare the SQ index alone
   function automatic logic addr_idx_written(sq_idx_t idx);
     logic written;
     written = 1'b0;

@@ -22,6 +22,7 @@ module lgh_ssp_chk
     input ssit_wr_t                   ssit_wr,
     input ssp_viol_t                  viol,
     input logic      [      SP_N-1:0] viol_found,
+    input lq_pos_t   [      SP_N-1:0] viol_found_pos,
     input logic      [    DISP_N-1:0] d1_load_q,
     input logic      [    DISP_N-1:0] d1_store_q,
     input ssp_wait_t [    DISP_N-1:0] d1_wait,
@@ -99,6 +100,26 @@ module lgh_ssp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !lfst_duplicate);
 
   // --------------------------------------------------------------------------
+  // Training choice
+  // --------------------------------------------------------------------------
+
+  function automatic logic lq_older(lq_pos_t first, lq_pos_t second);
+    return (first.wrap == second.wrap) ? (first.idx < second.idx) : (first.idx > second.idx);
+  endfunction
+
+  a_train_when_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) viol.valid == (|viol_found));
+
+  // No violation found in the cycle has an older load than the one trained
+  for (genvar pipe = 0; pipe < SP_N; pipe++) begin : g_train_oldest
+    logic passed_over;
+    assign passed_over = viol_found[pipe] && lq_older(viol_found_pos[pipe], viol.lq);
+
+    a_train_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !passed_over);
+  end
+
+  // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
 
@@ -131,4 +152,9 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on SYNCASYNCNET */
 
-bind lgh_ssp lgh_ssp_chk #(.SP_N(SP_N)) u_lgh_ssp_chk (.*);
+bind lgh_ssp lgh_ssp_chk #(
+    .SP_N(SP_N)
+) u_lgh_ssp_chk (
+    .viol_found_pos(u_viol.found_pos),
+    .*
+);
