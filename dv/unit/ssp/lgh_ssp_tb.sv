@@ -32,9 +32,20 @@ module lgh_ssp_tb
     input  logic [  SP_N-1:0][LQ_IDX_W:0] viol_lq_younger_i,
     input  logic [  LQ_N-1:0]             viol_marks0_i,
     input  logic [  LQ_N-1:0]             viol_marks1_i,
+    input  logic [  PA_W-1:0]             viol_pa0_i,
+    input  logic [  PA_W-1:0]             viol_pa1_i,
+    input  logic [  SP_N-1:0][       7:0] viol_mask_i,
     output logic                          train_valid_o,
     output logic [LQ_IDX_W:0]             train_lq_o,
     output logic [SQ_IDX_W:0]             train_sq_o,
+
+    // Loads leaving LW, with a hit by a store in SM
+    input logic [LP_N-1:0]             wb_valid_i,
+    input logic [LP_N-1:0]             wb_hit_i,
+    input logic [LP_N-1:0][LQ_IDX_W:0] wb_lq_i,
+    input logic [LP_N-1:0][       2:0] wb_size_i,
+    input logic [PA_W-1:0]             wb_pa0_i,
+    input logic [PA_W-1:0]             wb_pa1_i,
 
     // Load pipes
     input  logic [LP_N-1:0][LQ_IDX_W:0] la_lq_i,
@@ -60,6 +71,8 @@ module lgh_ssp_tb
   sp_viol_t  [  SP_N-1:0] viol;
   lq_vec_t   [  SP_N-1:0] marks;
   sq_pos_t   [  SP_N-1:0] st_sq;
+  paddr_t    [  SP_N-1:0] viol_pa;
+  paddr_t    [  LP_N-1:0] wb_pa;
   lp_lq_wb_t [  LP_N-1:0] wb;
   lq_pos_t   [  LP_N-1:0] la_lq;
   ssp_wait_t [  LP_N-1:0] wait_la;
@@ -73,9 +86,11 @@ module lgh_ssp_tb
       disp_lq[slot] = disp_lq_i[slot];
       disp_sq[slot] = disp_sq_i[slot];
     end
-    addr  = '0;
-    viol  = '0;
+    addr = '0;
+    viol = '0;
     marks = {viol_marks1_i, viol_marks0_i};
+    viol_pa = {viol_pa1_i, viol_pa0_i};
+    wb_pa = {wb_pa1_i, wb_pa0_i};
     for (int pipe = 0; pipe < SP_N; pipe++) begin
       addr[pipe].valid      = addr_valid_i[pipe];
       addr[pipe].park       = addr_park_i[pipe];
@@ -83,9 +98,19 @@ module lgh_ssp_tb
       viol[pipe].valid      = viol_valid_i[pipe];
       viol[pipe].sq         = viol_sq_i[pipe];
       viol[pipe].lq_younger = viol_lq_younger_i[pipe];
+      viol[pipe].pa         = viol_pa[pipe][PA_W-1:WORD_OFF_W];
+      viol[pipe].mask       = viol_mask_i[pipe];
       st_sq[pipe]           = st_sq_i[pipe];
     end
     wb = '0;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      wb[pipe].valid    = wb_valid_i[pipe];
+      wb[pipe].outcome  = LDO_DONE;
+      wb[pipe].viol_hit = wb_hit_i[pipe];
+      wb[pipe].lq       = wb_lq_i[pipe];
+      wb[pipe].size     = size_e'(wb_size_i[pipe]);
+      wb[pipe].pa       = wb_pa[pipe];
+    end
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       la_lq[pipe]        = la_lq_i[pipe];
       wait_valid_o[pipe] = wait_la[pipe].valid;

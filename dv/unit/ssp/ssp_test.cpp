@@ -32,6 +32,7 @@ constexpr int kRowW     = 6;
 constexpr int kPosW     = 7;
 constexpr int kIdxMask  = 63;
 constexpr int kCycles   = 30000;
+constexpr int kLoadToLw = 3;
 constexpr uint32_t kIntervalReset = 0x100000;
 
 constexpr int kOpLoad  = 0;
@@ -73,6 +74,20 @@ bool Older(Pos first, Pos second) {
   return first.wrap == second.wrap ? first.idx < second.idx : first.idx > second.idx;
 }
 
+// Store in SM as the violation search sees it
+struct Store {
+  bool     valid = false;
+  Pos      younger;
+  uint64_t pa   = 0;
+  uint8_t  mask = 0;
+};
+
+uint8_t LoadMask(int size, uint64_t pa) {
+  const unsigned base = size == 0 ? 0x01 : size == 1 ? 0x03 : size == 2 ? 0x0f : 0xff;
+  return static_cast<uint8_t>(base << (pa & 7));
+}
+
+
 int Index(uint16_t pc) { return (pc & 0x3ff) ^ (pc >> 10); }
 
 // ----------------------------------------------------------------------------
@@ -99,6 +114,13 @@ struct Inputs {
   Pos      viol_sq[kStorePipes];
   Pos      viol_younger[kStorePipes];
   uint64_t marks[kStorePipes]     = {};
+  uint64_t viol_pa[kStorePipes]   = {};
+  uint8_t  viol_mask[kStorePipes] = {};
+  bool     wb_valid[kPipes]       = {};
+  bool     wb_hit[kPipes]         = {};
+  Pos      wb_lq[kPipes];
+  int      wb_size[kPipes]        = {};
+  uint64_t wb_pa[kPipes]          = {};
   Pos      la[kPipes];
   Pos      st[kStorePipes];
   bool     enable      = true;
@@ -118,6 +140,17 @@ struct Inputs {
     return false;
   }
 };
+
+// A load leaving LW that overlaps the store and is younger than it
+bool StoreHits(const Store& store, const Inputs& in, int pipe) {
+  return store.valid && AtOrAfter(in.wb_lq[pipe], store.younger) &&
+         (in.wb_pa[pipe] >> 3) == (store.pa >> 3) &&
+         (LoadMask(in.wb_size[pipe], in.wb_pa[pipe]) & store.mask) != 0;
+}
+
+Store StoreOf(const Inputs& in, int pipe) {
+  return {in.viol[pipe], in.viol_younger[pipe], in.viol_pa[pipe], in.viol_mask[pipe]};
+}
 
 struct Wait {
   bool valid = false;
@@ -161,6 +194,8 @@ class Model {
   uint64_t predictions    = 0;
   uint64_t store_predictions = 0;
   uint64_t released_by_other = 0;
+  uint64_t current_hits      = 0;
+  uint64_t previous_hits     = 0;
 
   uint64_t double_violations = 0;
   uint64_t younger_pipe_wins = 0;
@@ -220,12 +255,26 @@ class Model {
 
     // Violation of the previous cycle chosen for training, the one with the
     // older load and pipe 0 on a tie
+    // A load leaving LW now that hit in LM is given to the store of the
+    // previous cycle, unless the store now in SM of that pipe explains it
     int chosen = -1;
     int found  = 0;
+    Pos found_load[kStorePipes];
     for (int pipe = 0; pipe < kStorePipes; pipe++) {
-      if (!viol_store_[pipe] || !viol_found_[pipe]) continue;
+      bool previous = false;
+      Pos  previous_pos;
+      for (int load = kPipes - 1; load >= 0; load--) {
+        if (in.wb_valid[load] && in.wb_hit[load] && !StoreHits(StoreOf(in, pipe), in, load) &&
+            StoreHits(viol_record_[pipe], in, load)) {
+          previous     = true;
+          previous_pos = in.wb_lq[load];
+        }
+      }
+      if (!viol_store_[pipe] || !(viol_found_[pipe] || previous)) continue;
+      if (!viol_found_[pipe]) previous_hits++;
+      found_load[pipe] = viol_found_[pipe] ? viol_load_[pipe] : previous_pos;
       found++;
-      if (chosen < 0 || Older(viol_load_[pipe], viol_load_[chosen])) chosen = pipe;
+      if (chosen < 0 || Older(found_load[pipe], found_load[chosen])) chosen = pipe;
     }
     if (found == kStorePipes) {
       double_violations++;
@@ -233,7 +282,7 @@ class Model {
     }
     viol_counted_ = found;
     chosen_       = chosen >= 0;
-    chosen_lq_    = chosen >= 0 ? viol_load_[chosen] : Pos();
+    chosen_lq_    = chosen >= 0 ? found_load[chosen] : Pos();
     chosen_sq_    = chosen >= 0 ? viol_sq_[chosen] : Pos();
 
     // Training request from the chosen violation
@@ -363,8 +412,18 @@ class Model {
     for (int pipe = 0; pipe < kStorePipes; pipe++) {
       viol_store_[pipe] = in.viol[pipe];
       viol_sq_[pipe]    = in.viol_sq[pipe];
-      viol_found_[pipe] = in.viol[pipe] && in.marks[pipe] != 0;
-      if (viol_found_[pipe]) {
+      viol_record_[pipe] = StoreOf(in, pipe);
+      viol_found_[pipe]  = in.viol[pipe] && in.marks[pipe] != 0;
+      bool current = false;
+      for (int load = kPipes - 1; load >= 0; load--) {
+        if (in.wb_valid[load] && in.wb_hit[load] && StoreHits(StoreOf(in, pipe), in, load)) {
+          current = true;
+          if (!viol_found_[pipe]) viol_load_[pipe] = in.wb_lq[load];
+        }
+      }
+      if (current && !viol_found_[pipe]) current_hits++;
+      viol_found_[pipe] = viol_found_[pipe] || current;
+      if (in.viol[pipe] && in.marks[pipe] != 0) {
         int low = -1;
         int upper = -1;
         for (int entry_idx = kLq - 1; entry_idx >= 0; entry_idx--) {
@@ -477,6 +536,7 @@ class Model {
   int      viol_counted_ = 0;
   Pos      viol_sq_[kStorePipes];
   Pos      viol_load_[kStorePipes];
+  Store    viol_record_[kStorePipes];
   bool     chosen_ = false;
   Pos      chosen_lq_;
   Pos      chosen_sq_;
@@ -553,9 +613,15 @@ class Stimulus {
         }
         in.viol_sq[pipe]      = op.sq;
         in.viol_younger[pipe] = op.lq_at;
+        in.viol_pa[pipe]      = static_cast<uint64_t>(Range(0, 3)) << 3;
+        in.viol_mask[pipe]    = static_cast<uint8_t>(Range(1, 255));
+        for (size_t i : younger) {
+          if (rob_[i].dispatched + kLoadToLw < cycle) younger_[pipe].push_back(rob_[i].lq);
+        }
         if (!younger.empty()) {
+          // Some searches mark nothing in the LQ and find loads in LW only
           in.viol[pipe]   = true;
-          const int marks = Range(1, 2);
+          const int marks = Chance(0.3) ? 0 : Range(1, 2);
           for (int m = 0; m < marks; m++) {
             in.marks[pipe] |= 1ull << rob_[younger[Range(0, static_cast<int>(younger.size()) - 1)]].lq.idx;
           }
@@ -622,6 +688,34 @@ class Stimulus {
       }
     }
 
+    // Loads leaving LW, often younger than a store in SM now or in the
+    // previous cycle and on its word. A load reaches LW some cycles after its
+    // dispatch, so that its SSIT entry has been recorded.
+    std::vector<Pos> issued;
+    for (const Op& op : rob_) {
+      if (op.kind == kOpLoad && op.dispatched + kLoadToLw < cycle) issued.push_back(op.lq);
+    }
+    for (int load = 0; load < kPipes; load++) {
+      in.wb_valid[load] = !issued.empty() && Chance(0.5);
+      if (!issued.empty()) in.wb_lq[load] = issued[Range(0, static_cast<int>(issued.size()) - 1)];
+      in.wb_hit[load]   = Chance(0.7);
+      in.wb_size[load]  = Range(0, 3);
+      in.wb_pa[load]    = (static_cast<uint64_t>(Range(0, 3)) << 3) | Range(0, 7);
+      const int store   = Range(0, kStorePipes - 1);
+      const bool now    = Chance(0.5);
+      const Inputs& source = now ? in : last_;
+      if (source.viol[store] && Chance(0.7)) {
+        in.wb_pa[load] = (source.viol_pa[store] & ~7ull) | (in.wb_pa[load] & 7);
+        const std::vector<Pos>& younger = now ? younger_[store] : last_younger_[store];
+        if (!younger.empty()) in.wb_lq[load] = younger[Range(0, static_cast<int>(younger.size()) - 1)];
+      }
+    }
+    last_ = in;
+    for (int pipe = 0; pipe < kStorePipes; pipe++) {
+      last_younger_[pipe] = younger_[pipe];
+      younger_[pipe].clear();
+    }
+
     // Loads presented in LA, issued after their dispatch cycle
     std::vector<size_t> loads;
     for (size_t i = 0; i < rob_.size(); i++) {
@@ -682,6 +776,9 @@ class Stimulus {
   Pos             sq_tail_;
   bool            enable_   = true;
   uint32_t        interval_ = kIntervalReset;
+  Inputs          last_;
+  std::vector<Pos> younger_[kStorePipes];
+  std::vector<Pos> last_younger_[kStorePipes];
 };
 
 // ----------------------------------------------------------------------------
@@ -718,6 +815,15 @@ void Apply(Vlgh_ssp_tb* dut, const Inputs& in) {
   dut->viol_lq_younger_i = in.viol_younger[0].Raw() | (in.viol_younger[1].Raw() << kPosW);
   dut->viol_marks0_i     = in.marks[0];
   dut->viol_marks1_i     = in.marks[1];
+  dut->viol_pa0_i        = in.viol_pa[0];
+  dut->viol_pa1_i        = in.viol_pa[1];
+  dut->viol_mask_i       = in.viol_mask[0] | (in.viol_mask[1] << 8);
+  dut->wb_valid_i        = in.wb_valid[0] | (in.wb_valid[1] << 1);
+  dut->wb_hit_i          = in.wb_hit[0] | (in.wb_hit[1] << 1);
+  dut->wb_lq_i           = in.wb_lq[0].Raw() | (in.wb_lq[1].Raw() << kPosW);
+  dut->wb_size_i         = in.wb_size[0] | (in.wb_size[1] << 3);
+  dut->wb_pa0_i          = in.wb_pa[0];
+  dut->wb_pa1_i          = in.wb_pa[1];
   dut->la_lq_i           = in.la[0].Raw() | (in.la[1].Raw() << kPosW);
   dut->st_sq_i           = in.st[0].Raw() | (in.st[1].Raw() << kPosW);
   dut->enable_i          = in.enable;
@@ -859,6 +965,8 @@ int main(int argc, char** argv) {
       {"other pipe releases", model.released_by_other, 20},
       {"double violations", model.double_violations, 50},
       {"pipe 1 trains", model.younger_pipe_wins, 10},
+      {"current pipe hits", model.current_hits, 50},
+      {"previous pipe hits", model.previous_hits, 50},
   };
   for (const Goal& goal : goals) {
     std::printf("  %-20s %llu\n", goal.name, static_cast<unsigned long long>(goal.reached));
