@@ -138,7 +138,7 @@ struct CoreConfig {
   // Both store pipes in one cycle when two operations, or two data entries,
   // are ready, and the second pipe at all for operations without a port
   double   dual_store_rate  = kStorePipes > 1 ? 0.5 : 0.0;
-  bool     store_port1      = false;
+  bool     store_port1      = true;
 };
 
 struct CoreStats {

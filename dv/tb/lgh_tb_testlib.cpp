@@ -342,6 +342,15 @@ bool RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count, bool t
   bool ok = harness.Run();
   run->measures.push_back("snoop_latency_max_" + std::to_string(harts) + "hart " +
                           std::to_string(harness.HomeNode().MaxSnoopLatency()));
+  if (kStorePipes > 1) {
+    const StorePortUse use = StorePorts(&harness);
+    run->measures.push_back("store_port1_issues_" + std::to_string(harts) + "hart " +
+                            std::to_string(use.issued[kStorePipes - 1]));
+    run->measures.push_back("store_dual_older_port0_" + std::to_string(harts) + "hart " +
+                            std::to_string(use.older_port0));
+    run->measures.push_back("store_dual_older_port1_" + std::to_string(harts) + "hart " +
+                            std::to_string(use.older_port1));
+  }
   return Finish(run, &harness, &report, ok);
 }
 
