@@ -531,8 +531,8 @@ void Core::IssueStores(uint64_t cycle, const CoreView& view, CoreDrive* drive) {
     if (chosen[port] < 0) held_store_[port] = -1;
   }
 
-  std::vector<int>                usable_ready;
-  std::array<bool, kStorePipes>   usable{};
+  std::vector<int>              ready;
+  std::array<bool, kStorePipes> usable{};
   for (unsigned port : PortsFor(-1)) usable[port] = true;
   for (size_t i = 0; i < rob_.size(); i++) {
     const Entry& entry = rob_[i];
@@ -541,7 +541,7 @@ void Core::IssueStores(uint64_t cycle, const CoreView& view, CoreDrive* drive) {
     if (cycle < entry.dispatched + entry.issue_delay) continue;
     if (std::find(chosen.begin(), chosen.end(), static_cast<int>(i)) != chosen.end()) continue;
     for (unsigned port : PortsFor(Op(entry).addr_port)) usable[port] = true;
-    usable_ready.push_back(static_cast<int>(i));
+    ready.push_back(static_cast<int>(i));
   }
   unsigned open = 0;
   for (unsigned port = 0; port < kStorePipes; port++) open += usable[port] && chosen[port] < 0;
@@ -560,13 +560,13 @@ void Core::IssueStores(uint64_t cycle, const CoreView& view, CoreDrive* drive) {
 
   unsigned usable_ports = 0;
   for (bool port : usable) usable_ports += port;
-  if (open > 0 && random_.Chance(config_.issue_chance) && !usable_ready.empty()) {
+  if (open > 0 && random_.Chance(config_.issue_chance) && !ready.empty()) {
     if (usable_ports == 1) {
-      place(random_.Pick(usable_ready));
+      place(random_.Pick(ready));
     } else {
       std::vector<int> free;
       unsigned         placed = 0;
-      for (int index : usable_ready) {
+      for (int index : ready) {
         if (Op(rob_[index]).issue_delay < 0) free.push_back(index);
         else if (place(index)) placed++;
       }

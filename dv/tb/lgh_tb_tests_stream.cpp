@@ -110,9 +110,9 @@ StreamTiming Timing(Harness& harness) {
   Core&        core  = harness.CoreOf(0);
   const Phase& phase = core.Phases()[kStreamPhase];
   timing.first_issue = ~0ull;
-  for (const auto& [key, load] : core.LoadTimings())
+  for (const auto& [key, times] : core.LoadTimings())
     if (key.first == kStreamPhase && phase.ops[key.second].kind == Kind::Store)
-      timing.first_issue = std::min(timing.first_issue, load.issue);
+      timing.first_issue = std::min(timing.first_issue, times.issue);
   for (const auto& [key, cycle] : core.CommitCycles()) {
     if (key.first != kStreamPhase) continue;
     const Kind kind = phase.ops[key.second].kind;
@@ -201,7 +201,8 @@ bool RunStreamSnoops(TestRun* run, bool reserve) {
   std::vector<Reservation> reservations;
   const std::vector<ProgOp>& ops = harness.CoreOf(0).Phases()[kStreamPhase].ops;
   for (size_t index = 0; index < ops.size(); index++) {
-    if (ops[index].kind == Kind::Lr) reservations.push_back({index, index, ops[index].pa >> 6, false});
+    if (ops[index].kind == Kind::Lr)
+      reservations.push_back({index, index, ops[index].pa >> 6, false});
     if (ops[index].kind == Kind::Sc) reservations.back().sc = index;
   }
 
@@ -251,8 +252,8 @@ bool RunStreamSnoops(TestRun* run, bool reserve) {
     }
     worst = std::max(worst, static_cast<unsigned>(record.answered - record.arrived));
   }
-  run->measures.push_back(std::string(reserve ? "snoop_latency_max_stream_lr " : "snoop_latency_max_stream ") +
-                          std::to_string(worst));
+  const std::string name = reserve ? "snoop_latency_max_stream_lr " : "snoop_latency_max_stream ";
+  run->measures.push_back(name + std::to_string(worst));
   if (reserve) run->measures.push_back("lr_hold_max " + std::to_string(home.MaxLrHold()));
   run->measures.push_back(Measure("stores_per_cycle_snooped",
                                   Rate(timing.stores, timing.first_issue, timing.drained)));
@@ -283,8 +284,8 @@ bool TestDirectedPorts(TestRun* run) {
   constexpr unsigned kPairs = 16;
   std::vector<Phase> phases;
   for (unsigned pair = 0; pair < kPairs; pair++) {
-    const int swap = pair % 2;
-    ProgOp    older = StoreOp(kData + 16 * (pair % 8), 8, random.Next());
+    const int swap    = pair % 2;
+    ProgOp    older   = StoreOp(kData + 16 * (pair % 8), 8, random.Next());
     ProgOp    younger = StoreOp(kData + 16 * (pair % 8) + 8 * (pair / 8), 8, random.Next());
     older.issue_delay = younger.issue_delay = 2;
     older.data_delay  = younger.data_delay  = 3;
@@ -293,17 +294,17 @@ bool TestDirectedPorts(TestRun* run) {
     phases.push_back(MakePhase(Bare(), {older, younger, FenceOp()}, harness.Tables()));
     phases.back().dispatch_at_start = true;
   }
-  ProgOp cas           = CasOp(kData + 128, 8, 0, random.Next(), 1);
-  cas.data_delay       = 2;
-  cas.data_port        = 0;
-  cas.operand_port[0]  = 1;
+  ProgOp cas          = CasOp(kData + 128, 8, 0, random.Next(), 1);
+  cas.data_delay      = 2;
+  cas.data_port       = 0;
+  cas.operand_port[0] = 1;
   phases.push_back(MakePhase(Bare(), {cas, LoadOp(kData + 128, 8), FenceOp()}, harness.Tables()));
   harness.CoreOf(0).SetProgram(phases);
   bool ok = harness.Run();
 
-  const Core&  core  = harness.CoreOf(0);
-  const auto&  stats = core.Stats();
-  unsigned     together = 0;
+  const Core&      core     = harness.CoreOf(0);
+  const CoreStats& stats    = core.Stats();
+  unsigned         together = 0;
   for (size_t phase = 0; phase < kPairs; phase++) {
     const auto older   = core.LoadTimings().find({phase, 0});
     const auto younger = core.LoadTimings().find({phase, 1});
