@@ -318,6 +318,18 @@ to LT and LM searches up to and including the cycle after its
 5. Store Pipe
 =============
 
+With ``STORE_PIPE2_EN`` the block has two identical store pipes
+(``g_sp[0].u_sp`` and ``g_sp[1].u_sp``), and every signal of this section is
+an array of ``SP_N`` entries, one per pipe, in ``lgh_lsu``. The units that take
+the arrays (SQ, LQ, SSP, DTLB, load pipes) have a parameter ``SP_N`` that
+``lgh_lsu`` sets to 2 or 1. Only pipe 0 takes ``sq_sp_replay_*``, and pipe 1
+has its replay inputs tied off in ``lgh_lsu``, so its issue ready is high in
+every cycle after reset. Each pipe reads the SQ through its own info port
+(``sp_sq_info_idx_sa[i]``, ``sq_sp_info_sa[i]``), looks up the DTLB on its own
+port, and writes, bypasses and searches through its own entry of
+``sp_sq_wr_sm``, ``sp_lp_bypass_sm`` and ``sp_viol_sm``. The two SM writes
+always name different SQ entries, and ``lgh_sq_chk`` asserts it.
+
 The store pipe has the stages SA, ST, SM and SW. ``sq_sp_replay_soon_o`` and
 ``sq_sp_replay_sa_o`` behave as the load replay does, for SQ entries that
 waited for the walker. SA reads ``sq_sp_info_sa_o`` (ROB ID, ``lq_younger``,
@@ -443,7 +455,8 @@ lsu_ptw_req_o           Key flops of the slot picked by   Block port
 7. Store Queue, Store Buffer and Atomics
 ========================================
 
-The SQ hands one committed store a cycle to the SB on ``sq_sb_*``. FENCE,
+The SQ hands one committed store a cycle to the SB on ``sq_sb_*``, or two
+with ``pair`` set (section 7.1). FENCE,
 SFENCE.VMA, AMO, LR and SC leave the SQ head only when committed and when
 ``sb_sq_empty_i`` is set. FENCE completes on the ordering-completion port at
 once. SFENCE.VMA sends ``sq_tlb_sfence_o`` and completes, with ``refetch``
@@ -475,7 +488,13 @@ sq_disp_pos_o              LQ, SSP,      Tail positions in flops, selected by
 sq_disp_ready_o            Core          Flop
 sq_sb_valid_o, sq_sb_o     SB            Head copy, with the valid decoded
                                          from its flags and a registered
-                                         commit compare
+                                         commit compare. ``pair`` and the
+                                         ``pair_*`` fields come from the copy
+                                         of the entry behind the head, and
+                                         ``pair`` is a decode of the two
+                                         copies (two line compares and the
+                                         flags) with a registered commit
+                                         flag
 sq_amo_valid_o, sq_amo_o   Atomics       Head copy, with the valid also gated
                                          by ``sb_sq_empty_i`` and, for an
                                          AMOCAS, by the data flags of its
@@ -488,8 +507,9 @@ sq_lq_order_o,             LQ            Flops of ``lgh_sq_order``
 sq_lq_rd_order_o
 sq_sp_replay_sa_o          Store pipe    Flops
 sq_sp_replay_soon_o        Store pipe    OR of the replay-pending flops
-sq_sp_info_sa_o            Store pipe    *comb* read of the entry named by
-                                         ``sp_sq_info_idx_sa_i``
+sq_sp_info_sa_o            Store pipes   *comb* read of the entry named by
+                                         ``sp_sq_info_idx_sa_i``, one read
+                                         port per pipe
 sq_lp_fwd_lm_o             Load pipes    *comb* PA confirm and data select of
                                          the forwarding search
 =========================  ============  ====================================
@@ -533,6 +553,34 @@ a cycle in the following cycles. The first operand entry of a Q carries
 ``amo_sq_done.data_hi``, and every other operand entry reports zero. No
 ordering operation is handed off at the head while these reports are
 pending.
+
+7.1 Paired departures
+---------------------
+
+With ``SP_N`` of 2 the head copy also keeps a copy of the entry behind the
+head. After a single departure the behind copy takes the entry two places
+behind the old head, and after a pair the head copy takes it and the behind
+copy the entry three places behind, so both copies are again read through
+one-hot selects of flops, with the writes of both pipes, both data ports and
+the flush applied by index compares. ``lgh_sq_pair`` sets ``pair`` when both
+copies hold committed plain stores (``MOP_STORE``, not split, address and
+data valid, no fault) and they lie in one line by PA and by VA. The commit of
+the behind entry is a flop computed from the head and commit positions of the
+previous cycle. On a pair the head and the free count advance by two. An
+entry freed by a departure is not written by a new allocation before the
+next cycle, so both departing entries stay readable to the LM confirm of a
+load that matched them in LT. With ``SP_N`` of 1 ``pair`` is tied to 0.
+
+The SB takes a pair as one write: the two words are merged into one line
+mask and data, the younger store's bytes written over the older one's, and
+the result coalesces into the youngest entry or allocates a new one exactly
+as a single store. ``merge_possible`` and the drain start are both decided
+from registered state, and an entry that is offered for drain in the cycle
+takes no store or pair, so the drain carries every byte written into its
+entry. The pair model of the protocol models checks this rule.
+
+7.2 Store buffer and atomics
+----------------------------
 
 The SB drains its head and the entries behind it on ``sb_up_drain_*``.
 ``up_sb_fail_u2`` names a drain that found its line absent or not writable,
