@@ -384,6 +384,14 @@ written into the SQ with ``park`` and ``hold``, ``walk`` is not used, and SM
 raises no completion, no search of the LQ and no prefetcher training. It is
 still shown on ``sp_lp_bypass_sm_o``, as a store that missed the DTLB is.
 
+With two store pipes each pipe's address write clears LFST entries, load
+waits and store waits, and releases a load in LA or a store in ST in the same
+cycle, so a hold ends on the address write of either pipe. ``lq_ssp_viol``
+carries the marks of each pipe, and each pipe keeps its own hit search of
+the loads leaving LW. In the registered stage the violation whose load is
+older by LQ age trains, pipe 0 winning a tie, and the other is dropped.
+SSP_VIOL counts every violation found, so it can rise by two in a cycle.
+
 The predictor registers ``sp_viol_sm_o``, ``lq_ssp_viol`` and the loads
 leaving LW before it chooses the pair to train, because the marks come from a
 search of the LQ and the loads from the LW merge. The pair is chosen two
@@ -410,6 +418,15 @@ it.
 mode, the result is a hit with the PA equal to the low 56 bits of the VA.
 ``tlb_miss_t`` allocates or joins a walker slot keyed by VPN and ASID and
 answers *comb*. A refused miss parks with ``WAKE_WALK`` and ``WAKE_TAG_ANY``.
+The DTLB has a lookup and a miss port for each load pipe and each store pipe,
+four in the default build. The first four free slots are ranked from the
+registered busy flags alone. Misses of one cycle to one VPN and ASID form a
+group led by its lowest port, and every member takes the leader's slot. Each
+leader that needs a walk takes the free slot of its rank among the leaders
+that need one. A store miss is never refused: without a free slot it shares a
+busy slot, other than the one broadcasting, whose answer makes every waiter
+look up again. A slot is not joined in its broadcast cycle, so a miss in that
+cycle is served by the next answer or looks up again.
 ``tlb_wake_o`` broadcasts every walker response for one cycle, after the
 response is registered. After an SFENCE.VMA, a stale walk broadcasts with
 ``xlat.valid`` clear, and its waiters look up again. ``sq_tlb_sfence_o`` is a
@@ -437,7 +454,7 @@ tlb_sp_result_st_o      translates in its LT or ST cycle
                         so that its PA is registered for
                         the tag compare of the 4-cycle
                         hit
-tlb_lp_miss_lm_o,       *comb* crossing. The missing      941 ps (838 ps)
+tlb_lp_miss_lm_o,       *comb* crossing. The missing      941 ps (812 ps)
 tlb_sp_miss_sm_o        operation parks in its own cycle
                         with the walker slot, which
                         depends on the misses of the
