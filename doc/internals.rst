@@ -146,6 +146,10 @@ LM     Tag compare and way select. ``lp_fwd_lm_o`` carries the PA for the
        ``lp_tlb_miss_lm_o`` gives ``tlb_lp_miss_lm_i`` *comb*.
        ``lp_mshr_fill_rd_lm_o`` gives ``mshr_lp_fill_data_lm_i`` *comb*.
        ``lp_dc_touch_lm_o`` updates the pseudo-LRU on a hit.
+       ``sp_lp_viol_sm_i`` is registered in LT. A store on it that is older
+       and overlaps the load's PA parks the load with ``WAKE_NEXT``, because
+       its address reached the SQ too late for the search and the LT bypass
+       compares the VA alone (a synonym).
 LW     Byte merge (SQ over SB over fill buffer over cache), alignment, sign
        extension. On a miss ``lp_mshr_req_lw_o`` gives ``mshr_lp_rsp_lw_i``
        *comb*, decoded from MSHR flops (section 8). The writeback and the

@@ -355,6 +355,7 @@ module lgh_load_pipe
   logic        [WAYS-1:0][ XLEN-1:0] lm_data_q;
   line_event_t                       lm_inv_q;
   set_event_t                        lm_lost_q;
+  sp_viol_t    [SP_N-1:0]            lm_viol_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,6 +375,7 @@ module lgh_load_pipe
       lm_data_q     <= '0;
       lm_inv_q      <= '0;
       lm_lost_q     <= '0;
+      lm_viol_q     <= '0;
     end else if (lt_valid_q) begin
       lm_q          <= lt_ctl;
       lm_pa_q       <= lt_pa;
@@ -383,6 +385,7 @@ module lgh_load_pipe
       lm_data_q     <= dc_lp_rd_lt_i.data;
       lm_inv_q      <= up_lp_inv_u4_i;
       lm_lost_q     <= up_lp_lost_u4_i;
+      lm_viol_q     <= sp_lp_viol_sm_i;
     end
   end
 
@@ -400,6 +403,7 @@ module lgh_load_pipe
   xlen_t               lm_cache_data;
   logic                lm_inv_hit;
   logic                lm_viol_hit;
+  logic                lm_synonym_hit;
   ld_ctl_t             lm_ctl;
 
   assign lm_live     = lm_valid_q && !(flush_valid && at_or_after(lm_q.lq, flush_lq));
@@ -456,6 +460,13 @@ module lgh_load_pipe
   );
   assign lm_viol_hit = viol_any(sp_lp_viol_sm_i, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask);
 
+  // A store that was in SM during LT is compared here on the PA, and an
+  // overlap replays the load. That store reached the SQ too late for the
+  // search and searched the loads before this one was in LM, and the LT
+  // bypass compares the VA alone, so it misses a synonym.
+  assign lm_synonym_hit = lm_pa_valid &&
+      viol_any(lm_viol_q, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask);
+
   always_comb begin
     lm_ctl = lm_q;
     if (lp_tlb_miss_lm_o.valid) begin
@@ -465,6 +476,9 @@ module lgh_load_pipe
     end else if (ecc_lm_tag_park && lm_pa_valid && !lm_q.fill && !lm_q.park) begin
       lm_ctl.park = 1'b1;
       lm_ctl.wake = WAKE_SCRUB;
+    end else if (lm_synonym_hit && !lm_q.park) begin
+      lm_ctl.park = 1'b1;
+      lm_ctl.wake = WAKE_NEXT;
     end
   end
 
@@ -601,7 +615,9 @@ module lgh_load_pipe
   logic [SP_N-1:0] unused_viol_sq;
 
   always_comb begin
-    for (int pipe = 0; pipe < SP_N; pipe++) unused_viol_sq[pipe] = ^sp_lp_viol_sm_i[pipe].sq;
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      unused_viol_sq[pipe] = ^{sp_lp_viol_sm_i[pipe].sq, lm_viol_q[pipe].sq};
+    end
   end
 
   assign unused_inputs = ^{tlb_lp_result_lt_i.miss, unused_viol_sq, ssp_lp_wait_la_i.sq.wrap};

@@ -7,7 +7,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module lgh_load_pipe_chk
   import lgh_pkg::*;
-(
+#(
+    parameter int unsigned SP_N = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,9 +27,15 @@ module lgh_load_pipe_chk
     input logic         lp_core_result_valid_o,
     input ld_result_t   lp_core_result_o,
 
-    input logic    lm_valid_q,
-    input logic    lw_valid_q,
-    input lq_pos_t lw_lq
+    input sp_viol_t [SP_N-1:0] sp_lp_viol_sm_i,
+
+    input logic       lm_valid_q,
+    input lq_pos_t    lm_lq,
+    input logic       lm_pa_valid,
+    input word_addr_t lm_pa,
+    input byte_mask_t lm_mask,
+    input logic       lw_valid_q,
+    input lq_pos_t    lw_lq
 );
 
   logic wb_final;
@@ -174,6 +182,38 @@ module lgh_load_pipe_chk
   ));
 
   // --------------------------------------------------------------------------
+  // Store in SM during LT
+  // --------------------------------------------------------------------------
+
+  sp_viol_t [SP_N-1:0] viol_lt_q;
+  logic     [SP_N-1:0] viol_lt_met;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      viol_lt_q <= '0;
+    end else begin
+      viol_lt_q <= sp_lp_viol_sm_i;
+    end
+  end
+
+  always_comb begin
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      logic [LQ_IDX_W:0] distance;
+      distance = lm_lq - viol_lt_q[pipe].lq_younger;
+      viol_lt_met[pipe] = viol_lt_q[pipe].valid && !distance[LQ_IDX_W] &&
+          (((viol_lt_q[pipe].pa == lm_pa) && (|(viol_lt_q[pipe].mask & lm_mask))) ||
+           ((viol_lt_q[pipe].second_pa == lm_pa) && (|(viol_lt_q[pipe].second_mask & lm_mask))));
+    end
+  end
+
+  // Neither the forwarding search nor the search of the store covers this
+  // load, whatever its VA, so the pass must not return a value.
+  a_store_in_lt_no_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lm_valid_q && lm_pa_valid && (|viol_lt_met) |=>
+      !(lw_wb.valid && (lw_wb.outcome == LDO_DONE)));
+
+  // --------------------------------------------------------------------------
   // Requests
   // --------------------------------------------------------------------------
 
@@ -188,7 +228,9 @@ module lgh_load_pipe_chk
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind lgh_load_pipe lgh_load_pipe_chk u_load_pipe_chk (
+bind lgh_load_pipe lgh_load_pipe_chk #(
+    .SP_N(SP_N)
+) u_load_pipe_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .core_lp_flush_valid_i (core_lp_flush_valid_i),
@@ -204,7 +246,12 @@ bind lgh_load_pipe lgh_load_pipe_chk u_load_pipe_chk (
     .lp_lq_wb_le_o         (lp_lq_wb_le_o),
     .lp_core_result_valid_o(lp_core_result_valid_o),
     .lp_core_result_o      (lp_core_result_o),
+    .sp_lp_viol_sm_i       (sp_lp_viol_sm_i),
     .lm_valid_q            (lm_valid_q),
+    .lm_lq                 (lm_q.lq),
+    .lm_pa_valid           (lm_pa_valid),
+    .lm_pa                 (lm_pa_q[PA_W-1:WORD_OFF_W]),
+    .lm_mask               (lm_q.mask),
     .lw_valid_q            (lw_valid_q),
     .lw_lq                 (lw_q.lq)
 );
