@@ -22,3 +22,4 @@ rtl/chk/lgh_lq_squash_sva.sv
 rtl/chk/lgh_lq_wmo_sva.sv
 rtl/chk/lgh_lq_mode_sva.sv
 rtl/chk/lgh_sq_rd_order_sva.sv
+rtl/chk/lgh_lsu_chk.sv

@@ -124,6 +124,22 @@ module lgh_dtlb_chk
     end
   end
 
+  logic same_page_misses;
+
+  always_comb begin
+    same_page_misses = 1'b0;
+    for (int port = 1; port < LOOKUP_N; port++) begin
+      for (int lower = 0; lower < port; lower++) begin
+        same_page_misses = same_page_misses || (miss[port].valid && miss[lower].valid &&
+            miss[port].vpn == miss[lower].vpn && miss_rsp[port].granted &&
+            miss_rsp[lower].granted);
+      end
+    end
+  end
+
+  c_same_page_misses :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) same_page_misses);
+
   a_wake_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_wake_o.valid |-> busy_i[tlb_wake_o.slot]);

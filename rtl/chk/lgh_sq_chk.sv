@@ -320,6 +320,40 @@ module lgh_sq_chk
     c_pair :
     cover property (@(posedge clk_i) disable iff (!rst_ni) pair_depart);
 
+    // Head leaving alone beside a store that could have joined it but for
+    // one condition
+    logic single_beside;
+    logic behind_plain;
+    logic same_lines;
+
+    assign single_beside = sq_sb_valid_o && !sq_sb_o.pair && behind_valid &&
+        store_op[head_q.idx] && !split_q[head_q.idx];
+    assign behind_plain = store_op[behind_idx] && addr_valid_q[behind_idx];
+    assign same_lines = (pa_q[head_q.idx][PA_W-1:LINE_OFF_W] == pa_q[behind_idx][PA_W-1:LINE_OFF_W]) &&
+        (va_q[head_q.idx][XLEN-1:LINE_OFF_W] == va_q[behind_idx][XLEN-1:LINE_OFF_W]);
+
+    c_pair_refused_commit :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        single_beside && behind_plain && committed < COUNT_W'(2));
+
+    c_pair_refused_kind :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        single_beside && !store_op[behind_idx] && committed >= COUNT_W'(2));
+
+    c_pair_refused_split :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        single_beside && behind_plain && split_q[behind_idx] && committed >= COUNT_W'(2));
+
+    c_pair_refused_data :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        single_beside && behind_plain && !data_valid_q[behind_idx] &&
+        committed >= COUNT_W'(2));
+
+    c_pair_refused_line :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        single_beside && behind_plain && data_valid_q[behind_idx] && !split_q[behind_idx] &&
+        !same_lines && committed >= COUNT_W'(2));
+
     c_two_addr_writes :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         sp_sq_wr_sm_i[0].valid && sp_sq_wr_sm_i[1].valid);
