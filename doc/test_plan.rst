@@ -414,6 +414,94 @@ missing compare of each size, ``c_cas_b_success`` to ``c_cas_q_failure``.
 The tests aimed at them are ``zacas_sizes``, which runs both outcomes of
 every size on lines in M and on misses, and ``zacas_z1_sweep``.
 
+3.3 Second Store-Address Pipe
+------------------------------
+
+The core model drives the store issue, data and completion ports as arrays.
+When two store-port operations are ready in a cycle it issues both with a
+probability of one half, older on port 0 or on port 1 at random, and it
+sends data on both data ports, never for one entry on both in a cycle. A
+directed test can name the address port and the data port of an operation,
+and two operations ready in one cycle on different ports issue together. A
+completion must come once, on the port of the issue or on port 0, where a
+replay reports. The random tests report how many stores each port issued,
+and in the default build they fail if port 1 was never used. On the minimal
+build a named port 1 maps to port 0. The tests below cover specification
+section 18 and the review rows S1 and S2.
+
+=========================  ====================================================
+Test                       Cases and checks
+=========================  ====================================================
+measure_store_throughput   2,048 8-byte stores to consecutive addresses of
+                           lines held in M, issued two a cycle with their
+                           data and committed as they complete. Stores per
+                           cycle from the first issue to the last drain,
+                           which must reach 1.8 in the default build, and is
+                           reported in the minimal build
+stream_snoops,             Snoops to the stream's lines and to other lines
+stream_snoops_lr           during the paired stream, also with an LR
+                           reservation held (S2). Every answer within 48
+                           cycles
+store_ports_directed       Directed ports and equal delays issue together in
+                           both age orders, and AMOCAS data split across the
+                           data ports
+sp2_sm_pair_load           Two overlapping stores in SM in one cycle, older on
+                           port 0 and on port 1, and a load 0 to 4 cycles
+                           after them, the younger store's data early or late
+                           on either port
+sp2_viol_both_pipes        Late addresses on both pipes in one cycle, each
+                           overlapping another younger executed load. The
+                           older load must be named first
+sp2_tlb_miss_pair,         Two misses to one page in one cycle, and four
+sp2_tlb_miss_four          misses with 6 or 7 long walks holding the walker.
+                           Walks must equal the pages missed
+sp2_cross_page_pipe1       Every page-crossing store shape on pipe 1, the
+                           second page missing, mapped, read-only, unmapped
+                           or faulting (default build)
+sp2_atomics_pipe1,         AMOs, LR/SC, AMOCAS and SFENCE.VMA on pipe 1 beside
+sp2_sfence_pipe1           a store on pipe 0 in the same cycle
+sp2_pair_departure_loads   A load issued in every cycle from 4 before to 8
+                           after the commit of a pair, to either store's bytes
+                           or across both
+sp2_park_race,             A predicted load parking in the cycle its store's
+sp2_set_hold_other_pipe    address is written by either pipe, and a store
+                           held behind an older store of its set released by
+                           the other pipe's address
+sp2_replay_beside_pipe1    SQ replays on pipe 0 while pipe 1 issues in the
+                           same cycle
+std_wake_port1,            S1: a load parked on store data that comes on data
+std_wake_both              port 1, and on port 0 while port 1 carries another
+                           entry's data
+std_cas_ports,             AMOCAS operand data on both ports, and a store on
+std_port1_walk             port 1 that waits for the walker
+pair_drain_race,           A pair or a single store committed 0 to 12 cycles
+pair_drain_mp              after an older store of its line, so that it meets
+                           the youngest SB entry as it starts to drain, also
+                           with a reader on another hart
+pair_sb_full               A pair with 14 to 17 missing lines in the SB,
+                           into the youngest entry's line, an older entry's
+                           line or a new one
+pair_refused               A pair refused for each condition: another line,
+                           a split store, an AMO, FENCE, LR, SC, AMOCAS or
+                           SFENCE.VMA, the entry behind not committed, late
+                           data
+pair_alias,                Two stores of one physical line through two
+pair_alias_synonym         virtual pages, and loads through the other page
+                           racing the stores (a synonym in LT while the store
+                           is in SM)
+pair_fence_sb,             FENCE behind pairs, in store buffering on two
+pair_fence_miss            harts and behind ten pairs to missing lines
+pair_overlap,              Overlapping bytes within a pair, the younger store
+pair_overlap_mp            winning, read by later loads and by another hart
+=========================  ====================================================
+
+Three same-cycle races exist with one pipe as well. A store or pair merging
+into the youngest SB entry in the cycle that entry starts to drain is
+``pair_drain_race``, ``unit-lq`` (the SB bench) and the pair model. A walker
+answer in the cycle a new miss joins its slot is ``unit-dtlb``. A load or a
+held store that parks in the cycle its store's address is written is
+``sp2_park_race``, ``sp2_set_hold_other_pipe`` and ``unit-lq``.
+
 4. Cover Points
 ===============
 

@@ -195,9 +195,11 @@ module lgh_lq_chk
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   lq_lp_replay_la_o[0].valid && lq_lp_replay_la_o[0].fill);
 
-  c_viol_both_pipes :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  lq_ssp_viol_o[0] != '0 && lq_ssp_viol_o[SP_N-1] != '0 && SP_N > 1);
+  if (SP_N > 1) begin : g_two_pipes
+    c_viol_both_pipes :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    lq_ssp_viol_o[0] != '0 && lq_ssp_viol_o[SP_N-1] != '0);
+  end
 
   c_squash_and_commit :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -113,11 +113,13 @@ module lgh_sb_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sq_sb_valid_i |-> SP_N > 1 || !sq_sb_i.pair);
 
-  c_pair_merged :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) merge && in_pair);
+  if (SP_N > 1) begin : g_pairs
+    c_pair_merged :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) merge && in_pair);
 
-  c_pair_allocated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc && in_pair);
+    c_pair_allocated :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) alloc && in_pair);
+  end
 
   // --------------------------------------------------------------------------
   // Drain and outcomes

@@ -10,14 +10,14 @@ verified with a C++ Verilator testbench.
                       │                                           │
         ┌─────────────▼──────────┐   ┌──────────────┐   ┌─────────┴────────┐
         │ LQ 64    SQ 48         │◄─►│ load pipes x2│◄─►│ DTLB 48, walker  │◄─► PTW
-        │ squash, ordering check │   │ LA LT LM LW  │   │ slots 8          │
+        │ squash, ordering check │   │ LA LT LM LW  │   │ slots 8, 4 ports │
         └───────┬────────────────┘   └──────┬───────┘   └────────▲─────────┘
-                │ committed stores          │ bank reads         │
+                │ 1 or 2 stores a cycle     │ bank reads         │
         ┌───────▼────────┐  drains  ┌───────▼───────────────┐    │
-        │ SB 16 lines    ├─────────►│ L1 arrays 32 KiB 8-way│  ┌─┴──────────┐
-        └───────┬────────┘          │ 8 banks, 3 tag copies │  │ store pipe │
-                │ ownership         └───────▲───────────────┘  │ SA ST SM SW│
-        ┌───────▼────────┐ installs ┌───────┴───────────────┐  └────────────┘
+        │ SB 16 lines    ├─────────►│ L1 arrays 32 KiB 8-way│  ┌─┴───────────┐
+        └───────┬────────┘          │ 8 banks, 3 tag copies │  │store pipes x2│
+                │ ownership         └───────▲───────────────┘  │ SA ST SM SW  │
+        ┌───────▼────────┐ installs ┌───────┴───────────────┐  └──────────────┘
         │ MSHR 16        ├─────────►│ update pipe U0..U5    │◄── atomics, LR/SC
         └───────┬────────┘          └───────▲───────────────┘
                 │ Gets                      │ snoops, evictions
@@ -28,13 +28,18 @@ verified with a C++ Verilator testbench.
 
 ## Features
 
-- Two load pipes and one store-address pipe, 4-cycle load-to-use on a hit.
+- Two load pipes and two store-address pipes (one in the minimal build),
+  4-cycle load-to-use on a hit.
 - 64-entry load queue with snoop and eviction squash of early loads and the
   store-to-load ordering check.
-- 48-entry store queue with byte-granular forwarding.
+- 48-entry store queue with byte-granular forwarding, two address and two
+  data writes a cycle, and paired departures: two adjacent committed stores
+  of one line leave for the store buffer together as one two-word write.
 - 16-line committed store buffer draining in program order, with ownership
   probes for up to eight entries behind a waiting head.
-- 48-entry DTLB with 4 KiB, 2 MiB and 1 GiB pages and eight walks in flight.
+- 48-entry DTLB with 4 KiB, 2 MiB and 1 GiB pages, a lookup port for each
+  load and store pipe, and eight walks in flight, which misses of one cycle
+  to one page share.
 - 32 KiB, 8-way, VIPT L1 with 8 banks and pseudo-LRU, and a poison flag per
   line.
 - 16 MSHRs, MESI with transient states, 8-entry writeback buffer.
@@ -59,6 +64,8 @@ verified with a C++ Verilator testbench.
     (`STORE_SET_EN`).
   - 16-stream stride prefetcher issuing non-binding GetS and GetM
     (`PREFETCH_EN`).
+  - Second store-address pipe with its own store data and completion ports,
+    and paired departures from the store queue (`STORE_PIPE2_EN`).
 
 The specification is `doc/interface.rst`. The internal interfaces, with the
 timing of every signal between units, are in `doc/internals.rst`, the
