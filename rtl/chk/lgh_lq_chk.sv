@@ -37,7 +37,10 @@ module lgh_lq_chk
     input lq_replay_t [  LP_N-1:0] lq_lp_replay_la_o,
     input logic                    lq_core_squash_valid_o,
     input squash_t                 lq_core_squash_o,
+    // Read by the cover of two pipes alone
+    /* verilator lint_off UNUSEDSIGNAL */
     input lq_vec_t    [  SP_N-1:0] lq_ssp_viol_o
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned PTR_W = LQ_IDX_W + 1;
