@@ -7,6 +7,7 @@ BUILD         ?= build
 MUTANT_DIR    := dv/mutants
 MUTANT_COUNT  ?=
 MUTANT_SEED   ?= lagginhorn
+MUTANT_SINCE  ?=
 MUTANT_JOBS   ?= 1
 
 .PHONY: mutants mutants-draw mutants-prove
@@ -19,7 +20,8 @@ mutants: $(UNIT_BINS) tb-build mutants-prove
 
 # Never in CI, because the table must be committed before any run
 mutants-draw:
-	@bash $(MUTANT_DIR)/draw.sh -s $(MUTANT_SEED) $(if $(MUTANT_COUNT),-n $(MUTANT_COUNT))
+	@bash $(MUTANT_DIR)/draw.sh -s $(MUTANT_SEED) $(if $(MUTANT_COUNT),-n $(MUTANT_COUNT)) \
+	  $(if $(MUTANT_SINCE),-d $(MUTANT_SINCE))
 
 # Equivalence proofs of every row marked equivalent. prove.sh fails a row
 # whose proof is not an eqy script.
