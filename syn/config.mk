@@ -29,6 +29,11 @@ endif
 export VERILOG_DEFINES = -D SYNTHESIS $(addprefix -D ,$(SIZE_DEFINES))
 export SDC_FILE        = $(SYN_ROOT)/syn/constraints.sdc
 
+# The data cache refers its port delays to the clock at its flops
+ifeq ($(DESIGN),lgh_dcache)
+export SDC_FILE        = $(SYN_ROOT)/syn/lgh_dcache.sdc
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
@@ -81,10 +86,34 @@ ifneq ($(filter lgh_update_pipe_%,$(DESIGN)),)
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The data cache is two thirds RAM macros, each with 208 signal pins on one
+# 28 um edge. At 40% utilization and a 2 um halo, the macros were packed 4 um
+# apart, and global placement ended its routability rounds at an estimated
+# congestion of 1.36. The core is made larger and the channels wider.
+ifeq ($(DESIGN),lgh_dcache)
+export CORE_UTILIZATION   = 30
+export MACRO_PLACE_HALO   = 3 3
+endif
+
+# Routability rounds of global placement are skipped for the data cache. On the
+# first floorplan they ran for over 20 minutes and more than 30 rounds without
+# lowering the estimated congestion, and the router resolves the overflow.
+ifeq ($(DESIGN),lgh_dcache)
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
 # The clock tree of the data cache is built without dummy loads. A dummy load
 # placed between the macro rows found no free site in detailed placement.
+#
+# The RAM clock pins are also kept in the tree of the flops. By default they
+# get a tree of their own, and with 94 clusters across the die that tree
+# stops after three levels, where one buffer drives a dozen leaf buffers up to
+# 100 um apart. Its far leaves came 450 ps after the flops. In one tree, small
+# clusters (10 sinks within 12 um) keep two macros at most on a leaf.
 ifeq ($(DESIGN),lgh_dcache)
-export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load \
+                            -no_insertion_delay -sink_clustering_size 10 \
+                            -sink_clustering_max_diameter 12
 endif
 
 # ----------------------------------------------------------------------------
