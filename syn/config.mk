@@ -86,18 +86,23 @@ ifneq ($(filter lgh_update_pipe_%,$(DESIGN)),)
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 endif
 
-# The data cache is two thirds RAM macros, each with 208 signal pins on one
-# 28 um edge. At 40% utilization and a 2 um halo, the macros were packed 4 um
-# apart, and global placement ended its routability rounds at an estimated
-# congestion of 1.36. The core is made larger and the channels wider.
+# Three quarters of the data cache area is RAM macros, each with 208 signal
+# pins on one 28 um edge and obstructions on M1 to M4. At 40% utilization and
+# a 2 um halo the macros were packed 4 um apart. At 30% and 3 um, global
+# routing still found 5,673 congested gcells after five rounds, four fifths of
+# them horizontal and beside the macro block at the left edge, where only M6
+# crosses the macros. The cells are spread further and M8 and M9 are opened
+# for routing.
 ifeq ($(DESIGN),lgh_dcache)
 export CORE_UTILIZATION   = 30
 export MACRO_PLACE_HALO   = 3 3
+export PLACE_DENSITY      = 0.45
+export MAX_ROUTING_LAYER  = M9
 endif
 
-# Routability rounds of global placement are skipped for the data cache. On the
-# first floorplan they ran for over 20 minutes and more than 30 rounds without
-# lowering the estimated congestion, and the router resolves the overflow.
+# Global placement of the data cache skips the routability rounds. On the
+# first floorplan they ran for over 20 minutes and 30 rounds without bringing
+# the estimated congestion below 1.36.
 ifeq ($(DESIGN),lgh_dcache)
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
@@ -106,10 +111,11 @@ endif
 # placed between the macro rows found no free site in detailed placement.
 #
 # The RAM clock pins are also kept in the tree of the flops. By default they
-# get a tree of their own, and with 94 clusters across the die that tree
-# stops after three levels, where one buffer drives a dozen leaf buffers up to
-# 100 um apart. Its far leaves came 450 ps after the flops. In one tree, small
-# clusters (10 sinks within 12 um) keep two macros at most on a leaf.
+# get a tree of their own, and with 49 clusters spread over 200 um that tree
+# stops after two levels, where one buffer drives up to 14 leaf buffers across
+# a 100 um square. Its far macros were clocked up to 520 ps after the flops.
+# In one tree, small clusters (10 sinks within 12 um) keep two macros at most
+# on a leaf.
 ifeq ($(DESIGN),lgh_dcache)
 export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load \
                             -no_insertion_delay -sink_clustering_size 10 \
