@@ -92,7 +92,7 @@ endif
 # routing still found 5,673 congested gcells after five rounds, four fifths of
 # them horizontal and beside the macro block at the left edge, where only M6
 # crosses the macros. The cells are spread further and M8 and M9 are opened
-# for routing.
+# for routing, after which global routing ends without overflow.
 ifeq ($(DESIGN),lgh_dcache)
 export CORE_UTILIZATION   = 30
 export MACRO_PLACE_HALO   = 3 3
