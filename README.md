@@ -104,22 +104,24 @@ OpenROAD-flow-scripts with the ASAP7 platform. `.ci/run` installs ccache from De
 
 Measured results are listed below with the make target that measured them.
 Top-level figures are from the default build unless the row says otherwise.
-The figures are those of this release, whose RTL is that of 285c225, or of a
-revision whose RTL has the same function at the full sizes, except where a
-row names an earlier revision. Every target of the requirements is listed,
-and the misses are repeated in the known issues.
+This release adds the second store-address pipe. Its RTL is that of
+62c330f, and a row that names 285c225 or an earlier revision gives a figure
+of the release before, which was not measured again. Every target of the
+requirements is listed, and the misses are repeated in the known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding, on both builds | `make test-top` (measure_load_to_use) |
 | Split load hitting in both lines | 10 cycles (specification section 13.6) | 10 cycles. It was 9 before the LQ took a load's outcome from the LW register: the second half is now picked from its LQ entry one cycle later | `make test-top` (measure_load_to_use) |
-| Sustained loads per cycle | 1.6 | 1.77 (1.78 in the minimal build) | `make test-top` (measure_throughput) |
-| Snoop arrival to first answer beat | 48 cycles at most | 39 cycles worst in the top-level tests on each build (lr_hold_limit). In the 2,894 runs of the seed sweep 43 cycles worst in the default build (tso_atomics seed 78) and 40 in the minimal build | `make test-top`, `make regress` |
+| Sustained loads per cycle | 1.6 | 1.80 (1.78 in the minimal build) on 62c330f | `make test-top` (measure_throughput) |
+| Sustained stores per cycle (specification section 12) | 1.8 in the default build, measured in the minimal build | 1.975 on 2,048 stores from the first issue to the last drain, with 1,058 cycles of two issues (older store on port 0 in 527, on port 1 in 531). 0.972 in the minimal build, whose SQ hands one store a cycle to the SB. Both on 62c330f | `make test-top` (measure_store_throughput) |
+| Snoops during the paired store stream (review row S2) | 48 cycles at most | 11 cycles worst for snoops to the stream's lines and to other lines, and 40 cycles (43 in the minimal build) with an LR reservation holding a line, on 62c330f | `make test-top` (stream_snoops, stream_snoops_lr) |
+| Snoop arrival to first answer beat | 48 cycles at most | On 62c330f, 40 cycles worst in the top-level tests of the default build and 43 in the minimal build (stream_snoops_lr). Before, 39 cycles worst in the top-level tests on each build (lr_hold_limit). In the 2,894 runs of the seed sweep 43 cycles worst in the default build (tso_atomics seed 78) and 40 in the minimal build | `make test-top`, `make regress` |
 | LR hold-off of a snoop from its arrival | 32 cycles at most | 32 cycles in lr_hold_limit, where the hold ends at the limit and the SC fails, on both builds | `make test-top` (lr_hold_limit) |
 | Inv during an AMO's Upgrade from S | answered within 48 cycles | 7 cycles | `make test-top` (amo_upgrade_inv) |
 | Inv during an AMOCAS.Q's Upgrade from S, and a snoop to its line | answered within 48 cycles | 7 cycles for the Inv, 12 cycles worst for FwdGetM and FwdGetS, on both builds | `make test-top` (zacas_upgrade_inv, zacas_snoop) |
 | AMOCAS latency, commit to the last completion of its group | measured | On a line in M: 11 cycles for B to D and 15 for Q (an AMO of any size 9). On a miss with the home answering in 10 cycles: 42 to 43 cycles for B to D and 46 for Q (an AMO 40). Both builds, seed 1 | `make test-top` (measure_amocas) |
-| Top-level tests | all pass | 115 of 115 in the default build, 105 of 105 in the minimal build, none marked as a known failure, in the clean CI run of b7409fb | `make test-top` |
+| Top-level tests | all pass | 144 of 144 in the default build and 133 of 133 in the minimal build on 62c330f, none marked as a known failure. 29 tests are new: the store stream, its snoops and port tests, and the directed tests of specification section 18 (`sp2_*`, `std_*`, `pair_*`) | `make test-top` |
 | Seed sweep of the random top-level tests | 200 seeds of each, on both builds | Seeds 1 to 80 of all 18 random tests on both builds, every run passed: seeds 1 to 44 on 93c60db (1,584 runs) and seeds 45 to 80 on cb98c79 (1,296 runs, and 14 runs of seed 81 when the sweep was stopped), whose RTL is that of this release. The second part took 2.8 hours with two jobs beside layout runs. One seed of every test and build takes about 10 minutes of processor time, so the 120 seeds left need about 7 hours with three jobs | `make regress` |
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
@@ -130,13 +132,13 @@ and the misses are repeated in the known issues.
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
 | Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (255 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 75 rows: 72 killed, m018 and m074 waived with their reasons in the table (m074 sets a flag that the term after its branch sets again in every state the design reaches), and m026 proved equivalent by eqy with the update pipe's stage modules as black boxes (25 s), a proof that `make mutants` now runs first. Run on 9681b67 beside other work in 50 minutes with four jobs, and again in every CI run | `make mutants`, `make mutants-prove` |
-| Protocol models | under 5 minutes each | AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
+| Protocol models | under 5 minutes each | Paired departure model 107,552 states, about 10 s of processor time (71 s of wall time at a load average of about 25), no error, every cover hit, and a counterexample from each broken variant (a store coalescing into an entry that starts to drain in the same cycle, and the older store of a pair written over the younger), on 62c330f. AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 285c225 (this release), each unit mapped on its own: worst setup -580.2 ps as synthesized and +19.5 ps after buffering (1,037,049 and 1,162,897 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before had -800.0 ps after buffering | `make synth` |
 | Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 285c225, ideal clocks | `make synth` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 in the default build and 103 of 105 in the minimal build, before wmo_lost_set was added (not run at these sizes). measure_throughput (1.30 loads per cycle), pf_streams and pf_fence_probes measure targets of the full sizes | `make test-top SIZES=reduced` |
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
-| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of this release's RTL: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. Missed by the data cache, whose clock tree left hold violations of up to -608.9 ps in two runs, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
+| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of the RTL of 285c225, the release before: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second store-address pipe and were not laid out again, and neither was the second store pipe instance, which is the same module. Missed by the data cache, whose third run reached global routing without overflow and met timing there (+10.3 ps WC setup, +0.06 ps BC hold) but ran out of memory in detailed routing, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
 | Clean CI run | 30 minutes on the machine's cores | 16.4 minutes on eight cores for a clean clone of b7409fb with an empty HOME and an empty compiler cache, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 7 proofs with their cover tasks, 220 top-level test jobs, the m026 equivalence proof and 75 mutant rows. A run of 99d1cfc with two jobs took 30 minutes beside layout runs and a seed sweep, well inside the 120-minute limit | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
 ### Synthesis by unit
@@ -154,15 +156,15 @@ The units are listed in the following table.
 | Unit | Cells | Cells buffered | Macros | Area buffered | Setup (WC) | Setup buffered (WC) | Hold buffered (BC) | Revision |
 |---|---|---|---|---|---|---|---|---|
 | `lgh_agu` | 1,761 | 1,815 | 0 | 178.8 | +213.0 | +74.8 | +39.0 | df50bd9 |
-| `lgh_dtlb` | 61,923 | 72,477 | 0 | 9,585.3 | +158.0 | +102.6 | +18.5 | 93eb5a3 |
+| `lgh_dtlb` | 65,466 | 76,460 | 0 | 10,042.3 | +110.0 | +129.5 | +18.5 | 62c330f |
 | `lgh_dtlb_walk` | 8,426 | 9,378 | 0 | 1,112.4 | +165.2 | +46.4 | +23.6 | 443a906 |
-| `lgh_load_pipe` | 22,368 | 23,852 | 0 | 3,173.0 | +186.0 | +173.2 | +18.5 | 443a906 |
+| `lgh_load_pipe` | 26,931 | 28,683 | 0 | 3,801.6 | +211.4 | +152.9 | +18.5 | 62c330f |
 | `lgh_store_pipe` | 6,243 | 6,764 | 0 | 808.9 | +518.0 | +460.4 | +20.3 | df50bd9 |
-| `lgh_lq` | 212,278 | 240,153 | 0 | 30,154.9 | -1,002.9 | +22.0 | +18.5 | 573d24f |
+| `lgh_lq` | 247,078 | 277,611 | 0 | 34,899.2 | -1,284.4 | +22.0 | +18.5 | 62c330f |
 | `lgh_lq_wmo` | 4,996 | 5,264 | 0 | 534.0 | +434.4 | +384.8 | +43.4 | 039c1ca |
-| `lgh_sq` | 198,282 | 217,096 | 0 | 27,019.2 | +98.4 | +79.2 | +18.5 | 5c8e0fc |
-| `lgh_sb` | 107,993 | 125,959 | 0 | 15,646.6 | +386.7 | +405.5 | +33.3 | 443a906 |
-| `lgh_ssp` | 48,526 | 55,441 | 8 | 8,439.9 | +138.4 | +314.4 | +18.5 | 46cf7b1 |
+| `lgh_sq` | 297,192 | 325,879 | 0 | 38,573.1 | +23.5 | +6.9 | +18.5 | 62c330f |
+| `lgh_sb` | 114,036 | 132,498 | 0 | 16,003.9 | +402.1 | +413.8 | +33.3 | 62c330f |
+| `lgh_ssp` | 54,665 | 62,478 | 8 | 9,379.1 | +138.4 | +308.1 | +18.5 | 62c330f |
 | `lgh_dcache` | 58,274 | 70,746 | 93 | 29,165.1 | +593.9 | +555.2 | 0.0 | 8d13c2d |
 | `lgh_update_pipe` | 88,654 | 93,821 | 0 | 11,562.2 | +315.0 | +291.5 | +18.5 | 053a9e9 |
 | `lgh_mshr` | 120,674 | 136,750 | 0 | 16,431.8 | +208.7 | +173.8 | +31.2 | b9f2917 |
@@ -171,7 +173,16 @@ The units are listed in the following table.
 | `lgh_prefetch` | 21,668 | 24,410 | 0 | 3,133.2 | +691.4 | +751.0 | +18.5 | 443a906 |
 | `lgh_regs` | 4,658 | 4,953 | 0 | 622.0 | +919.6 | +919.6 | +18.5 | 443a906 |
 
-Every unit meets the clock alone after buffering. `lgh_lq` went from
+Every unit meets the clock alone after buffering. With the second
+store-address pipe, `lgh_sq` fell from +79.2 to +6.9 ps and grew from
+198,282 to 297,192 cells, for the copy of the entry behind the head, its
+candidates and the second write ports. Its worst path is still the LM PA
+confirm. `lgh_lq` keeps +22.0 ps with its second search port, `lgh_dtlb`
+gained (+129.5 ps) with its slots ranked from registered state, and the load
+pipe lost 20 ps to the LM replay of a synonym that met a store in SM. The
+figures of the units changed for the second pipe were taken on the RTL of
+each unit before its last merge, whose logic is that of 62c330f, and the
+load pipe's on 62c330f itself. `lgh_lq` went from
 -365.6 to +22.0 ps when its squash pick was taken from the marks less the
 commits, with the flush applied to the picked result, and its worst path is
 now the flush test of the replay pick. `lgh_sq` went from +113.0 to +79.2 ps
@@ -327,7 +338,9 @@ routed and no DRC violation after routing.
 | `lgh_update_pipe_lookup` | reduced | 19,278 | 0 | 4,490.9 | 47.0% | +110.1 ps | +81.8 ps | 285c225 |
 | `lgh_update_pipe_exec` | reduced | 13,807 | 0 | 2,237.7 | 57.1% | +122.7 ps | +30.0 ps | 285c225 |
 
-A revision marked 75eb053+ is 75eb053 with part of the reduced-size changes
+These layouts were run on the release before the second store-address pipe.
+The SQ, LQ, SB, DTLB, predictor and load pipe have changed since and were
+not laid out again. A revision marked 75eb053+ is 75eb053 with part of the reduced-size changes
 of 285c225. At the full sizes the RTL of all three revisions gives the same
 logic, and no RTL file has changed since 285c225. The coherence controller's
 layout resumed from the clock tree of a run started earlier on the same RTL. Detailed routing took 10 to
@@ -341,7 +354,7 @@ modules (7,448 cells) is laid out in no run.
 
 | Unit | Sizes | Cells synthesized | Furthest step | Best figure |
 |---|---|---|---|---|
-| `lgh_dcache` | full, 93 macros | 58,367 | Clock-tree synthesis (two runs) | Placed with every macro. The first run stopped when a dummy load of the clock tree found no site between the macros. The second, without dummy loads, built a tree of 640 to 670 ps insertion delay at the flops and up to 1,363 ps at the macros (748 ps skew), so hold repair left -608.9 ps at macro address pins fed from input ports, and one of its 1,251 hold buffers found no site |
+| `lgh_dcache` | full, 93 macros | 58,367 (74,578 placed) | Detailed routing (third run), stopped when the machine ran out of memory at 21.3 GB | With the macro clock pins in the flop tree in small clusters, a core at 30% utilization, 3 um halos, placement density 0.45, routing up to M9 and port delays referred to the clock at a flop of the unit (`syn/lgh_dcache.sdc`): clock arrival 638 to 757 ps at the flops and 699 to 805 ps at the macros (166 ps skew, against 748 ps before), global routing without overflow, and +10.3 ps WC setup and +0.06 ps BC hold after global routing. With parasitics estimated from the placement, `syn/pnr_check.tcl` gave -81.8 ps WC setup, from `lp_dc_req_la_i` through a hold buffer to a RAM read enable |
 
 ## Known issues
 
@@ -351,7 +364,10 @@ Every failing test, missed target and open weakness is listed below.
 |---|---|
 | Whole-block timing is met only before placement, by +19.5 ps after buffering | Measured on 285c225 (`make synth`) with ideal clocks and no wire delay. The worst paths run from `core_lsu_flush_i` into the LQ squash request. The whole block is too large to place and route on these machines |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run on 285c225 every path between two units met the clock, the worst at +179.5 ps, from the atomics unit's reservation flag into the update pipe's scrub entry |
-| The data cache has no finished layout | Two runs placed all 93 macros and stopped in clock-tree synthesis. The tree reached 640 to 670 ps of insertion delay at the flops and up to 1,363 ps at the macro clocks (748 ps skew), so hold repair left -608.9 ps at macro address pins fed from input ports, and a buffer of the repair found no site between the macros. The first run stopped on a dummy load of the tree that found no site (`make pnr DESIGN=lgh_dcache`) |
+| The data cache has no finished layout | Three runs in this release: the macros were clocked up to 525 ps after the flops because the stock flow builds them a tree of their own that stops after three levels, with leaf nets up to 100 um long. Clustering the macro clock pins into the flop tree brought the skew to 166 ps, and global routing ended without overflow with +10.3 ps WC setup and +0.06 ps BC hold. Detailed routing needed more than the 23 GB of the machine (21.3 GB at 10% of its first pass) and was stopped. Input-to-RAM read-enable paths across the 304 um die keep only a few ps of setup margin (`make pnr DESIGN=lgh_dcache`) |
+| Units changed for the second store-address pipe have no layout of this release | The SQ, LQ, SB, DTLB, predictor and load pipe were synthesized alone and meet the clock after buffering, but their layouts in the table are of 285c225. The SQ grew by half (297,192 cells at the full size) and keeps +6.9 ps after buffering, the thinnest margin of any unit |
+| Store accesses of pipe 1 do not train the prefetcher | The prefetcher has one store access port, which takes the rule-5 search of store pipe 0. A write stream issued on both pipes is seen through the stores of pipe 0 alone, which still step through the stream's lines |
+| SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
 | The seed sweep reached 80 of its 200 seeds | Seeds 1 to 80 of every random test passed on both builds (2,880 runs, and 14 of seed 81) in two runs of the sweep. The remaining seeds need about 7 more hours of a machine with three free cores (`make regress REGRESS_START=81 REGRESS_SEEDS=120`) |
 | A test that stops on an assertion cannot be listed as a known failure | A known failure counts only when its log ends in the test's own FAIL line, which a stop on an assertion never prints, so such a test fails CI even when listed. No test is listed as a known failure today |
