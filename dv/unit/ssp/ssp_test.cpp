@@ -1,8 +1,9 @@
 // ----------------------------------------------------------------------------
 // ssp_test.cpp
-// Random store-set predictor test against a table model
+// Store-set predictor test against a table model
 // ----------------------------------------------------------------------------
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -845,6 +846,195 @@ Outputs Read(const Vlgh_ssp_tb* dut) {
   return out;
 }
 
+// Differences between the design and the model in one cycle
+int Compare(uint64_t cycle, const Inputs& in, const Outputs& got, const Outputs& expect) {
+  int failures = 0;
+  for (int pipe = 0; pipe < kPipes; pipe++) {
+    const Wait& g = got.wait[pipe];
+    const Wait& e = expect.wait[pipe];
+    if (g.valid != e.valid || (g.valid && g.sq != e.sq)) {
+      std::printf("FAIL cycle %llu pipe %d lq %d: wait %d sq %u, model %d sq %u\n",
+                  static_cast<unsigned long long>(cycle), pipe, in.la[pipe].idx, g.valid,
+                  g.sq.Raw(), e.valid, e.sq.Raw());
+      failures++;
+    }
+  }
+  if (got.violations != expect.violations) {
+    std::printf("FAIL cycle %llu: violations %d, model %d\n",
+                static_cast<unsigned long long>(cycle), got.violations, expect.violations);
+    failures++;
+  }
+  if (got.train != expect.train ||
+      (got.train && (got.train_lq != expect.train_lq || got.train_sq != expect.train_sq))) {
+    std::printf("FAIL cycle %llu: training %d lq %u sq %u, model %d lq %u sq %u\n",
+                static_cast<unsigned long long>(cycle), got.train, got.train_lq.Raw(),
+                got.train_sq.Raw(), expect.train, expect.train_lq.Raw(), expect.train_sq.Raw());
+    failures++;
+  }
+  for (int pipe = 0; pipe < kStorePipes; pipe++) {
+    if (got.hold[pipe] != expect.hold[pipe]) {
+      std::printf("FAIL cycle %llu: pipe %d hold %d, model %d\n",
+                  static_cast<unsigned long long>(cycle), pipe, got.hold[pipe],
+                  expect.hold[pipe]);
+      failures++;
+    }
+  }
+  if (got.store_wait != expect.store_wait) {
+    std::printf("FAIL cycle %llu: waits %012llx, model %012llx\n",
+                static_cast<unsigned long long>(cycle),
+                static_cast<unsigned long long>(got.store_wait),
+                static_cast<unsigned long long>(expect.store_wait));
+    failures++;
+  }
+  return failures;
+}
+
+void Reset(Vlgh_ssp_tb* dut) {
+  dut->clk_i  = 0;
+  dut->rst_ni = 0;
+  Apply(dut, Inputs());
+  dut->eval();
+  dut->clk_i = 1;
+  dut->eval();
+  dut->clk_i = 0;
+  dut->eval();
+  dut->rst_ni = 1;
+  dut->eval();
+}
+
+// ----------------------------------------------------------------------------
+// Directed case: refused slots over a full SQ
+// ----------------------------------------------------------------------------
+
+enum class Refusal { kInvalid, kNotReady, kFlush };
+
+// A store at the SQ head is trained after a cycle of refused slots whose SQ
+// positions wrap onto it. The refused slots must leave its record alone, so
+// the next dispatch of the same load and store pair predicts a wait.
+int RefusedSlotsCase(Refusal refusal, const char* name) {
+  auto*    dut = new Vlgh_ssp_tb;
+  Model    model;
+  uint64_t cycle     = 0;
+  int      failures  = 0;
+  int      predicted = 0;
+  Pos      lq_tail;
+  Pos      sq_tail;
+  Pos      youngest_sq;
+  int      sq_used = 0;
+
+  const uint16_t store_pc = kStorePcs[1];
+  const uint16_t load_pc  = kLoadPcs[1];
+  const uint16_t fence_pc = 0x0200;
+
+  auto ready = [&] { return sq_used <= kSq - kSlots; };
+  auto take = [&](Slot& slot, int op, uint16_t pc) {
+    slot = {true, op, pc, lq_tail, sq_tail};
+    if (op == kOpLoad) {
+      lq_tail = Advance(lq_tail, kLq);
+    } else {
+      youngest_sq = sq_tail;
+      sq_tail     = Advance(sq_tail, kSq);
+      sq_used++;
+    }
+  };
+  auto next = [&] {
+    Inputs in;
+    in.ready = ready();
+    return in;
+  };
+  auto step = [&](const Inputs& in) {
+    Apply(dut, in);
+    dut->eval();
+    const Outputs expect = model.Evaluate(in);
+    failures += Compare(cycle, in, Read(dut), expect);
+    predicted += expect.wait[0].valid;
+    dut->clk_i = 1;
+    dut->eval();
+    model.Step(in);
+    dut->clk_i = 0;
+    dut->eval();
+    cycle++;
+  };
+  auto idle = [&](int cycles) {
+    for (int i = 0; i < cycles; i++) step(next());
+  };
+
+  // Sweep after reset
+  Reset(dut);
+  idle(kRows + 6);
+
+  // Store and younger load
+  Inputs first = next();
+  const Pos store_lq_at = lq_tail;
+  take(first.slot[0], kOpStore, store_pc);
+  take(first.slot[1], kOpLoad, load_pc);
+  const Pos store_sq = first.slot[0].sq;
+  const Pos load_lq  = first.slot[1].lq;
+  step(first);
+
+  // Fences up to a full SQ
+  while (sq_used < kSq) {
+    Inputs fill = next();
+    const int room  = kSq - kSlots - sq_used;
+    const int count = room > 0 ? std::min(kSlots, room) : kSlots;
+    for (int slot = 0; slot < count; slot++) take(fill.slot[slot], kOpFence, fence_pc);
+    step(fill);
+  }
+  idle(3);
+
+  // Refused slots from the tail, the first one on the store
+  Inputs refused = next();
+  const int refused_ops[kSlots] = {kOpStore, kOpAmo, kOpFence, kOpStore};
+  Pos sq = sq_tail;
+  for (int slot = 0; slot < kSlots; slot++) {
+    refused.slot[slot] = {refusal != Refusal::kInvalid, refused_ops[slot], store_pc, lq_tail, sq};
+    sq = Advance(sq, kSq);
+  }
+  if (refusal == Refusal::kFlush) {
+    refused.flush    = true;
+    refused.flush_sq = youngest_sq;
+    sq_tail          = youngest_sq;
+    sq_used--;
+  }
+  step(refused);
+  idle(2);
+
+  // Violation of the store against the load
+  Inputs violation = next();
+  violation.addr[0]         = true;
+  violation.addr_sq[0]      = store_sq;
+  violation.viol[0]         = true;
+  violation.viol_sq[0]      = store_sq;
+  violation.viol_younger[0] = store_lq_at;
+  violation.marks[0]        = 1ull << load_lq.idx;
+  violation.viol_mask[0]    = 0xff;
+  step(violation);
+  idle(6);
+
+  // Everything commits, and the pair is dispatched again
+  sq_used = 0;
+  Inputs again = next();
+  take(again.slot[0], kOpStore, store_pc);
+  take(again.slot[1], kOpLoad, load_pc);
+  const Pos load_again = again.slot[1].lq;
+  step(again);
+  for (int i = 0; i < 4; i++) {
+    Inputs issue = next();
+    issue.la[0] = load_again;
+    issue.la[1] = load_again;
+    step(issue);
+  }
+
+  std::printf("  %-20s %d\n", name, predicted);
+  if (predicted == 0) {
+    std::printf("FAIL %s: no prediction\n", name);
+    failures++;
+  }
+  dut->final();
+  delete dut;
+  return failures;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -862,17 +1052,7 @@ int main(int argc, char** argv) {
   uint64_t addr_writes_by_pipe[kStorePipes] = {};
   uint64_t addr_pairs = 0;
 
-  // Reset
-  dut->clk_i  = 0;
-  dut->rst_ni = 0;
-  Apply(dut, Inputs());
-  dut->eval();
-  dut->clk_i = 1;
-  dut->eval();
-  dut->clk_i = 0;
-  dut->eval();
-  dut->rst_ni = 1;
-  dut->eval();
+  Reset(dut);
 
   for (uint64_t cycle = 0; cycle < kCycles && failures < 10; cycle++) {
     const Inputs in = stimulus.Next(cycle);
@@ -881,55 +1061,22 @@ int main(int argc, char** argv) {
 
     const Outputs got    = Read(dut);
     const Outputs expect = model.Evaluate(in);
+    failures += Compare(cycle, in, got, expect);
     for (int pipe = 0; pipe < kPipes; pipe++) {
-      const Wait& g = got.wait[pipe];
-      const Wait& e = expect.wait[pipe];
-      if (g.valid != e.valid || (g.valid && g.sq != e.sq)) {
-        std::printf("FAIL cycle %llu pipe %d lq %d: wait %d sq %u, model %d sq %u\n",
-                    static_cast<unsigned long long>(cycle), pipe, in.la[pipe].idx, g.valid,
-                    g.sq.Raw(), e.valid, e.sq.Raw());
+      if (!got.wait[pipe].valid) continue;
+      waits_seen++;
+      const std::string problem = stimulus.CheckWait(in.la[pipe], got.wait[pipe]);
+      if (!problem.empty()) {
+        std::printf("FAIL cycle %llu pipe %d lq %d: wait %s\n",
+                    static_cast<unsigned long long>(cycle), pipe, in.la[pipe].idx,
+                    problem.c_str());
         failures++;
       }
-      if (g.valid) {
-        waits_seen++;
-        const std::string problem = stimulus.CheckWait(in.la[pipe], g);
-        if (!problem.empty()) {
-          std::printf("FAIL cycle %llu pipe %d lq %d: wait %s\n",
-                      static_cast<unsigned long long>(cycle), pipe, in.la[pipe].idx,
-                      problem.c_str());
-          failures++;
-        }
-      }
-    }
-    if (got.violations != expect.violations) {
-      std::printf("FAIL cycle %llu: violations %d, model %d\n",
-                  static_cast<unsigned long long>(cycle), got.violations, expect.violations);
-      failures++;
     }
     violations += got.violations;
-    if (got.train != expect.train ||
-        (got.train && (got.train_lq != expect.train_lq || got.train_sq != expect.train_sq))) {
-      std::printf("FAIL cycle %llu: training %d lq %u sq %u, model %d lq %u sq %u\n",
-                  static_cast<unsigned long long>(cycle), got.train, got.train_lq.Raw(),
-                  got.train_sq.Raw(), expect.train, expect.train_lq.Raw(), expect.train_sq.Raw());
-      failures++;
-    }
     for (int pipe = 0; pipe < kStorePipes; pipe++) {
-      if (got.hold[pipe] != expect.hold[pipe]) {
-        std::printf("FAIL cycle %llu: pipe %d hold %d, model %d\n",
-                    static_cast<unsigned long long>(cycle), pipe, got.hold[pipe],
-                    expect.hold[pipe]);
-        failures++;
-      }
       holds += got.hold[pipe];
       holds_by_pipe[pipe] += got.hold[pipe];
-    }
-    if (got.store_wait != expect.store_wait) {
-      std::printf("FAIL cycle %llu: waits %012llx, model %012llx\n",
-                  static_cast<unsigned long long>(cycle),
-                  static_cast<unsigned long long>(got.store_wait),
-                  static_cast<unsigned long long>(expect.store_wait));
-      failures++;
     }
     for (int pipe = 0; pipe < kStorePipes; pipe++) {
       addr_writes_by_pipe[pipe] += in.addr[pipe] && !in.addr_park[pipe];
@@ -980,6 +1127,11 @@ int main(int argc, char** argv) {
 
   dut->final();
   delete dut;
+
+  failures += RefusedSlotsCase(Refusal::kInvalid, "refused invalid");
+  failures += RefusedSlotsCase(Refusal::kNotReady, "refused not ready");
+  failures += RefusedSlotsCase(Refusal::kFlush, "refused in flush");
+
   std::printf("%s unit-ssp seed %llu\n", failures ? "FAIL" : "PASS",
               static_cast<unsigned long long>(seed));
   return failures ? 1 : 0;
