@@ -505,7 +505,8 @@ held store that parks in the cycle its store's address is written is
 4. Cover Points
 ===============
 
-The bound checkers carry the 47 cover points below.
+The bound checkers carry the 66 cover points below. The last 19 exist only
+with two store pipes, so the minimal build has 47.
 
 ==========================  ===================================================
 Cover point                 Event
@@ -583,6 +584,37 @@ c_cas_d_success             An AMOCAS.D finds its compare value
 c_cas_d_failure             An AMOCAS.D misses its compare value
 c_cas_q_success             An AMOCAS.Q finds its compare value
 c_cas_q_failure             An AMOCAS.Q misses its compare value
+c_pair                      Two stores leave the SQ as a pair
+                            (``measure_store_throughput``, ``pair_*``)
+c_pair_refused_commit       The head leaves alone because the store behind
+                            it is not committed
+c_pair_refused_kind         The head leaves alone because the entry behind it
+                            is no plain store (``pair_refused``)
+c_pair_refused_split        The head leaves alone because the store behind it
+                            is split (``pair_refused``)
+c_pair_refused_data         The head leaves alone because the store behind it
+                            has no data (``pair_refused``)
+c_pair_refused_line         The head leaves alone because the store behind it
+                            is in another line by PA or VA (``pair_refused``,
+                            ``pair_alias``)
+c_pair_merged               A pair coalesces into the youngest SB entry
+c_pair_allocated            A pair takes a new SB entry
+c_two_addr_writes           Both store pipes write an SQ address in one cycle
+c_two_data_writes           Both data ports write in one cycle
+c_store_in_sm               A load in LT meets an older overlapping store in
+                            SM
+c_two_stores_first_older    A load in LT meets two older overlapping stores in
+                            SM, the one of pipe 0 older (``sp2_sm_pair_load``)
+c_two_stores_second_older   The same with the store of pipe 1 older
+                            (``sp2_sm_pair_load``)
+c_viol_both_pipes           Both search ports mark loads in one cycle
+                            (``sp2_viol_both_pipes``, ``unit-lq``)
+c_violation_both_pipes      The predictor receives violations of both pipes
+                            in one cycle (``unit-ssp``)
+c_same_page_misses          Two DTLB misses of one cycle to one page share a
+                            slot (``sp2_tlb_miss_pair``, ``unit-dtlb``)
+c_replay_beside_issue       An SQ replay enters pipe 0 while pipe 1 takes an
+                            issue (``sp2_replay_beside_pipe1``)
 ==========================  ===================================================
 
 5. Option Cases
