@@ -505,8 +505,9 @@ held store that parks in the cycle its store's address is written is
 4. Cover Points
 ===============
 
-The bound checkers carry the 66 cover points below. The last 19 exist only
-with two store pipes, so the minimal build has 47.
+The bound checkers carry the 64 cover points below. Of the last 17, which
+belong to the second store-address pipe, all but ``c_store_in_sm`` and
+``c_same_page_misses`` are built only with two store pipes.
 
 ==========================  ===================================================
 Cover point                 Event
