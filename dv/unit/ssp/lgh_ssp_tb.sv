@@ -35,6 +35,9 @@ module lgh_ssp_tb
     input  logic [  PA_W-1:0]             viol_pa0_i,
     input  logic [  PA_W-1:0]             viol_pa1_i,
     input  logic [  SP_N-1:0][       7:0] viol_mask_i,
+    input  logic [  PA_W-1:0]             viol_second_pa0_i,
+    input  logic [  PA_W-1:0]             viol_second_pa1_i,
+    input  logic [  SP_N-1:0][       7:0] viol_second_mask_i,
     output logic                          train_valid_o,
     output logic [LQ_IDX_W:0]             train_lq_o,
     output logic [SQ_IDX_W:0]             train_sq_o,
@@ -72,6 +75,7 @@ module lgh_ssp_tb
   lq_vec_t   [  SP_N-1:0] marks;
   sq_pos_t   [  SP_N-1:0] st_sq;
   paddr_t    [  SP_N-1:0] viol_pa;
+  paddr_t    [  SP_N-1:0] viol_second_pa;
   paddr_t    [  LP_N-1:0] wb_pa;
   lp_lq_wb_t [  LP_N-1:0] wb;
   lq_pos_t   [  LP_N-1:0] la_lq;
@@ -90,17 +94,20 @@ module lgh_ssp_tb
     viol = '0;
     marks = {viol_marks1_i, viol_marks0_i};
     viol_pa = {viol_pa1_i, viol_pa0_i};
+    viol_second_pa = {viol_second_pa1_i, viol_second_pa0_i};
     wb_pa = {wb_pa1_i, wb_pa0_i};
     for (int pipe = 0; pipe < SP_N; pipe++) begin
-      addr[pipe].valid      = addr_valid_i[pipe];
-      addr[pipe].park       = addr_park_i[pipe];
-      addr[pipe].sq         = addr_sq_i[pipe];
-      viol[pipe].valid      = viol_valid_i[pipe];
-      viol[pipe].sq         = viol_sq_i[pipe];
-      viol[pipe].lq_younger = viol_lq_younger_i[pipe];
-      viol[pipe].pa         = viol_pa[pipe][PA_W-1:WORD_OFF_W];
-      viol[pipe].mask       = viol_mask_i[pipe];
-      st_sq[pipe]           = st_sq_i[pipe];
+      addr[pipe].valid       = addr_valid_i[pipe];
+      addr[pipe].park        = addr_park_i[pipe];
+      addr[pipe].sq          = addr_sq_i[pipe];
+      viol[pipe].valid       = viol_valid_i[pipe];
+      viol[pipe].sq          = viol_sq_i[pipe];
+      viol[pipe].lq_younger  = viol_lq_younger_i[pipe];
+      viol[pipe].pa          = viol_pa[pipe][PA_W-1:WORD_OFF_W];
+      viol[pipe].mask        = viol_mask_i[pipe];
+      viol[pipe].second_pa   = viol_second_pa[pipe][PA_W-1:WORD_OFF_W];
+      viol[pipe].second_mask = viol_second_mask_i[pipe];
+      st_sq[pipe]            = st_sq_i[pipe];
     end
     wb = '0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin

@@ -79,8 +79,10 @@ bool Older(Pos first, Pos second) {
 struct Store {
   bool     valid = false;
   Pos      younger;
-  uint64_t pa   = 0;
-  uint8_t  mask = 0;
+  uint64_t pa          = 0;
+  uint8_t  mask        = 0;
+  uint64_t second_pa   = 0;
+  uint8_t  second_mask = 0;
 };
 
 uint8_t LoadMask(int size, uint64_t pa) {
@@ -108,20 +110,22 @@ struct Inputs {
   bool     ready       = true;
   bool     flush       = false;
   Pos      flush_sq;
-  bool     addr[kStorePipes]      = {};
-  bool     addr_park[kStorePipes] = {};
+  bool     addr[kStorePipes]             = {};
+  bool     addr_park[kStorePipes]        = {};
   Pos      addr_sq[kStorePipes];
-  bool     viol[kStorePipes]      = {};
+  bool     viol[kStorePipes]             = {};
   Pos      viol_sq[kStorePipes];
   Pos      viol_younger[kStorePipes];
-  uint64_t marks[kStorePipes]     = {};
-  uint64_t viol_pa[kStorePipes]   = {};
-  uint8_t  viol_mask[kStorePipes] = {};
-  bool     wb_valid[kPipes]       = {};
-  bool     wb_hit[kPipes]         = {};
+  uint64_t marks[kStorePipes]            = {};
+  uint64_t viol_pa[kStorePipes]          = {};
+  uint8_t  viol_mask[kStorePipes]        = {};
+  uint64_t viol_second_pa[kStorePipes]   = {};
+  uint8_t  viol_second_mask[kStorePipes] = {};
+  bool     wb_valid[kPipes]              = {};
+  bool     wb_hit[kPipes]                = {};
   Pos      wb_lq[kPipes];
-  int      wb_size[kPipes]        = {};
-  uint64_t wb_pa[kPipes]          = {};
+  int      wb_size[kPipes]               = {};
+  uint64_t wb_pa[kPipes]                 = {};
   Pos      la[kPipes];
   Pos      st[kStorePipes];
   bool     enable      = true;
@@ -142,15 +146,24 @@ struct Inputs {
   }
 };
 
-// A load leaving LW that overlaps the store and is younger than it
+bool WordHits(uint64_t pa, uint8_t mask, const Inputs& in, int pipe) {
+  return (in.wb_pa[pipe] >> 3) == (pa >> 3) && (LoadMask(in.wb_size[pipe], in.wb_pa[pipe]) & mask) != 0;
+}
+
+// A load leaving LW that overlaps either word of the store and is younger than it
 bool StoreHits(const Store& store, const Inputs& in, int pipe) {
   return store.valid && AtOrAfter(in.wb_lq[pipe], store.younger) &&
-         (in.wb_pa[pipe] >> 3) == (store.pa >> 3) &&
-         (LoadMask(in.wb_size[pipe], in.wb_pa[pipe]) & store.mask) != 0;
+         (WordHits(store.pa, store.mask, in, pipe) ||
+          WordHits(store.second_pa, store.second_mask, in, pipe));
+}
+
+bool SecondWordOnly(const Store& store, const Inputs& in, int pipe) {
+  return StoreHits(store, in, pipe) && !WordHits(store.pa, store.mask, in, pipe);
 }
 
 Store StoreOf(const Inputs& in, int pipe) {
-  return {in.viol[pipe], in.viol_younger[pipe], in.viol_pa[pipe], in.viol_mask[pipe]};
+  return {in.viol[pipe],      in.viol_younger[pipe],   in.viol_pa[pipe],
+          in.viol_mask[pipe], in.viol_second_pa[pipe], in.viol_second_mask[pipe]};
 }
 
 struct Wait {
@@ -197,6 +210,7 @@ class Model {
   uint64_t released_by_other = 0;
   uint64_t current_hits      = 0;
   uint64_t previous_hits     = 0;
+  uint64_t second_word_hits  = 0;
 
   uint64_t double_violations = 0;
   uint64_t younger_pipe_wins = 0;
@@ -269,6 +283,7 @@ class Model {
             StoreHits(viol_record_[pipe], in, load)) {
           previous     = true;
           previous_pos = in.wb_lq[load];
+          if (SecondWordOnly(viol_record_[pipe], in, load)) second_word_hits++;
         }
       }
       if (!viol_store_[pipe] || !(viol_found_[pipe] || previous)) continue;
@@ -420,6 +435,7 @@ class Model {
         if (in.wb_valid[load] && in.wb_hit[load] && StoreHits(StoreOf(in, pipe), in, load)) {
           current = true;
           if (!viol_found_[pipe]) viol_load_[pipe] = in.wb_lq[load];
+          if (SecondWordOnly(StoreOf(in, pipe), in, load)) second_word_hits++;
         }
       }
       if (current && !viol_found_[pipe]) current_hits++;
@@ -614,8 +630,7 @@ class Stimulus {
         }
         in.viol_sq[pipe]      = op.sq;
         in.viol_younger[pipe] = op.lq_at;
-        in.viol_pa[pipe]      = static_cast<uint64_t>(Range(0, 3)) << 3;
-        in.viol_mask[pipe]    = static_cast<uint8_t>(Range(1, 255));
+        StoreShape(in, pipe);
         for (size_t i : younger) {
           if (rob_[i].dispatched + kLoadToLw < cycle) younger_[pipe].push_back(rob_[i].lq);
         }
@@ -706,7 +721,9 @@ class Stimulus {
       const bool now    = Chance(0.5);
       const Inputs& source = now ? in : last_;
       if (source.viol[store] && Chance(0.7)) {
-        in.wb_pa[load] = (source.viol_pa[store] & ~7ull) | (in.wb_pa[load] & 7);
+        const bool second = source.viol_second_mask[store] != 0 && Chance(0.5);
+        const uint64_t word = second ? source.viol_second_pa[store] : source.viol_pa[store];
+        in.wb_pa[load] = (word & ~7ull) | (in.wb_pa[load] & 7);
         const std::vector<Pos>& younger = now ? younger_[store] : last_younger_[store];
         if (!younger.empty()) in.wb_lq[load] = younger[Range(0, static_cast<int>(younger.size()) - 1)];
       }
@@ -751,6 +768,29 @@ class Stimulus {
       }
     }
     return in;
+  }
+
+  // Word and bytes of a store in SM. The second word is always the next one
+  // and carries no bytes for a store within one word. A split store holds the
+  // bytes past its first word there, and an AMOCAS.Q its upper doubleword.
+  void StoreShape(Inputs& in, int pipe) {
+    const uint64_t word = static_cast<uint64_t>(Range(0, 3));
+    const int      roll = Range(0, 99);
+    in.viol_pa[pipe]        = word << 3;
+    in.viol_second_pa[pipe] = (word + 1) << 3;
+    if (roll < 60) {
+      in.viol_mask[pipe] = static_cast<uint8_t>(Range(1, 255));
+    } else if (roll < 85) {
+      const int bytes           = 1 << Range(1, 3);
+      const int offset          = Range(9 - bytes, 7);
+      in.viol_mask[pipe]        = static_cast<uint8_t>(0xff << offset);
+      in.viol_second_mask[pipe] = static_cast<uint8_t>((1 << (offset + bytes - 8)) - 1);
+    } else {
+      in.viol_pa[pipe]          = (word & ~1ull) << 3;
+      in.viol_second_pa[pipe]   = (word | 1) << 3;
+      in.viol_mask[pipe]        = 0xff;
+      in.viol_second_mask[pipe] = 0xff;
+    }
   }
 
   // A wait must name an older plain store whose address is not known
@@ -800,35 +840,38 @@ void Apply(Vlgh_ssp_tb* dut, const Inputs& in) {
     lqs |= disp.lq.Raw() << (kPosW * slot);
     sqs |= disp.sq.Raw() << (kPosW * slot);
   }
-  dut->disp_valid_i      = valid;
-  dut->disp_op_i         = ops;
-  dut->disp_pc_i         = pcs;
-  dut->disp_ready_i      = in.ready;
-  dut->disp_lq_i         = lqs;
-  dut->disp_sq_i         = sqs;
-  dut->flush_valid_i     = in.flush;
-  dut->flush_sq_i        = in.flush_sq.Raw();
-  dut->addr_valid_i      = in.addr[0] | (in.addr[1] << 1);
-  dut->addr_park_i       = in.addr_park[0] | (in.addr_park[1] << 1);
-  dut->addr_sq_i         = in.addr_sq[0].Raw() | (in.addr_sq[1].Raw() << kPosW);
-  dut->viol_valid_i      = in.viol[0] | (in.viol[1] << 1);
-  dut->viol_sq_i         = in.viol_sq[0].Raw() | (in.viol_sq[1].Raw() << kPosW);
-  dut->viol_lq_younger_i = in.viol_younger[0].Raw() | (in.viol_younger[1].Raw() << kPosW);
-  dut->viol_marks0_i     = in.marks[0];
-  dut->viol_marks1_i     = in.marks[1];
-  dut->viol_pa0_i        = in.viol_pa[0];
-  dut->viol_pa1_i        = in.viol_pa[1];
-  dut->viol_mask_i       = in.viol_mask[0] | (in.viol_mask[1] << 8);
-  dut->wb_valid_i        = in.wb_valid[0] | (in.wb_valid[1] << 1);
-  dut->wb_hit_i          = in.wb_hit[0] | (in.wb_hit[1] << 1);
-  dut->wb_lq_i           = in.wb_lq[0].Raw() | (in.wb_lq[1].Raw() << kPosW);
-  dut->wb_size_i         = in.wb_size[0] | (in.wb_size[1] << 3);
-  dut->wb_pa0_i          = in.wb_pa[0];
-  dut->wb_pa1_i          = in.wb_pa[1];
-  dut->la_lq_i           = in.la[0].Raw() | (in.la[1].Raw() << kPosW);
-  dut->st_sq_i           = in.st[0].Raw() | (in.st[1].Raw() << kPosW);
-  dut->enable_i          = in.enable;
-  dut->interval_i        = in.interval;
+  dut->disp_valid_i       = valid;
+  dut->disp_op_i          = ops;
+  dut->disp_pc_i          = pcs;
+  dut->disp_ready_i       = in.ready;
+  dut->disp_lq_i          = lqs;
+  dut->disp_sq_i          = sqs;
+  dut->flush_valid_i      = in.flush;
+  dut->flush_sq_i         = in.flush_sq.Raw();
+  dut->addr_valid_i       = in.addr[0] | (in.addr[1] << 1);
+  dut->addr_park_i        = in.addr_park[0] | (in.addr_park[1] << 1);
+  dut->addr_sq_i          = in.addr_sq[0].Raw() | (in.addr_sq[1].Raw() << kPosW);
+  dut->viol_valid_i       = in.viol[0] | (in.viol[1] << 1);
+  dut->viol_sq_i          = in.viol_sq[0].Raw() | (in.viol_sq[1].Raw() << kPosW);
+  dut->viol_lq_younger_i  = in.viol_younger[0].Raw() | (in.viol_younger[1].Raw() << kPosW);
+  dut->viol_marks0_i      = in.marks[0];
+  dut->viol_marks1_i      = in.marks[1];
+  dut->viol_pa0_i         = in.viol_pa[0];
+  dut->viol_pa1_i         = in.viol_pa[1];
+  dut->viol_mask_i        = in.viol_mask[0] | (in.viol_mask[1] << 8);
+  dut->viol_second_pa0_i  = in.viol_second_pa[0];
+  dut->viol_second_pa1_i  = in.viol_second_pa[1];
+  dut->viol_second_mask_i = in.viol_second_mask[0] | (in.viol_second_mask[1] << 8);
+  dut->wb_valid_i         = in.wb_valid[0] | (in.wb_valid[1] << 1);
+  dut->wb_hit_i           = in.wb_hit[0] | (in.wb_hit[1] << 1);
+  dut->wb_lq_i            = in.wb_lq[0].Raw() | (in.wb_lq[1].Raw() << kPosW);
+  dut->wb_size_i          = in.wb_size[0] | (in.wb_size[1] << 3);
+  dut->wb_pa0_i           = in.wb_pa[0];
+  dut->wb_pa1_i           = in.wb_pa[1];
+  dut->la_lq_i            = in.la[0].Raw() | (in.la[1].Raw() << kPosW);
+  dut->st_sq_i            = in.st[0].Raw() | (in.st[1].Raw() << kPosW);
+  dut->enable_i           = in.enable;
+  dut->interval_i         = in.interval;
 }
 
 Outputs Read(const Vlgh_ssp_tb* dut) {
@@ -1114,6 +1157,7 @@ int main(int argc, char** argv) {
       {"pipe 1 trains", model.younger_pipe_wins, 10},
       {"current pipe hits", model.current_hits, 50},
       {"previous pipe hits", model.previous_hits, 50},
+      {"second word hits", model.second_word_hits, 50},
   };
   for (const Goal& goal : goals) {
     std::printf("  %-20s %llu\n", goal.name, static_cast<unsigned long long>(goal.reached));
