@@ -131,10 +131,10 @@ requirements is listed, and the misses are repeated in the known issues.
 | RVWMO relaxation in message passing | r2=0 appears with the reader in RVWMO mode, never with FENCE r,r and FENCE w,w | Appears (wmo_mp); never with fences or with an acquire (wmo_mp_fences, wmo_mp_acquire), on both builds | `make test-top` |
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
 | Formal proofs | every proof passes | 7 of 7: store-buffer order, snoop and response credits, MSHR file, LQ squash marks with the RVWMO marks (255 s in the clean CI run of this release, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
-| Mutants | every enabled row killed, at most two waived | 75 rows: 72 killed, m018 and m074 waived with their reasons in the table (m074 sets a flag that the term after its branch sets again in every state the design reaches), and m026 proved equivalent by eqy with the update pipe's stage modules as black boxes (25 s), a proof that `make mutants` now runs first. Run on 9681b67 beside other work in 50 minutes with four jobs, and again in every CI run | `make mutants`, `make mutants-prove` |
+| Mutants | every enabled row killed, at most two waived | 85 rows: 81 killed, m018 and m074 waived with their reasons in the table, m026 and m088 proved equivalent by eqy. m012 and m021 left the table because their lines are gone, and two predictor rows follow their moved lines. Twelve rows were drawn from the lines added for the second store-address pipe (`make mutants-draw MUTANT_COUNT=12 MUTANT_SINCE=cd9e09e`). Eleven were killed at once, m088 (the default of a candidate's fault flag in the SQ head copy) is proved equivalent at 8 LQ and 6 SQ entries because partitioning the full-size module did not finish in ten minutes, and m042 and m091, which survived the rewritten predictor bench, are killed by its two new cases. Every run of this release is again part of CI | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | Paired departure model 107,552 states, about 10 s of processor time (71 s of wall time at a load average of about 25), no error, every cover hit, and a counterexample from each broken variant (a store coalescing into an entry that starts to drain in the same cycle, and the older store of a pair written over the younger), on 62c330f. AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 285c225 (this release), each unit mapped on its own: worst setup -580.2 ps as synthesized and +19.5 ps after buffering (1,037,049 and 1,162,897 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before had -800.0 ps after buffering | `make synth` |
-| Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 285c225, ideal clocks | `make synth` |
+| Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 62c330f, each unit mapped on its own: worst setup -775.4 ps as synthesized and +57.3 ps after buffering (1,196,243 and 1,340,368 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before (285c225) had +19.5 ps after buffering | `make synth` |
+| Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 62c330f, ideal clocks | `make synth` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 in the default build and 103 of 105 in the minimal build, before wmo_lost_set was added (not run at these sizes). measure_throughput (1.30 loads per cycle), pf_streams and pf_fence_probes measure targets of the full sizes | `make test-top SIZES=reduced` |
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
@@ -196,23 +196,25 @@ with the ports at the LQ's budget.
 `make synth` maps every unit instance with the stock flow in its own make
 job (`SYN_CORES` jobs at once), synthesizes the top with the units as black
 boxes, joins the netlists and times the whole block with `syn/sta.tcl`. On
-285c225 the unit netlists took 8 minutes with four jobs, and the timing of
-the whole block took 10 minutes at a load average of about 10. The figures
-equal those of fe09f23, whose logic at the full sizes is the same. The ten worst
-endpoints after buffering are listed below, in ps.
+62c330f, with both store pipes, the whole run took 34 minutes with three jobs
+beside test runs, and the block has 1,196,243 cells as synthesized and
+1,340,368 after buffering, with 101 macros. Worst setup is -775.4 ps as
+synthesized and +57.3 ps after buffering, and hold +18.5 and +2.9 ps. The
+release before (285c225) had +19.5 ps after buffering on the same path. The
+ten worst endpoints after buffering are listed below, in ps.
 
 | Slack (ps) | Startpoint | Endpoint |
 |---|---|---|
-| +19.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[4]$_DFFE_PN0P_/D` |
-| +19.7 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[5]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[9]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[10]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[11]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[12]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[13]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[7]$_DFFE_PN0P_/D` |
-| +25.0 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[8]$_DFFE_PN0P_/D` |
+| +57.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[10]$_DFFE_PN0P_/D` |
+| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[9]$_DFFE_PN0P_/D` |
+| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[11]$_DFFE_PN0P_/D` |
+| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[12]$_DFFE_PN0P_/D` |
+| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[13]$_DFFE_PN0P_/D` |
+| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[7]$_DFFE_PN0P_/D` |
+| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[8]$_DFFE_PN0P_/D` |
+| +63.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[1]$_DFFE_PN0P_/D` |
+| +70.9 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[5]$_DFFE_PN0P_/D` |
 
 The worst path across each unit boundary is listed below, in ps. A row with
 (port) starts at an input port or ends at an output port, and (top) names
@@ -221,79 +223,80 @@ buffering.
 
 | Source | Destination | Synthesized | Buffered | Worst path after buffering |
 |---|---|---|---|---|
-| (port) | `g_prefetch.u_prefetch` | +596.2 | +575.9 | `core_lsu_flush_i[12]` to `g_prefetch.u_prefetch/useful_line_q[439]$_DFFE_PP_/D` |
-| (port) | `g_ssp.u_ssp` | +516.5 | +502.6 | `core_lsu_flush_i[2]` to `g_ssp.u_ssp/store_wait_sq_q[60]$_DFFE_PP_/D` |
+| (port) | `g_prefetch.u_prefetch` | +573.3 | +528.8 | `core_lsu_flush_i[10]` to `g_prefetch.u_prefetch/useful_line_q[439]$_DFFE_PP_/D` |
+| (port) | `g_ssp.u_ssp` | +341.3 | +418.9 | `core_lsu_flush_i[2]` to `g_ssp.u_ssp/wait_sq_q[203]$_DFFE_PP_/D` |
+| (port) | `u_amo` | +709.7 | +701.1 | `core_lsu_flush_i[10]` to `u_amo/state_q[3]$_DFF_PN0_/D` |
 | (port) | `u_coh` | +1,291.3 | +1,296.2 | `home_lsu_rspo_credit_i[0]` to `u_coh/u_snoop/owed_q[1]$_DFF_PN1_/D` |
-| (port) | `u_dc` | +204.4 | +520.3 | `core_lsu_ld_i[105]` to `u_dc/g_bank[5].g_check.u_check/g_macro.g_tile[0].u_macro/raddr_in[1]` |
-| (port) | `u_lq` | +446.2 | +421.6 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_valid_o$_DFF_PN0_/D` |
-| (port) | `u_mshr` | +624.0 | +600.7 | `core_lsu_flush_i[12]` to `u_mshr/u_alloc/free_three_q$_DFF_PN1_/D` |
-| (port) | `u_regs` | +1,015.3 | +946.8 | `reg_lsu_req_i[64]` to `u_regs/count_q[194]$_DFFE_PN0P_/D` |
-| (port) | `u_sp` | +768.2 | +685.7 | `core_lsu_st_i[14]` to `u_sp/st_q[135]$_DFFE_PP_/D` |
-| (port) | `u_sq` | +275.2 | +274.1 | `core_lsu_flush_i[12]` to `u_sq/xlat_q[1076]$_DFFE_PN0P_/D` |
-| (port) | `u_tlb` | +639.3 | +598.8 | `core_lsu_flush_i[12]` to `u_tlb/u_walk/key_q[314]$_DFFE_PP_/D` |
-| (port) | `u_up` | +1,115.9 | +1,135.2 | `core_lsu_flush_i[12]` to `u_up/u_arb/lp_scrub_q[33]$_DFF_PN0_/D` |
-| (port) | `g_lp[0].u_lp` | +573.0 | +653.9 | `core_lsu_ld_i[105]` to `g_lp[0].u_lp/lt_q[149]$_DFFE_PN0P_/D` |
-| (port) | `g_lp[1].u_lp` | +598.1 | +19.5 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[4]$_DFFE_PN0P_/D` |
+| (port) | `u_dc` | +203.7 | +519.6 | `core_lsu_ld_i[105]` to `u_dc/g_bank[5].g_check.u_check/g_macro.g_tile[0].u_macro/raddr_in[1]` |
+| (port) | `u_lq` | +808.9 | +457.1 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_valid_o$_DFF_PN0_/D` |
+| (port) | `u_mshr` | +601.1 | +553.5 | `core_lsu_flush_i[10]` to `u_mshr/u_alloc/free_three_q$_DFF_PN1_/D` |
+| (port) | `u_regs` | +1,020.6 | +947.9 | `rst_ni` to `u_regs/count_q[100]$_DFFE_PN0P_/D` |
+| (port) | `u_sq` | +133.8 | +237.8 | `core_lsu_flush_i[10]` to `u_sq/replay_pend_q[44]$_DFFE_PN0P_/D` |
+| (port) | `u_tlb` | +578.8 | +509.3 | `core_lsu_flush_i[10]` to `u_tlb/u_walk/key_q[126]$_DFFE_PP_/D` |
+| (port) | `u_up` | +1,104.6 | +1,088.0 | `core_lsu_flush_i[10]` to `u_up/u_arb/lp_scrub_q[33]$_DFF_PN0_/D` |
+| (port) | `g_lp[0].u_lp` | +538.1 | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
+| (port) | `g_lp[1].u_lp` | +575.3 | +57.3 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| (port) | `g_sp[0].u_sp` | +768.4 | +685.8 | `core_lsu_st_i[14]` to `g_sp[0].u_sp/st_q[135]$_DFFE_PP_/D` |
+| (port) | `g_sp[1].u_sp` | +842.9 | +790.6 | `core_lsu_st_i[100]` to `g_sp[1].u_sp/st_q[135]$_DFFE_PP_/D` |
 | (top) | `u_coh` | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
-| (top) | `u_lq` | - | +19.5 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[4]$_DFFE_PN0P_/D` |
-| (top) | `u_mshr` | - | +214.6 | `u_sb/head_q[1]$_DFFE_PN0P_/QN` to `u_mshr/state_q[43]$_DFFE_PN0P_/D` |
-| (top) | `u_sb` | - | +226.4 | `u_sb/head_q[1]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[86]$_DFFE_PN0P_/D` |
+| (top) | `u_lq` | - | +57.3 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| (top) | `u_mshr` | - | +214.8 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[36]$_DFFE_PN0P_/D` |
 | (top) | `u_up` | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
 | `u_amo` | (top) | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
 | `u_amo` | `u_coh` | +640.8 | +543.3 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_coh/u_rspo/credit_q[4]$_DFFE_PN0P_/D` |
-| `u_amo` | `u_dc` | +724.4 | +742.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_dc/g_tag[2].u_tag/g_macro.g_tile[0].u_macro/raddr_in[0]` |
-| `u_amo` | `u_mshr` | +460.2 | +256.3 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[20]$_DFFE_PN0P_/D` |
-| `u_amo` | `u_sb` | +820.5 | +722.3 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_sb/send_q[4]$_DFFE_PN0P_/D` |
+| `u_amo` | `u_dc` | +731.5 | +737.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_dc/g_tag[2].u_tag/g_macro.g_tile[0].u_macro/raddr_in[0]` |
+| `u_amo` | `u_mshr` | +460.2 | +239.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[0]$_DFFE_PN0P_/D` |
+| `u_amo` | `u_sb` | +795.5 | +663.9 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_sb/sent_q[2]$_DFFE_PN0P_/D` |
 | `u_amo` | `u_up` | +329.2 | +245.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[83]$_DFFE_PN0P_/D` |
 | `u_coh` | (port) | +1,550.2 | +1,550.2 | `u_coh/u_rspo/coh_home_rspo_o[259]$_DFFE_PN0P_/QN` to `lsu_home_rspo_o[259]` |
 | `u_coh` | `u_mshr` | +1,484.2 | +1,411.4 | `u_coh/u_wb/state_q[23]$_DFFE_PN0P_/QN` to `u_mshr/get_credit_q[3]$_DFFE_PN0P_/D` |
 | `u_coh` | `u_up` | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
 | `u_dc` | `u_up` | +1,172.2 | +1,104.6 | `u_dc/up_tag_set_q[0]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[122]$_DFFE_PN0P_/D` |
-| `u_dc` | `g_lp[0].u_lp` | +1,799.8 | +1,749.8 | `u_dc/lp_set_q[1]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/u_ecc/lm_poison_q[2]$_DFFE_PN0P_/D` |
-| `u_dc` | `g_lp[1].u_lp` | +1,806.3 | +1,752.9 | `u_dc/lp_set_q[7]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/u_ecc/lm_poison_q[6]$_DFFE_PN0P_/D` |
+| `u_dc` | `g_lp[0].u_lp` | +1,799.8 | +1,750.6 | `u_dc/lp_set_q[1]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/lm_state_q[6]$_DFFE_PN0P_/D` |
+| `u_dc` | `g_lp[1].u_lp` | +1,813.0 | +1,764.0 | `u_dc/lp_set_q[6]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/lm_state_q[3]$_DFFE_PN0P_/D` |
 | `u_lq` | (port) | +1,373.9 | +1,380.2 | `u_lq/tail_q[3]$_DFF_PN0_/QN` to `lsu_core_disp_lq_o[3]` |
 | `u_mshr` | `u_coh` | +1,486.6 | +1,429.5 | `u_mshr/state_q[2]$_DFFE_PN0P_/QN` to `u_coh/u_wb/line_q[350]$_DFF_PN0_/D` |
-| `u_mshr` | `u_lq` | +1,667.5 | +1,671.7 | `u_mshr/lq_mask_q[416]$_DFF_PN0_/QN` to `u_lq/u_wake/recent_q[19]$_DFF_PN0_/D` |
+| `u_mshr` | `u_lq` | +1,682.6 | +1,716.3 | `u_mshr/lq_mask_q[416]$_DFF_PN0_/QN` to `u_lq/u_wake/recent_q[35]$_DFF_PN0_/D` |
 | `u_mshr` | `g_lp[0].u_lp` | - | +870.3 | `u_mshr/state_q[2]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/u_lw/lp_lq_wb_le_o[264]$_DFFE_PN0P_/D` |
-| `u_regs` | (port) | +1,502.6 | +1,502.6 | `u_regs/regs_ctrl_o[3]$_DFFE_PN1P_/QN` to `lsu_irq_error_o` |
-| `u_sb` | (top) | - | +214.6 | `u_sb/head_q[1]$_DFFE_PN0P_/QN` to `u_mshr/state_q[43]$_DFFE_PN0P_/D` |
-| `u_sb` | `g_prefetch.u_prefetch` | +353.6 | +359.4 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `g_prefetch.u_prefetch/stream_q[304]$_DFF_PN0_/D` |
-| `u_sb` | `u_amo` | +726.7 | +720.2 | `u_sb/head_q[1]$_DFFE_PN0P_/QN` to `u_amo/state_q[3]$_DFF_PN0_/D` |
-| `u_sb` | `u_dc` | +541.1 | +710.3 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `u_dc/up_tag_set_q[2]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_lq` | +1,508.4 | +1,457.3 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_lq/u_wake/walk_last_xlat_q[55]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_mshr` | +275.1 | +235.5 | `u_sb/head_q[1]$_DFFE_PN0P_/QN` to `u_mshr/mshr_up_barred_o[182]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_sq` | +1,001.8 | +964.7 | `u_sb/tail_q[0]$_DFFE_PN0P_/QN` to `u_sq/u_head_copy/head_entry_o[328]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_tlb` | +1,218.5 | +1,136.1 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_tlb/entry_q[1000]$_DFFE_PP_/D` |
-| `u_sb` | `u_up` | +222.1 | +226.4 | `u_sb/head_q[1]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[86]$_DFFE_PN0P_/D` |
-| `u_sb` | `g_lp[0].u_lp` | +1,711.3 | +1,644.5 | `u_sb/lt_word_q[1]$_DFFE_PP_/Q` to `g_lp[0].u_lp/lw_sb_q[13]$_DFFE_PN0P_/D` |
-| `u_sb` | `g_lp[1].u_lp` | +1,709.0 | +1,596.8 | `u_sb/lt_word_q[3]$_DFFE_PP_/Q` to `g_lp[1].u_lp/lw_sb_q[24]$_DFFE_PN0P_/D` |
-| `u_sp` | (port) | +1,541.2 | +1,544.9 | `u_sp/sp_core_done_o[69]$_DFFE_PP_/Q` to `lsu_core_st_done_o[69]` |
-| `u_sq` | (port) | +1,371.8 | +1,420.8 | `u_sq/tail_pos_q[14]$_DFF_PN0_/QN` to `lsu_core_disp_sq_o[0]` |
-| `u_sq` | `u_amo` | - | +1,992.3 | `u_sq/u_group/sq_amo_opnd_o[65]$_DFFE_PN0P_/QN` to `u_amo/amo_up_req_o[136]$_DFFE_PN0P_/D` |
-| `u_sq` | `u_sp` | +1,826.8 | +1,809.0 | `u_sq/replay_pend_q[41]$_DFFE_PN0P_/QN` to `u_sp/issue_ready_q$_DFF_PN1_/D` |
-| `u_sq` | `g_lp[0].u_lp` | +1,668.6 | +1,618.8 | `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[0]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/lw_sq_q[18]$_DFFE_PN0P_/D` |
-| `u_sq` | `g_lp[1].u_lp` | +1,677.1 | +1,604.9 | `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[6]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/lw_sq_q[26]$_DFFE_PN0P_/D` |
-| `u_tlb` | (port) | +760.6 | +769.0 | `u_tlb/u_walk/next_q[1]$_DFFE_PN0P_/QN` to `lsu_ptw_req_o[50]` |
-| `u_tlb` | `u_lq` | +1,887.3 | +1,844.7 | `u_tlb/u_walk/wake_valid_q$_DFF_PN0_/QN` to `u_lq/u_wake/walk_last_xlat_q[53]$_DFFE_PN0P_/D` |
-| `u_tlb` | `g_lp[0].u_lp` | +1,895.1 | +1,867.3 | `u_tlb/ctx_q[19]$_DFF_PN0_/QN` to `g_lp[0].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
-| `u_tlb` | `g_lp[1].u_lp` | +1,895.1 | +1,867.3 | `u_tlb/ctx_q[19]$_DFF_PN0_/QN` to `g_lp[1].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
+| `u_regs` | (port) | +1,495.9 | +1,495.9 | `u_regs/status_q[2]$_DFFE_PN0P_/QN` to `lsu_irq_error_o` |
+| `u_sb` | `g_prefetch.u_prefetch` | +339.6 | +370.0 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `g_prefetch.u_prefetch/stream_q[304]$_DFF_PN0_/D` |
+| `u_sb` | `u_amo` | +756.7 | +1,296.9 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_amo/result_q[14]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_dc` | +527.1 | +720.9 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `u_dc/up_tag_set_q[2]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_lq` | +1,540.3 | +1,510.4 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_lq/u_wake/walk_last_xlat_q[55]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_mshr` | +267.9 | +269.8 | `u_sb/head_q[0]$_DFFE_PN0P_/QN` to `u_mshr/lq_mask_q[100]$_DFF_PN0_/D` |
+| `u_sb` | `u_sq` | +799.0 | +708.4 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `u_sq/u_head_copy/head_entry_o[312]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_tlb` | +1,222.1 | +1,169.0 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_tlb/entry_q[2938]$_DFFE_PP_/D` |
+| `u_sb` | `u_up` | +214.9 | +272.8 | `u_sb/head_q[0]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[86]$_DFFE_PN0P_/D` |
+| `u_sb` | `g_lp[0].u_lp` | +1,726.1 | +1,618.1 | `u_sb/lt_word_q[0]$_DFFE_PP_/Q` to `g_lp[0].u_lp/lw_sb_q[17]$_DFFE_PN0P_/D` |
+| `u_sb` | `g_lp[1].u_lp` | +1,700.7 | +1,587.0 | `u_sb/lt_word_q[3]$_DFFE_PP_/Q` to `g_lp[1].u_lp/lw_sb_q[14]$_DFFE_PN0P_/D` |
+| `u_sq` | (port) | +1,376.9 | +1,410.3 | `u_sq/tail_pos_q[14]$_DFF_PN0_/QN` to `lsu_core_disp_sq_o[0]` |
+| `u_sq` | `u_sb` | +1,214.1 | +1,258.7 | `u_sq/u_head_copy/head_entry_o[250]$_DFFE_PN0P_/QN` to `u_sb/data_q[4111]$_DFFE_PP_/D` |
+| `u_sq` | `g_lp[0].u_lp` | +1,644.0 | +1,627.9 | `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[6]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/lw_sq_q[23]$_DFFE_PN0P_/D` |
+| `u_sq` | `g_lp[1].u_lp` | +1,665.8 | +1,626.0 | `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[24]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/lw_sq_q[49]$_DFFE_PN0P_/D` |
+| `u_tlb` | (port) | +702.8 | +739.1 | `u_tlb/u_walk/next_q[1]$_DFFE_PN0P_/QN` to `lsu_ptw_req_o[10]` |
+| `u_tlb` | `u_lq` | +1,905.9 | +1,851.7 | `u_tlb/u_walk/wake_valid_q$_DFF_PN0_/QN` to `u_lq/u_wake/walk_last_xlat_q[53]$_DFFE_PN0P_/D` |
+| `u_tlb` | `g_lp[0].u_lp` | +1,836.5 | +1,779.8 | `u_tlb/ctx_q[20]$_DFF_PN0_/QN` to `g_lp[0].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
+| `u_tlb` | `g_lp[1].u_lp` | +1,836.5 | +1,779.8 | `u_tlb/ctx_q[20]$_DFF_PN0_/QN` to `g_lp[1].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
+| `u_tlb` | `g_sp[1].u_sp` | - | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
 | `u_up` | (top) | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
 | `u_up` | `u_coh` | +1,397.7 | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
 | `u_up` | `u_dc` | +569.9 | +557.8 | `u_up/u_check/u3_o[923]$_DFFE_PN0P_/QN` to `u_dc/bank_wr_q[600]$_DFFE_PN0P_/D` |
 | `u_up` | `u_mshr` | +1,553.5 | +1,530.0 | `u_up/u_resp/up_mshr_fill_upd_u4_o[578]$_DFF_PN0_/QN` to `u_mshr/fill_q[8057]$_DFFE_PP_/D` |
-| `u_up` | `u_regs` | +1,765.4 | +1,757.0 | `u_up/u_resp/up_regs_event_u4_o[72]$_DFF_PN0_/QN` to `u_regs/err_addr_q[33]$_DFFE_PN0P_/D` |
-| `u_up` | `u_sb` | +1,763.3 | +1,696.6 | `u_up/stage_busy[1]$_DFF_PN0_/QN` to `u_sb/upgrade_q$_DFFE_PN0P_/D` |
-| `u_up` | `g_lp[0].u_lp` | +856.2 | +1,925.6 | `u_up/u_resp/up_inv_u4_o[30]$_DFF_PN0_/QN` to `g_lp[0].u_lp/lw_inv_hit_q$_DFFE_PN0P_/D` |
-| `u_up` | `g_lp[1].u_lp` | +755.3 | +1,925.6 | `u_up/u_resp/up_inv_u4_o[30]$_DFF_PN0_/QN` to `g_lp[1].u_lp/lw_inv_hit_q$_DFFE_PN0P_/D` |
+| `u_up` | `u_regs` | +1,785.0 | +1,770.3 | `u_up/u_resp/up_regs_event_u4_o[71]$_DFF_PN0_/QN` to `u_regs/err_addr_q[28]$_DFFE_PN0P_/D` |
+| `u_up` | `u_sb` | +1,798.1 | +1,783.1 | `u_up/stage_busy[1]$_DFF_PN0_/QN` to `u_sb/upgrade_q$_DFFE_PN0P_/D` |
 | `g_lp[0].u_lp` | (port) | +1,543.5 | +1,543.5 | `g_lp[0].u_lp/u_lw/lp_core_result_o[74]$_DFFE_PN0P_/QN` to `lsu_core_ld_result_o[74]` |
-| `g_lp[0].u_lp` | `u_dc` | +890.8 | +862.9 | `g_lp[0].u_lp/lm_pa_q[38]$_DFFE_PN0P_/QN` to `u_dc/plru_q[130]$_DFFE_PN0P_/D` |
-| `g_lp[0].u_lp` | `u_sb` | +1,360.2 | +1,445.6 | `g_lp[0].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sb/lt_hit_q[7]$_DFFE_PP_/D` |
-| `g_lp[0].u_lp` | `u_sq` | +981.9 | +965.9 | `g_lp[0].u_lp/lp_fwd_lt_o[9]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[35]$_DFFE_PN0P_/D` |
+| `g_lp[0].u_lp` | `u_dc` | +830.5 | +819.4 | `g_lp[0].u_lp/lm_pa_q[32]$_DFFE_PN0P_/QN` to `u_dc/plru_q[130]$_DFFE_PN0P_/D` |
+| `g_lp[0].u_lp` | `u_sb` | +1,311.3 | +1,337.3 | `g_lp[0].u_lp/lp_fwd_lt_o[18]$_DFFE_PN0P_/QN` to `u_sb/lt_select_q[34]$_DFFE_PP_/D` |
+| `g_lp[0].u_lp` | `u_sq` | +1,049.5 | +976.7 | `g_lp[0].u_lp/lp_fwd_lt_o[24]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[19]$_DFFE_PN0P_/D` |
+| `g_lp[0].u_lp` | `u_tlb` | - | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
 | `g_lp[1].u_lp` | (port) | +1,543.5 | +1,543.5 | `g_lp[1].u_lp/u_lw/lp_core_result_o[74]$_DFFE_PN0P_/QN` to `lsu_core_ld_result_o[222]` |
-| `g_lp[1].u_lp` | (top) | - | +19.5 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[4]$_DFFE_PN0P_/D` |
-| `g_lp[1].u_lp` | `u_dc` | +859.8 | +770.2 | `g_lp[1].u_lp/lm_pa_q[34]$_DFFE_PN0P_/QN` to `u_dc/plru_q[236]$_DFFE_PN0P_/D` |
-| `g_lp[1].u_lp` | `u_sb` | +1,345.9 | +1,305.5 | `g_lp[1].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sb/lt_select_q[212]$_DFFE_PP_/D` |
-| `g_lp[1].u_lp` | `u_sq` | +1,046.5 | +974.4 | `g_lp[1].u_lp/lp_fwd_lt_o[9]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[14]$_DFFE_PN0P_/D` |
+| `g_lp[1].u_lp` | (top) | - | +57.3 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| `g_lp[1].u_lp` | `u_dc` | +816.9 | +728.7 | `g_lp[1].u_lp/lm_pa_q[32]$_DFFE_PN0P_/QN` to `u_dc/plru_q[236]$_DFFE_PN0P_/D` |
+| `g_lp[1].u_lp` | `u_sb` | +1,332.3 | +1,460.4 | `g_lp[1].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sb/lt_hit_q[14]$_DFFE_PP_/D` |
+| `g_lp[1].u_lp` | `u_sq` | +1,029.4 | +941.9 | `g_lp[1].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[44]$_DFFE_PN0P_/D` |
+| `g_sp[0].u_sp` | (port) | +1,541.2 | +1,544.9 | `g_sp[0].u_sp/sp_core_done_o[69]$_DFFE_PP_/Q` to `lsu_core_st_done_o[69]` |
+| `g_sp[1].u_sp` | (port) | +1,541.2 | +1,544.9 | `g_sp[1].u_sp/sp_core_done_o[69]$_DFFE_PP_/Q` to `lsu_core_st_done_o[153]` |
+| `g_sp[1].u_sp` | `u_sq` | - | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
 
 ### Layout by unit
 
@@ -362,7 +365,7 @@ Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Whole-block timing is met only before placement, by +19.5 ps after buffering | Measured on 285c225 (`make synth`) with ideal clocks and no wire delay. The worst paths run from `core_lsu_flush_i` into the LQ squash request. The whole block is too large to place and route on these machines |
+| Whole-block timing is met only before placement, by +57.3 ps after buffering | Measured on 62c330f (`make synth`) with ideal clocks and no wire delay. The worst paths run from `core_lsu_flush_i` into the LQ squash request. The whole block is too large to place and route on these machines |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run on 285c225 every path between two units met the clock, the worst at +179.5 ps, from the atomics unit's reservation flag into the update pipe's scrub entry |
 | The data cache has no finished layout | Three runs in this release: the macros were clocked up to 525 ps after the flops because the stock flow builds them a tree of their own that stops after three levels, with leaf nets up to 100 um long. Clustering the macro clock pins into the flop tree brought the skew to 166 ps, and global routing ended without overflow with +10.3 ps WC setup and +0.06 ps BC hold. Detailed routing needed more than the 23 GB of the machine (21.3 GB at 10% of its first pass) and was stopped. Input-to-RAM read-enable paths across the 304 um die keep only a few ps of setup margin (`make pnr DESIGN=lgh_dcache`) |
 | Units changed for the second store-address pipe have no layout of this release | The SQ, LQ, SB, DTLB, predictor and load pipe were synthesized alone and meet the clock after buffering, but their layouts in the table are of 285c225. The SQ grew by half (297,192 cells at the full size) and keeps +6.9 ps after buffering, the thinnest margin of any unit |
