@@ -696,6 +696,9 @@ row that survives needs a new test or an equivalence proof with eqy, named in
 its status, and ``make mutants`` runs every such proof first
 (``make mutants-prove``). A row marked equivalent or waived that its test
 kills fails the run. At most two rows may be waived, each with its reason.
+A later draw only adds rows. With ``MUTANT_SINCE`` set to a revision, it draws
+only from lines added or changed since that revision, which is how the rows of
+a new feature are drawn.
 
 7. Continuous Integration
 =========================
