@@ -887,7 +887,8 @@ lq_lp_info_la               Load pipes      Crossing, 1,103 / 1,250 ps. Neither
                                             the pipe registers the read in LA.
 lq_mshr_free                MSHR file       Flop
 lq_ssp_viol                 SSP             Not yet registered, 1,632 / 721 ps.
-                                            Search of the LQ with sp_viol_sm.
+                                            Search of the LQ with sp_viol_sm,
+                                            one mark vector per store pipe.
                                             The predictor registers it at its
                                             port (section 5). Whole-block slack
                                             +711 ps.
