@@ -122,7 +122,7 @@ requirements is listed, and the misses are repeated in the known issues.
 | Inv during an AMOCAS.Q's Upgrade from S, and a snoop to its line | answered within 48 cycles | 7 cycles for the Inv, 12 cycles worst for FwdGetM and FwdGetS, on both builds | `make test-top` (zacas_upgrade_inv, zacas_snoop) |
 | AMOCAS latency, commit to the last completion of its group | measured | On a line in M: 11 cycles for B to D and 15 for Q (an AMO of any size 9). On a miss with the home answering in 10 cycles: 42 to 43 cycles for B to D and 46 for Q (an AMO 40). Both builds, seed 1 | `make test-top` (measure_amocas) |
 | Top-level tests | all pass | 144 of 144 in the default build and 133 of 133 in the minimal build on 62c330f, none marked as a known failure. 29 tests are new: the store stream, its snoops and port tests, and the directed tests of specification section 18 (`sp2_*`, `std_*`, `pair_*`) | `make test-top` |
-| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | Seeds 1 to 80 of all 18 random tests on both builds, every run passed: seeds 1 to 44 on 93c60db (1,584 runs) and seeds 45 to 80 on cb98c79 (1,296 runs, and 14 runs of seed 81 when the sweep was stopped), whose RTL is that of this release. The second part took 2.8 hours with two jobs beside layout runs. One seed of every test and build takes about 10 minutes of processor time, so the 120 seeds left need about 7 hours with three jobs | `make regress` |
+| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | On the RTL of 62c330f, with the core model issuing on both store pipes: seeds 1 to 40 of all 18 random tests on both builds, 1,440 runs, every run passed, worst snoop latency 41 cycles in the default build (tso_atomics seed 34) and 40 in the minimal build (wmo_atomics seed 35). It took 73 minutes with three and then six jobs, beside a whole-block synthesis and test runs. The release before passed seeds 1 to 80 (2,894 runs) on its own RTL | `make regress REGRESS_SEEDS=40` |
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 220 cycles mean, 225 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
@@ -372,7 +372,7 @@ Every failing test, missed target and open weakness is listed below.
 | Store accesses of pipe 1 do not train the prefetcher | The prefetcher has one store access port, which takes the rule-5 search of store pipe 0. A write stream issued on both pipes is seen through the stores of pipe 0 alone, which still step through the stream's lines |
 | SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
-| The seed sweep reached 80 of its 200 seeds | Seeds 1 to 80 of every random test passed on both builds (2,880 runs, and 14 of seed 81) in two runs of the sweep. The remaining seeds need about 7 more hours of a machine with three free cores (`make regress REGRESS_START=81 REGRESS_SEEDS=120`) |
+| The seed sweep reached 40 of its 200 seeds on this RTL | Seeds 1 to 40 of every random test passed on both builds on 62c330f (1,440 runs). Seeds 41 to 200 were not run on it, and the release before reached seed 80 on its own RTL. The remaining seeds need about 7 hours of a machine with three free cores (`make regress REGRESS_START=41 REGRESS_SEEDS=160`) |
 | A test that stops on an assertion cannot be listed as a known failure | A known failure counts only when its log ends in the test's own FAIL line, which a stop on an assertion never prints, so such a test fails CI even when listed. No test is listed as a known failure today |
 | The LQ proof is close to its time limit under load | It took 255 s in the clean CI run of this release, but 1,125 s of its 1,800 s limit in an earlier run beside other work, and it reached the limit once beside a whole-block synthesis and mutant runs |
 | The pipeline model takes past five minutes under load | Without scrubs it took 357 s of processor time at a load average of about 14, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
