@@ -263,7 +263,7 @@ cov-report:
 	  verilator_coverage --annotate $$out/annotated $$out/merged.dat > /dev/null; \
 	  echo "coverage of the $$top build"; \
 	  python3 $(COV_REPORT) --info $$out/merged.info --data $$out/merged.dat \
-	    --exclude $(COV_EXCLUDE) --minimum $(COV_MIN) > $$out/report.txt || status=1; \
+	    --exclude $(COV_EXCLUDE) --minimum $(COV_MIN) --build $$top > $$out/report.txt || status=1; \
 	  cat $$out/report.txt; \
 	  echo; \
 	done; \

@@ -70,7 +70,9 @@ def read_cover_points(path):
 # Each exclusion names a file, a line or range, the kind of point, the
 # expected source text and a reason. A line that no longer holds the text
 # fails the run, so an exclusion never drifts onto other code. The kind none
-# marks a file that must have no points at all, such as a package.
+# marks a file that must have no points at all, such as a package. The kind
+# unbuilt-<build> marks a cover point inside a generate branch that the build
+# leaves out, which must then be absent from its data.
 def read_exclusions(path):
     exclusions = []
     with open(path) as table:
@@ -82,8 +84,10 @@ def read_exclusions(path):
                 fail(f"{path}:{number} needs 'file lines kind | source text | reason'")
             head, text, reason = (part.strip() for part in record.split("|"))
             parts = head.split()
-            if len(parts) != 3 or parts[2] not in ("line", "branch", "all", "none"):
-                fail(f"{path}:{number} needs 'file lines kind' with kind line, branch, all or none")
+            if len(parts) != 3 or (parts[2] not in ("line", "branch", "all", "none") and
+                                   not re.fullmatch(r"unbuilt-\w+", parts[2])):
+                fail(f"{path}:{number} needs 'file lines kind' with kind line, branch, all, "
+                     "none or unbuilt-<build>")
             file, span, kind = parts
             first, _, last = span.partition("-")
             first, last = int(first), int(last or first)
@@ -109,6 +113,7 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--minimum", type=float, required=True)
+    parser.add_argument("--build", required=True)
     args = parser.parse_args()
 
     lines, branches = read_info(args.info)
@@ -119,8 +124,10 @@ def main():
     excluded_lines = 0
     excluded_branches = 0
     pointless = {file for file, _, _, kind, _ in exclusions if kind == "none"}
+    unbuilt = {(file, first) for file, first, _, kind, _ in exclusions
+               if kind == f"unbuilt-{args.build}"}
     for file, first, last, kind, _ in exclusions:
-        if kind == "none":
+        if kind == "none" or kind.startswith("unbuilt-"):
             continue
         matched = 0
         for line in range(first, last + 1):
@@ -173,6 +180,12 @@ def main():
             if COVER_PATTERN.search(text) and not text.lstrip().startswith("//"):
                 declared.append((file, number))
     status = 0
+    for key in sorted(unbuilt):
+        if key in points:
+            print(f"FAIL coverage: cover point {key[0]}:{key[1]} is marked unbuilt in the "
+                  f"{args.build} build but is in its data")
+            status = 1
+    declared = [key for key in declared if key not in unbuilt]
     for key in declared:
         if key not in points:
             print(f"{key[0] + ':' + str(key[1]):58} {'missing':>10}")
