@@ -949,19 +949,25 @@ A build passes when at least 90 % of the lines and 90 % of the branches of
 the files in ``rtl/`` are hit, every cover property in ``rtl/chk/`` is hit
 and every run passes. A point that cannot be reached is excluded in
 ``dv/cov/exclusions.txt`` with the source text it must still match and the
-reason. The per-file figures of a build are written to
+reason. A cover property that a build does not generate (the checks of two
+store pipes, which no unit bench holds, in the minimal build) is marked
+``unbuilt-<build>`` there, and it must then be absent from that build's
+data. The per-file figures of a build are written to
 ``build/cov/report-<build>/report.txt``.
 
-The figures measured by ``make coverage`` on revision 93c60db are listed
-below. Every run passed, and no line or branch was excluded. The run took
-70 min 46 s at ``-j 3`` on a shared 8-core machine.
+The figures measured by ``make coverage`` on revision 62c330f, with the
+second store-address pipe, are listed below. Every run passed, and no line or
+branch was excluded. The run took 12 minutes at ``-j 6`` beside a CI run.
 
 =========  ========  =========  ============  ================
 Build      Lines     Branches   Cover points  Top-level tests
 =========  ========  =========  ============  ================
-default    99.1 %    98.9 %     47 of 47      114 passed
-minimal    98.6 %    98.3 %     47 of 47      105 passed
+default    98.6 %    98.9 %     64 of 64      144 passed
+minimal    97.7 %    98.4 %     61 of 61      133 passed
 =========  ========  =========  ============  ================
+
+The release before measured 99.1 % and 98.9 % in the default build and
+98.6 % and 98.3 % in the minimal build, with 47 cover points, on 93c60db.
 
 The top-level data alone, merged outside the make target without the unit
 data, gives the figures below. Note that this merge counts fewer branch

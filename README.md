@@ -126,7 +126,7 @@ requirements is listed, and the misses are repeated in the known issues.
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 220 cycles mean, 225 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
-| Line and branch coverage | 90% lines and 90% branches on each build | 98.6% lines and 98.9% branches in the default build, 97.7% and 98.4% in the minimal build, with no exclusion of a line or branch, on the RTL of 62c330f. The package now has points of its own (functions called from procedural code), 75.3% and 50.6% of its lines, and is counted. The full run took 24 minutes with six jobs beside a CI run | `make coverage` |
+| Line and branch coverage | 90% lines and 90% branches on each build | 98.6% lines and 98.9% branches in the default build, 97.7% and 98.4% in the minimal build, with no exclusion of a line or branch, on the RTL of 62c330f. The package now has points of its own (functions called from procedural code), 75.3% and 50.6% of its lines, and is counted. The full run took 12 minutes with six jobs beside a CI run | `make coverage` |
 | Cover points of the test plan | every point hit | 64 of 64 in the default build and 61 of 61 in the minimal build on 62c330f. The other three (two stores in SM in one cycle, and a pipe-0 replay beside a pipe-1 issue) are not built with one store pipe and are marked unbuilt for that build in `dv/cov/exclusions.txt`, which fails the report if they appear | `make coverage` |
 | RVWMO relaxation in message passing | r2=0 appears with the reader in RVWMO mode, never with FENCE r,r and FENCE w,w | Appears (wmo_mp); never with fences or with an acquire (wmo_mp_fences, wmo_mp_acquire), on both builds | `make test-top` |
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
