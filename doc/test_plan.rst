@@ -969,7 +969,7 @@ minimal    97.7 %    98.4 %     61 of 61      133 passed
 The release before measured 99.1 % and 98.9 % in the default build and
 98.6 % and 98.3 % in the minimal build, with 47 cover points, on 93c60db.
 
-The top-level data alone, merged outside the make target without the unit
+On 93c60db, the top-level data alone, merged outside the make target without the unit
 data, gives the figures below. Note that this merge counts fewer branch
 points (1,763 in the default build and 1,518 in the minimal build, against
 4,466 and 4,109 above), so its branch figures do not compare directly.
