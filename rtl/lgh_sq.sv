@@ -133,6 +133,7 @@ module lgh_sq
   sq_pos_t                     tail_q;
   sq_pos_t                     commit_q;
   logic                        head_committed_q;
+  logic                        behind_committed_q;
   sq_count_t                   free_q;
   logic                        disp_ready_q;
   sq_head_t                    head_entry_q;
@@ -316,17 +317,22 @@ module lgh_sq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q           <= '0;
-      commit_q         <= '0;
-      head_committed_q <= 1'b0;
-      free_q           <= sq_count_t'(SQ_N);
-      disp_ready_q     <= 1'b1;
+      head_q             <= '0;
+      commit_q           <= '0;
+      head_committed_q   <= 1'b0;
+      behind_committed_q <= 1'b0;
+      free_q             <= sq_count_t'(SQ_N);
+      disp_ready_q       <= 1'b1;
     end else begin
-      head_q           <= head_next;
-      commit_q         <= commit_next;
-      head_committed_q <= head_next != commit_next;
-      free_q           <= free_next;
-      disp_ready_q     <= free_next >= sq_count_t'(DISP_N);
+      head_q             <= head_next;
+      commit_q           <= commit_next;
+      // Committed entries form a prefix of the queue, so the entry behind
+      // the head is committed when the commit point lies past it
+      head_committed_q   <= head_next != commit_next;
+      behind_committed_q <= head_next != commit_next &&
+          pos_add(head_next, DISP_CNT_W'(1)) != commit_next;
+      free_q             <= free_next;
+      disp_ready_q       <= free_next >= sq_count_t'(DISP_N);
     end
   end
 
@@ -419,14 +425,11 @@ module lgh_sq
   lgh_sq_pair #(
       .SP_N(SP_N)
   ) u_pair (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .head_entry_i    (head_entry_q),
-      .behind_entry_i  (behind_entry_q),
-      .head_committed_i(head_committed_q),
-      .head_next_i     (head_next),
-      .commit_next_i   (commit_next),
-      .pair_o          (head_pair)
+      .head_entry_i      (head_entry_q),
+      .behind_entry_i    (behind_entry_q),
+      .head_committed_i  (head_committed_q),
+      .behind_committed_i(behind_committed_q),
+      .pair_o            (head_pair)
   );
 
   lgh_sq_head u_head (
