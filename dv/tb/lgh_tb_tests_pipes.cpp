@@ -812,6 +812,15 @@ std::vector<ProgOp> TrainingPair(Random* random, uint64_t word) {
   return {store, load, FenceOp()};
 }
 
+// Warm lines, then four training pairs on their first words
+std::vector<Phase> TrainedPhases(Harness* harness, Random* random) {
+  FillLines(harness, random, kData, 64);
+  std::vector<Phase> phases = {WarmPhase(harness, kData, 64)};
+  for (unsigned i = 0; i < 4; i++)
+    phases.push_back(MakePhase(Bare(), TrainingPair(random, kData + 64 * i), harness->Tables()));
+  return phases;
+}
+
 // Training must start after the SSIT sweep, or the predictor ignores it
 void ExpectAfterSweep(Harness* harness, Report* report) {
   const auto& timing = harness->CoreOf(0).LoadTimings();
@@ -832,11 +841,7 @@ bool TestParkRace(TestRun* run) {
   TestConfig config = DirectedConfig(run);
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
-  FillLines(&harness, &random, kData, 64);
-
-  std::vector<Phase> phases = {WarmPhase(&harness, kData, 64)};
-  for (unsigned i = 0; i < 4; i++)
-    phases.push_back(MakePhase(Bare(), TrainingPair(&random, kData + 64 * i), harness.Tables()));
+  std::vector<Phase> phases = TrainedPhases(&harness, &random);
 
   struct Case {
     size_t phase;
@@ -908,11 +913,7 @@ bool TestSetHoldOtherPipe(TestRun* run) {
   TestConfig config = DirectedConfig(run);
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
-  FillLines(&harness, &random, kData, 64);
-
-  std::vector<Phase> phases = {WarmPhase(&harness, kData, 64)};
-  for (unsigned i = 0; i < 4; i++)
-    phases.push_back(MakePhase(Bare(), TrainingPair(&random, kData + 64 * i), harness.Tables()));
+  std::vector<Phase> phases = TrainedPhases(&harness, &random);
 
   struct Case {
     size_t phase;
