@@ -104,9 +104,13 @@ OpenROAD-flow-scripts with the ASAP7 platform. `.ci/run` installs ccache from De
 
 Measured results are listed below with the make target that measured them.
 Top-level figures are from the default build unless the row says otherwise.
-This release adds the second store-address pipe. Its RTL is that of
-62c330f, and a row that names 285c225 or an earlier revision gives a figure
-of the release before, which was not measured again. Every target of the
+This release adds the second store-address pipe. Its figures were measured
+on the RTL of 62c330f. The RTL of this release differs from it only in
+1cd7bdf, which moves the commit flag of the entry behind the SQ head from the
+pair module into the SQ with the same logic, and the unit tests of the SQ and
+the top-level tests of pairs give the same logs on both. A row that names
+285c225 or an earlier revision gives a figure of the release before, which
+was not measured again. Every target of the
 requirements is listed, and the misses are repeated in the known issues.
 
 | Figure | Target | Measured | Make target |
