@@ -107,8 +107,10 @@ Top-level figures are from the default build unless the row says otherwise.
 This release adds the second store-address pipe. Its figures were measured
 on the RTL of 62c330f. The RTL of this release differs from it only in
 1cd7bdf, which moves the commit flag of the entry behind the SQ head from the
-pair module into the SQ with the same logic, and the unit tests of the SQ and
-the top-level tests of pairs give the same logs on both. A row that names
+pair module into the SQ with the same logic. On both builds the SQ unit test
+and 18 top-level tests pass on it, and the logs of tso_random_2,
+misalign_tso, sp2_park_race and sp2_set_hold_other_pipe (seed 1) are the
+same as on 62c330f. A row that names
 285c225 or an earlier revision gives a figure of the release before, which
 was not measured again. Every target of the
 requirements is listed, and the misses are repeated in the known issues.
