@@ -169,7 +169,8 @@ effective address is ``base + sign_extend(imm)``. The size field is 3 bits
 wide. A size of B, H, W or D reads 1, 2, 4 or 8 bytes, and ``sign`` selects
 sign extension of the result. Q is never a load size, and the core must not
 issue a load with it. Ready is low in a cycle that the pipe has reserved for
-a replay from the LQ.
+a replay from the LQ, and in the slot that the pipe skips after a slow result
+(section 19.2).
 
 2.4 Store address and store data
 --------------------------------
@@ -415,8 +416,9 @@ home_lsu_rspo_credit_i   in   3 x 1        One credit returned per bit, per
 ---------
 
 A load presented at the issue port in cycle 0 that hits in the cache, or that
-is forwarded entirely from the SQ and SB, returns its result in cycle 4, when
-no bank conflict, DTLB miss or replay condition occurs. Forwarding is per byte.
+is forwarded entirely from the SQ and SB, returns its result in cycle 3 when
+the way predictor names its way, and otherwise in cycle 4, when no bank
+conflict, DTLB miss or replay condition occurs (section 19). Forwarding is per byte.
 Each byte comes from the youngest older store in the SQ or SB that writes it,
 and otherwise from the cache. A load is replayed inside the block, with no
 effect at the ports except a later result, when a bank conflict, a DTLB miss, a
@@ -835,9 +837,11 @@ Offset  Name          Access  Contents
                               misaligned split); bit 4 RVWMO mode, bit 5
                               Zabha and bit 6 Zacas, each set in every
                               build; bit 7 second store-address pipe;
+                              bit 8 way prediction, set in every build;
                               bits 63:32 ``0x4c474831``
 0x08    CONTROL       RW      Bit 0 prefetcher enable, bit 1 predictor enable,
-                              bit 2 scrub enable, bit 3 error interrupt enable
+                              bit 2 scrub enable, bit 3 error interrupt
+                              enable, bit 4 fast path off (section 19.4)
 0x10    ECC_STATUS    RW1C    Bit 0 corrected error, bit 1 uncorrectable
                               error, bit 2 tag error, bit 3 poisoned data
 0x18    ECC_ADDR      RO      Physical address of the first error logged
@@ -863,11 +867,14 @@ Offset  Name          Access  Contents
 0x80    MODEL         RO      Bit 0 memory model of the context, 1 for
                               RVWMO, as ``core_lsu_ctx_i.rvwmo`` was in the
                               previous cycle
+0x88    WP_SLOW       RW1C    L1 hits returned by the slow path, bits 31:0
+                              (section 19.4)
 ======  ============  ======  =================================================
 
 A FEATURE bit of bits 3:0 is set only for an option that is both selected by its build
 parameter and built. A CONTROL bit of an option that is not built reads 0 and
-ignores writes, and the other CONTROL bits reset to 1. The registers of an
+ignores writes. CONTROL bit 4 resets to 0, and the other CONTROL bits reset
+to 1. The registers of an
 option that is not built (ECC_STATUS to ECC_FLIP for ECC, SSP_INTERVAL to
 SSP_VIOL for the predictor, PF_CONFIG to PF_USEFUL for the prefetcher) read 0
 and ignore writes. ``lsu_irq_error_o`` is high while ECC_STATUS bit 1 or bit 2
@@ -1224,7 +1231,11 @@ figures are in the README, each with the make target that measured it.
 ==============================  ===============================================
 Figure                          Target
 ==============================  ===============================================
-Load-to-use on a hit            4 cycles, including SQ and SB forwarding
+Load-to-use on a hit            4 cycles, including SQ and SB forwarding.
+                                3 cycles on a hit whose way is predicted
+                                (section 19)
+3-cycle hits                    At least 95 % of the L1 hits of the sustained
+                                load figure, in both builds
 Snoop arrival to first beat     48 cycles at most
 Sustained loads                 1.6 per cycle, random 8-byte loads to an
                                 L1-resident footprint, one store committed per
@@ -2116,3 +2127,231 @@ writes one line a cycle into the cache. The load figure of section 12 holds
 in both builds. A snoop can meet a drain held in U0 and a same-set interlock
 during the paired stream, which brings its worst latency to about 47 cycles,
 inside the bound of 48.
+
+19. Way Prediction
+==================
+
+Every build has a way predictor, which lets a load that hits in the cache
+return its result in cycle 3 instead of cycle 4. Each way of each set has a
+micro-tag (µtag), a valid bit and an 8-bit hash of the virtual tag VA[47:12]:
+
+``hash = VA[19:12] ^ VA[27:20] ^ VA[35:28] ^ VA[43:36] ^ {4'b0, VA[47:44]}``
+
+A load pass reads the eight µtags of its set in LA and compares them with the
+hash of its own virtual address in LT, while the bank read is in flight. The
+way whose valid µtag equals the hash is the predicted way, and when none
+matches the pass has no prediction. The prediction never decides a value.
+Whether the load hits, and in which way, is decided by the physical tag
+compare of LM on all eight ways, as in section 3.1. The bank read, the bank
+arbitration and the macros are the same as without prediction.
+
+19.1 Result timing
+------------------
+
+Each load pipe has two paths to its result port. The fast path selects the
+predicted word from the registered bank read in LM, checks it, merges the
+forwarded bytes, aligns and sign-extends it, and registers the result at the
+end of LM, so the result port carries it in cycle 3. The slow path is the path
+of section 3.1, which merges in LW and drives the result port in cycle 4.
+
+The stages of a load presented at the issue port in cycle 0 are listed below.
+
+=====  =====  =================================  =============================
+Stage  Cycle  Fast path                          Slow path
+=====  =====  =================================  =============================
+LA     0      µtags of the set read              Address, bank request
+LT     1      Hash compare, prediction           Tag and bank read, DTLB, SQ
+                                                 and SB match on the VA
+LM     2      Predicted word checked and         Tag compare, SQ and SB
+              merged, result registered          confirm on the PA
+LW     3      Result port                        Merge, result registered
+LE     4                                         Result port
+=====  =====  =================================  =============================
+
+A load pass takes the fast path only when every condition below holds, and
+otherwise takes the slow path.
+
+* CONTROL bit 4 is clear.
+* The load is not split (section 13). Both passes of a split load take the
+  slow path, and only the pass that completes the load reports, as before.
+* The pass does not read the fill buffer.
+* The pass neither faults nor is parked in LA, LT or LM (a denied bank, a
+  DTLB miss, a store-set wait, a same-row collision, an older store in SM, a
+  tag error with no hit).
+* The SQ and the SB confirm on the PA without a replay.
+* Either every byte of the load is forwarded from the SQ and the SB, or the
+  predicted way is the only way whose tag matches the PA, it matches exactly
+  (with ECC, the stored tag and check bits equal those of the PA), and its
+  word has no ECC error and no poison.
+
+The cases are listed below, for a load that completes in one pass and is not
+held behind a slow result.
+
+===============================================  ==========================
+Case                                             Result
+===============================================  ==========================
+Hit in the predicted way with a clean word       Cycle 3
+Every byte forwarded from the SQ and SB, with    Cycle 3
+any prediction or none, hit or miss
+Some bytes forwarded, the rest from the          Cycle 3
+predicted way
+Hit in another way, or no prediction             Cycle 4
+Tag matching the PA within one flipped bit       Cycle 4
+ECC error or poison in the word                  Replay or fault as section
+                                                 10, on the slow path
+Split load                                       Both passes slow, one report
+Fast path off (CONTROL bit 4 set)                Cycle 4
+===============================================  ==========================
+
+A load that the fast path returns is written back to the LQ in LE exactly as
+on the slow path, and it is still seen by the update-pipe broadcasts in LT, LM
+and LW. The squash windows of section 5 therefore do not move. A miss, a
+replay and a park are as before.
+
+19.2 Result port
+----------------
+
+A result port carries one result a cycle and never withdraws one. A slow
+result leaves in cycle 4 of its load, which can be cycle 3 of the load behind
+it in the same pipe. When a slow result and a fast result are ready for the
+same cycle, the slow result is driven first. The fast result is held for one
+cycle and driven in cycle 4 of its load. A held result counts as a slow
+result for the load behind it, so that load's fast result is held in turn.
+A held result whose load is flushed in its cycle 3 is dropped. A fast result
+driven in the cycle of a flush that names its load may appear and must be
+ignored (section 2.5).
+
+To end such a run of held results, the pipe skips one issue slot. In the
+cycle after a load leaves LM on the slow path, the pipe accepts neither an
+issue nor a replay if CONTROL bit 4 is clear and the load then in LT has a
+prediction. A load leaves LM on the slow path when it does not take the fast
+path and can report in LW: it faults, it reads the fill buffer, or it is
+neither parked in LM nor told to replay by the SQ or SB confirm. The issue
+ready of the pipe is low in the skipped slot. The LQ picks its replays a cycle
+earlier, so a replay that it presents in the skipped slot is turned away as a
+load denied its bank. It reads no bank, is written back as parked with
+WAKE_NEXT, and is presented again.
+
+A slow result therefore delays at most the two loads behind it by one cycle
+and costs one issue slot. A run of slow loads skips no slot until a load with
+a prediction follows it. With CONTROL bit 4 set no slot is skipped, and every
+result leaves on the slow path.
+
+The example below shows load A on the slow path, loads B and C behind it
+with predictions, the skipped slot and load D. A, B and C are issued in
+consecutive cycles.
+
+=====  ==========  ==========  ==========  ==========  ==================
+Cycle  LA          LT          LM          LW          Result port
+=====  ==========  ==========  ==========  ==========  ==================
+t-1    C           B           A (slow)
+t      skipped     C           B           A
+t+1    D                       C           B           A
+t+2                D                       C           B (held)
+t+3                            D                       C (held)
+t+4                                        D           D
+=====  ==========  ==========  ==========  ==========  ==================
+
+19.3 µtag writes
+----------------
+
+The µtags are written through one write port, one write a cycle, in the
+priority below.
+
+1. The install of a fill in U4 writes the µtag of the way being filled. It
+   holds the hash of the virtual address of the request that caused the
+   fill, kept in the MSHR from the request that allocated it. That address
+   is the load pass's for a load miss, the store's for a store-buffer miss
+   and its ownership probe, the operation's for an AMO, LR, SC or AMOCAS, and
+   the training access's for a prefetch, which stays in the page of that
+   access. A request that has no virtual address writes the µtag invalid.
+   An UpgradeAck that turns a present line from S to M writes no µtag.
+2. A correction comes from a load pass in LW that hit on the PA (exactly or
+   within one flipped bit) with no prediction or with a prediction of another
+   way. It writes the µtag of the hit way with the hash of the pass's virtual
+   address. When both pipes have a correction in one cycle, the older load's
+   is taken. A correction that loses to an install or to the other pipe is
+   dropped and not retried, which costs at most a later slow hit.
+
+Every write also clears the valid bit of every other way of the same set
+whose valid µtag holds the written hash, so a set never holds two valid equal
+µtags. Evictions, invalidations, scrubs and lost ways leave the µtags alone,
+because the physical compare rejects a stale prediction. Reset clears every
+valid bit. A read of a set in the cycle of a write to it returns the µtags
+before the write. The µtags carry no check bits, because an error in one can
+only cause a slow hit.
+
+A synonym (two virtual addresses of one physical line) has two hashes, and
+two lines of one set whose virtual tags fold to one hash share one µtag
+value. In both cases loads that alternate between the two take the slow path
+alternately, because each correction moves the µtag.
+
+19.4 Control and counter
+------------------------
+
+CONTROL bit 4 (fast path off) sends every load to the slow path and skips no
+slot, as without prediction. The µtags are still written by installs and
+corrections. A load issued four or more cycles after the register write that
+changes the bit follows the new value.
+
+WP_SLOW counts the loads whose result (without a fault) comes from the slow
+path on a hit, that is a final pass whose line matched on the PA and that
+read no fill buffer. It counts with the fast path on or off, once for a split
+load, and at most one load per pipe a cycle. It saturates and clears as the
+other counters (section 8).
+
+19.5 Budgets
+------------
+
+A load that hits with a correct prediction, including one that takes bytes
+from the SQ or the SB, returns in cycle 3 unless it is held behind a slow
+result. Every other hit returns in cycle 4, so the load-to-use figure of
+section 12 still bounds every hit. At least 95 % of the L1 hits of the
+sustained load measurement return in cycle 3, and the sustained load figure
+holds in both builds with the fast path on and with it off.
+
+19.6 Requests that meet
+-----------------------
+
+The outcome where requests meet on a µtag, a result port or a predicted way
+is given below.
+
+==========================================  ==================================
+Case                                        Outcome
+==========================================  ==================================
+Install and correction in one cycle         The install is written and the
+                                            correction dropped
+Corrections from both pipes in one cycle    The older load's is written, the
+                                            other dropped
+µtag write and a read of the same set in    The read returns the µtags before
+one cycle                                   the write
+Write of a hash that another valid way of   The other way's µtag is made
+the set holds                               invalid
+Slow and fast result ready for one cycle    The slow result first, the fast
+on one port                                 result held one cycle
+Load in LT with a prediction when the load  Skipped slot: no issue is
+ahead leaves LM on the slow path            accepted, a replay is turned away
+Predicted way invalidated by a snoop        Before the LT read the load misses
+between LA and LM                           or hits elsewhere on the slow
+                                            path. In the LT read cycle the
+                                            load replays (same-row rule).
+                                            After it the load completes and
+                                            is marked by rule 1
+Predicted way evicted and its set refilled  The physical compare decides, so
+into another way between LA and LM          the load takes the slow path or
+                                            misses
+Two lines of one set whose virtual tags     At most one valid µtag holds the
+fold to one hash                            hash, and the other line's hits
+                                            are slow
+Synonym pair accessed alternately           Alternate slow hits
+ASID switch mapping a virtual address to    The physical compare rejects the
+another line                                prediction, a slow hit or a miss
+Every byte forwarded with a wrong           Fast path, cycle 3
+prediction
+Split load whose first pass hits its        Both passes slow, and the load
+predicted way and whose second pass faults  reports once, with the fault
+ECC error, one-bit tag error or poison in   Slow path, with the replay,
+the predicted way                           scrub or fault of section 10
+CONTROL bit 4 set or cleared between loads  Each load follows the value that
+                                            section 19.4 gives it
+==========================================  ==================================

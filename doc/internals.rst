@@ -285,6 +285,60 @@ load younger than them can be executed in the next cycle. The position
 therefore names the same operation as the TSO ordering position or a younger
 one, so a mark in RVWMO mode is also a mark in TSO mode.
 
+3.6 Way prediction
+------------------
+
+The way predictor (``lgh_way_pred``) holds the µtags of every set and way in
+flops (64 x 8 x 9 bits) with a read port per load pipe and one write port.
+Its signals are listed below.
+
+=======================  ==============  =====================================
+Signal                   Direction       Timing and contents
+=======================  ==============  =====================================
+lp_wp_set_la             Load pipe to    *comb*, the early set index of the
+                         predictor       AGU in LA
+wp_lp_utags_la           Predictor to    *comb*, the eight µtags of that set,
+                         load pipe       read from the flops and registered by
+                                         the pipe at the end of LA
+lp_wp_fix_lw             Load pipe to    Decode of LW registers: a hit on the
+                         predictor       PA with no prediction or another
+                                         predicted way, its set, hit way, LQ
+                                         position and hash
+up_wp_install_u4         Update pipe to  Decode of U4 registers: the install
+                         predictor       of a fill, its set and way and the
+                                         µtag carried by the MSHR
+regs_lp_wp_off           Registers to    Flop, CONTROL bit 4
+                         load pipes
+lp_regs_slow_hit         Load pipe to    Flop, a slow hit in the LE cycle
+                         registers
+=======================  ==============  =====================================
+
+The predictor takes one write a cycle, the install before the older of the
+two corrections, and writes it at the end of that cycle. The write clears
+every other valid way of the set with the same hash. A read in the cycle of
+the write returns the old µtags, because the flops change at the clock edge.
+
+In LT the pipe compares the registered µtags with ``utag_hash`` of the
+registered VA and registers the one-hot prediction. In LM it selects the
+predicted word and its check bits and poison flag from the LT registers,
+checks the word, merges the bytes of ``sq_lp_fwd_lm`` and ``sb_lp_fwd_lm``,
+aligns and sign-extends, and registers the result and its valid at the end of
+LM. The valid depends on the SQ and SB confirm of the same cycle. The slow
+result register of LW drives the port when it is valid, and it takes the
+fast result of the load in LW when both were valid, which is the held result
+of the specification (section 19.2). The skipped slot is the issue-ready flop
+cleared at the end of a cycle in which the LM load leaves for the slow path
+and the LT load has a prediction, with the fast path on. A replay that
+arrives in that slot is parked as a denied load.
+
+Every request that can cause a fill carries a ``utag_t``: the load pass's
+``lp_mshr_req_lw``, the SB head's ``sb_mshr_req``, the atomic's
+``amo_mshr_req`` (from the VA of the SQ head), and the prefetch or probe in
+``pf_up_req`` and ``up_mshr_pf_req_u2``. The prefetcher keeps the µtag of
+the training access of each stream from ``lsu_pf_access``. The MSHR keeps the
+µtag of the request that allocated it and hands it over with the install in
+``mshr_up_install``, and the update pipe carries it to U4.
+
 4. Forwarding Search
 ====================
 

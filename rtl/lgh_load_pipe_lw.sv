@@ -89,7 +89,8 @@ module lgh_load_pipe_lw
   assign lp_mshr_req_lw_o = '{
           valid: lw_live_i && !lw_ctl_i.exc.valid && !lw_ctl_i.park && !lw_fwd_replay && lw_miss,
           line: lw_pa_i[PA_W-1:LINE_OFF_W],
-          lq: lw_ctl_i.lq
+          lq: lw_ctl_i.lq,
+          utag: '{valid: 1'b1, hash: utag_hash(lw_ctl_i.va)}
       };
 
   always_comb begin

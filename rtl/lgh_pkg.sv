@@ -163,6 +163,53 @@ package lgh_pkg;
   } sq_pos_t;
 
   // --------------------------------------------------------------------------
+  // Internal: way prediction
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned UTAG_HASH_W = 8;
+
+  typedef logic [UTAG_HASH_W-1:0] utag_hash_t;
+
+  // Micro-tag of one way, also carried by every request that can cause a fill
+  typedef struct packed {
+    logic       valid;
+    utag_hash_t hash;
+  } utag_t;
+
+  typedef utag_t [WAYS-1:0] set_utags_t;
+
+  // Correction of a slow hit in LW, for its hit way
+  typedef struct packed {
+    logic       valid;
+    lq_pos_t    lq;
+    set_idx_t   set;
+    way_idx_t   way;
+    utag_hash_t hash;
+  } wp_fix_t;
+
+  // Install of a fill in U4, for the way being filled
+  typedef struct packed {
+    logic     valid;
+    set_idx_t set;
+    way_idx_t way;
+    utag_t    utag;
+  } wp_install_t;
+
+  // Virtual tag VA[47:12] folded by XOR into eight bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic utag_hash_t utag_hash(vaddr_t va);
+    logic [VA_W-1:PAGE_OFF_W] vtag;
+    utag_hash_t              hash;
+    vtag = va[VA_W-1:PAGE_OFF_W];
+    hash = '0;
+    for (int unsigned bit_idx = 0; bit_idx < VA_W - PAGE_OFF_W; bit_idx++) begin
+      hash[bit_idx%UTAG_HASH_W] = hash[bit_idx%UTAG_HASH_W] ^ vtag[PAGE_OFF_W+bit_idx];
+    end
+    return hash;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
   // Enumerations
   // --------------------------------------------------------------------------
 
@@ -440,6 +487,7 @@ package lgh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_PF_DROPPED   = 8'h70;
   localparam logic [REG_ADDR_W-1:0] REG_PF_USEFUL    = 8'h78;
   localparam logic [REG_ADDR_W-1:0] REG_MODEL        = 8'h80;
+  localparam logic [REG_ADDR_W-1:0] REG_WP_SLOW      = 8'h88;
 
   localparam logic [31:0] FEATURE_ID = 32'h4c47_4831;
 
@@ -448,6 +496,7 @@ package lgh_pkg;
   localparam logic [2:0]         PF_DEGREE_RESET    = 3'd2;
 
   typedef struct packed {
+    logic wp_off;
     logic irq_en;
     logic scrub_en;
     logic predictor_en;
@@ -723,6 +772,7 @@ package lgh_pkg;
     logic       valid;
     line_addr_t line;
     lq_pos_t    lq;
+    utag_t      utag;
   } lp_mshr_req_t;
 
   typedef struct packed {
@@ -835,6 +885,7 @@ package lgh_pkg;
     size_e   size;
     paddr_t  pa;
     xlen_t   data;
+    utag_t   utag;
   } sq_amo_t;
 
   // SQ entry fields written at dispatch. An AMOCAS counts the operand
@@ -914,6 +965,7 @@ package lgh_pkg;
     line_addr_t line;
     logic       upgrade;
     logic       head;
+    utag_t      utag;
   } sb_mshr_req_t;
 
   typedef struct packed {
@@ -937,6 +989,7 @@ package lgh_pkg;
     logic       sb_head;
     logic       amo;
     line_data_t data;
+    utag_t      utag;
   } mshr_install_t;
 
   typedef struct packed {
@@ -1409,12 +1462,14 @@ package lgh_pkg;
     logic       valid;
     logic       store;
     line_addr_t line;
+    utag_t      utag;
   } pf_access_t;
 
   // Prefetch or probe offered to the update pipe
   typedef struct packed {
     line_addr_t line;
     logic       write;
+    utag_t      utag;
   } pf_req_t;
 
   // Prefetch or probe in U2; ask is set when the lookup needs a transaction
@@ -1424,6 +1479,7 @@ package lgh_pkg;
     logic       ask;
     req_msg_e   msg;
     line_addr_t line;
+    utag_t      utag;
   } pf_mshr_req_t;
 
   // --------------------------------------------------------------------------

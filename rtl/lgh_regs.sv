@@ -68,6 +68,7 @@ module lgh_regs
   };
 
   localparam ctrl_t CTRL_WRITABLE = '{
+      wp_off: 1'b0,
       irq_en: 1'b1,
       scrub_en: HAS_ECC,
       predictor_en: HAS_STORE_SET,
@@ -167,7 +168,7 @@ module lgh_regs
   logic  ctrl_en;
 
   assign ctrl_en = write & hit_control;
-  assign ctrl_d  = ctrl_t'(reg_regs_req_i.wdata[3:0]) & CTRL_WRITABLE;
+  assign ctrl_d  = ctrl_t'(reg_regs_req_i.wdata[4:0]) & CTRL_WRITABLE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) ctrl_q <= CTRL_WRITABLE;

@@ -151,7 +151,8 @@ module lgh_sq_head
           amo: head_entry_i.amo,
           size: head_entry_i.size,
           pa: head_entry_i.pa,
-          data: head_entry_i.data
+          data: head_entry_i.data,
+          utag: '{valid: 1'b1, hash: utag_hash({head_entry_i.va, WORD_OFF_W'(0)})}
       };
 
   assign sfence_valid = (head_state_q == HEAD_IDLE) && head_order_ready &&
