@@ -6,6 +6,7 @@ rtl/lgh_ecc_scrub.sv
 rtl/lgh_agu.sv
 rtl/lgh_dtlb_walk.sv
 rtl/lgh_dtlb.sv
+rtl/lgh_way_pred.sv
 rtl/lgh_load_pipe_ecc.sv
 rtl/lgh_load_pipe_lw.sv
 rtl/lgh_load_pipe.sv
