@@ -239,9 +239,10 @@ core_lsu_flush_i        in   flush_t   First flushed LQ and SQ positions
 ======================  ===  ========  ========================================
 
 ``ld_count`` commits that many loads at the LQ head. The core commits a load
-only after its result has been returned without a fault, and it must never
-commit a load for which a squash is being reported with a ROB ID the same or
-older. ``st_count`` commits that many SQ operations, oldest first. A committed
+only after its result has been returned without a fault, no earlier than the
+second cycle after the cycle in which the result port carried it, and it must
+never commit a load for which a squash is being reported with a ROB ID the
+same or older. The wait covers a result returned in cycle 3 (section 19.2). ``st_count`` commits that many SQ operations, oldest first. A committed
 store becomes senior and is written to the cache in program order. A committed
 FENCE, SFENCE.VMA, AMO, LR or SC is marked non-speculative, performs when every
 older store has been written, and reports on the ordering completion port.
@@ -2220,6 +2221,13 @@ result for the load behind it, so that load's fast result is held in turn.
 A held result whose load is flushed in its cycle 3 is dropped. A fast result
 driven in the cycle of a flush that names its load may appear and must be
 ignored (section 2.5).
+
+A fast result leaves a cycle before the load's writeback reaches the LQ, and
+a squash that the load meets up to its writeback is reported in the cycle
+after the writeback. The core therefore commits a load no earlier than the
+second cycle after its result (section 2.5), so that a load marked by an
+invalidation or a store-to-load violation in LT, LM or LW is squashed before
+it can commit, exactly as on the slow path.
 
 To end such a run of held results, the pipe skips one issue slot. In the
 cycle after a load leaves LM on the slow path, the pipe accepts neither an
