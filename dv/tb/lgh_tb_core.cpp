@@ -112,6 +112,7 @@ std::vector<AccessPart> PhysicalParts(const ProgOp& op) {
 Core::Core(unsigned hart, const CoreConfig& config, uint64_t seed, Report* report)
     : hart_(hart), config_(config), random_(seed), report_(report) {
   held_store_.fill(-1);
+  lq_result_.fill(kNoResult);
 }
 
 void Core::SetProgram(std::vector<Phase> phases) {
@@ -136,6 +137,24 @@ void Core::Reset() {
   started_         = false;
   ctx_             = Ctx{};
   contexts_.clear();
+  lq_head_         = Pos{};
+  lq_result_.fill(kNoResult);
+}
+
+// The loads committed at the port, counted from the LQ head, against the
+// cycles in which the result port carried them
+void Core::CheckLoadCommits(uint64_t cycle, unsigned count) {
+  for (unsigned i = 0; i < count; i++) {
+    const uint64_t result = lq_result_[lq_head_.idx];
+    if (result == kNoResult)
+      Fail("load at LQ " + std::to_string(lq_head_.Raw(kLqPosW)) +
+           " committed without a result since its dispatch");
+    else if (cycle < result + kCommitAfterResult)
+      Fail("load at LQ " + std::to_string(lq_head_.Raw(kLqPosW)) + " committed in cycle " +
+           std::to_string(cycle) + ", its result was carried in cycle " + std::to_string(result));
+    lq_result_[lq_head_.idx] = kNoResult;
+    lq_head_                 = lq_head_.Next(kLqEntries);
+  }
 }
 
 bool Core::IsOrdering(const Entry& entry) const {
@@ -320,7 +339,8 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
       break;
     }
     if (IsLoad(entry)) {
-      if (!entry.resulted || entry.exc.valid) break;
+      if (!entry.resulted || entry.exc.valid || cycle < entry.result_cycle + kCommitAfterResult)
+        break;
       drive->commit_ld++;
     } else {
       if (!entry.done || entry.exc.valid || !entry.data_sent) break;
@@ -331,6 +351,7 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
     budget--;
   }
   rob_.erase(rob_.begin(), rob_.begin() + popped);
+  CheckLoadCommits(cycle, drive->commit_ld);
 
   if (flush_at >= 0) FlushFrom(static_cast<size_t>(flush_at) - popped, fetch, drive);
 
@@ -380,6 +401,7 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
       entry.dispatched = cycle;
       entry.width      = SqEntries(op);
       if (op.kind == Kind::Load) {
+        lq_result_[lq_tail_.idx] = kNoResult;
         entry.lq    = lq_tail_;
         entry.lq_at = lq_tail_;
         entry.sq_at = sq_tail_;
@@ -763,6 +785,7 @@ void Core::Sample(uint64_t cycle, const CoreView& view) {
     entry.value        = result.data;
     entry.exc          = result.exc;
     entry.result_cycle = cycle;
+    lq_result_[result.lq.idx] = cycle;
     stats_.results++;
     stats_.last_progress = cycle;
     timings_[{phase_, entry.index}].result = cycle;

@@ -82,6 +82,10 @@ struct Phase {
 
 constexpr uint64_t kPcBase = 0x1000;
 
+// A load commits no earlier than the second cycle after the cycle in which
+// the result port carried it
+constexpr uint64_t kCommitAfterResult = 2;
+
 // Instruction address of an operation, by default kPcBase plus four bytes per
 // position, so that every iteration of a loop body reuses its addresses
 uint64_t ProgramPc(const Phase& phase, size_t index);
@@ -260,6 +264,7 @@ class Core {
   std::vector<unsigned> PortsFor(int directed) const;
   void FlushFrom(size_t rob_index, size_t fetch, CoreDrive* drive);
   void CommitOne(Entry& entry);
+  void CheckLoadCommits(uint64_t cycle, unsigned count);
   void CheckResult(const Entry& entry);
   void FinishOrdering(Entry& entry, const OrdDone& done);
   int FindLoad(const Pos& lq) const;
@@ -300,6 +305,11 @@ class Core {
   std::vector<std::pair<uint64_t, Ctx>> contexts_;
   bool                    ran_rvwmo_ = false;
   CoreStats               stats_;
+
+  // Result cycle of each LQ position since its dispatch, for the commit rule
+  static constexpr uint64_t kNoResult = ~0ull;
+  Pos                                lq_head_;
+  std::array<uint64_t, kLqEntries>   lq_result_{};
 };
 
 }  // namespace lgh
