@@ -918,3 +918,78 @@ tests of paired departures around a draining entry cover. The model confirms
 the rule that the RTL follows: the coalescing decision and the drain start
 read the same registered state, and an entry that starts to drain takes no
 store in that cycle.
+
+9. Fast-Path Commit Model
+=========================
+
+9.1 Contents
+------------
+
+The fast-path model (``dv/model/lgh_fast.m``) checks the commit window of a
+load that returns its result in cycle 3 (specification section 19.2). One
+load L is issued in cycle 0 and reads the array in LT. Its result leaves in
+cycle 3 on the fast path or in cycle 4 on the slow path, chosen freely in
+LM, and its writeback reaches the LQ in LE (cycle 4). An older store of the
+same hart to L's bytes has its address in SM in any cycle from 0 (known
+before L's LT) to 10, and a broadcast of L's line comes in any cycle from 1
+to 10 or never. The core commits the store no earlier than the second cycle
+after its SM, commits L only after the store, no earlier than the commit
+wait after L's result and never in a cycle of L's squash report, and may
+flush L in any cycle of the report.
+
+The marks follow the LQ rules of the internal interfaces (section 3.5). A
+store address or broadcast that meets L in LM, LW or LE travels with the
+writeback and is reported from the cycle after LE. One that finds L in the
+LQ is reported two cycles later. A store in SM or a broadcast in L's LT cycle
+replays L, through the SM bypass and the same-row rule.
+
+9.2 Properties
+--------------
+
+Two invariants are checked in every state, listed below.
+
+=================================  =================================================
+Rule                               Invariant
+=================================  =================================================
+Rule 5 of the ordering rules       A load never commits past an older store whose
+                                   address came after its read
+Rules 1 and 4                      A load commits no later than the cycle after a
+                                   broadcast of its line, when the answer to the
+                                   broadcast leaves U5
+=================================  =================================================
+
+Three covers show that a fast result commits, a slow result commits and a
+fast result is squashed.
+
+9.3 Left Out
+------------
+
+Data values, other harts and the exempt oldest load are left out, because
+both rules depend only on the cycles of the events. The model has one load
+and one store, and a second load would only add commits that are ordered
+behind the first.
+
+9.4 Results
+-----------
+
+The runs are given in the following table, each measured with its ``make
+model`` target. The broken run sets the commit wait to one cycle and lets a
+load marked in LT or LM take the fast path.
+
+========================  ======  ===========  =========  ======================
+Run                       States  Rules fired  Processor  Result
+========================  ======  ===========  =========  ======================
+lgh_fast                  6,583   39,009       below 1 s  No error found, every
+                                                          cover hit
+lgh_fast_broken_window    834     5,621        below 1 s  Broadcast rule fails
+========================  ======  ===========  =========  ======================
+
+The counterexample is a broadcast of L's line while L is in LM. L leaves on
+the fast path in cycle 3, the core commits it in cycle 4, and the squash
+carried by its writeback is reported only in cycle 5, two cycles after the
+answer to the broadcast has left. Either measure of the block closes the
+window on its own: with a commit wait of two cycles and marked loads on the
+fast path, or with a wait of one cycle and marked loads kept on the slow
+path, the model finds no error. The block has both, and the commit wait also
+keeps a commit from meeting the LE writeback of the same load in the LQ, a
+case that the LQ was not built for.

@@ -5,10 +5,10 @@
 
 MODEL_DIR   := dv/model
 MODEL_BUILD := build/model
-MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_pipe_scrub lgh_wmo lgh_cas lgh_pair
+MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_pipe_scrub lgh_wmo lgh_cas lgh_pair lgh_fast
 MODEL_BROKEN := lgh_wmo_broken_w1 lgh_wmo_broken_w2 lgh_wmo_broken_w3 \
                 lgh_cas_broken_z1 lgh_cas_broken_z2 lgh_cas_broken_z3 \
-                lgh_pair_broken_drain lgh_pair_broken_order
+                lgh_pair_broken_drain lgh_pair_broken_order lgh_fast_broken_window
 MODEL_CC    := cc
 MODEL_FLAGS := -O2 -mcx16
 
@@ -109,6 +109,15 @@ $(MODEL_BUILD)/lgh_pair_broken_order.m: $(MODEL_DIR)/lgh_pair.m
 	    -e 's/^        write_word(sb\[youngest_at\], head + 1);$$/        write_word(sb[youngest_at], head);/' $< > $@
 	grep -q '^      write_word(sb\[youngest_at\], head + count - 1);$$' $@
 
+# The fast-path model with a commit allowed in the cycle after the result
+# and a load marked in LT or LM still taking the fast path
+$(MODEL_BUILD)/lgh_fast_broken_window.m: $(MODEL_DIR)/lgh_fast.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(  COMMIT_WAIT   : \)2;/\11;/' \
+	    -e 's/^\(  FAST_UNMARKED : \)true;/\1false;/' $< > $@
+	grep -q '^  COMMIT_WAIT   : 1;' $@
+	grep -q '^  FAST_UNMARKED : false;' $@
+
 $(addprefix $(MODEL_BUILD)/,$(addsuffix .c,$(MODEL_BROKEN))): %.c: %.m
 	rumur --threads 1 --colour off --output $@ $<
 
@@ -120,6 +129,7 @@ $(MODEL_BUILD)/lgh_cas_broken_z2.cex: MODEL_EXPECT := a younger load returns the
 $(MODEL_BUILD)/lgh_cas_broken_z3.cex: MODEL_EXPECT := the atomics unit takes the data of every entry of its group
 $(MODEL_BUILD)/lgh_pair_broken_drain.cex: MODEL_EXPECT := the drained entry holds exactly the drained stores
 $(MODEL_BUILD)/lgh_pair_broken_order.cex: MODEL_EXPECT := the SB or the array holds the youngest departed store
+$(MODEL_BUILD)/lgh_fast_broken_window.cex: MODEL_EXPECT := a load commits no later than the cycle after a broadcast of its line
 
 # A broken variant passes only when the checker stops on its own error
 $(MODEL_BUILD)/%.cex: $(MODEL_BUILD)/%.bin
