@@ -3,12 +3,13 @@ Protocol Models
 ===============
 
 The coherence protocol and the update pipe are model-checked in Murphi with
-rumur before the coherence RTL is written. Five models are kept in
+rumur before the coherence RTL is written. Six models are kept in
 ``dv/model``. The squash model (``lgh_wmo.m``, section 6) checks the
 squash decision of RVWMO mode, and the AMOCAS model (``lgh_cas.m``, section
 7) checks the life of an AMOCAS group in the store queue. The pair model
 (``lgh_pair.m``, section 8) checks paired departures from the SQ into the
-store buffer. The message model (``lgh_msg.m``) holds two L1s and the home
+store buffer, and the fast-path model (``lgh_fast.m``, section 9) checks
+the commit window of a load returned in cycle 3. The message model (``lgh_msg.m``) holds two L1s and the home
 node and checks the protocol of the Coherence Port and Protocol section of
 the architecture. The pipeline model (``lgh_pipe.m``) holds one L1's update
 pipe cycle by cycle, with its load queue and store buffer, against an
