@@ -512,3 +512,97 @@ paired departures are also checked by the pair model of the protocol models
        lines during the paired stream, each within 48 cycles; snoop latency
        checked on every snoop of every test
 
+
+7. Way Prediction
+=================
+
+Way prediction was reviewed before its RTL by a reader who had no part in it,
+with the requirements and the architecture with its first plan of the fast
+path. The reader worked cases through the fast path and the shared result
+port. The first plan selected the predicted word at the end of LT, compared
+the µtags with the full address sum in LA, sent only the second pass of a
+split load to the slow path and made the issue bubble optional. Four faults
+were confirmed and the plan was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - V1
+     - A page-crossing 8-byte load at VA 0x0FFC whose first pass hits its
+       predicted way exactly takes the fast path and drives a result in
+       cycle 3 with four bytes never read, while the second pass later
+       faults on the next page. One load reports twice, and a wrong value
+       can retire ahead of a precise exception.
+     - High
+     - Both passes of a split load take the slow path, and only the pass
+       that completes the load reports (specification section 19.1).
+     - ``test-top`` wp_split_fault on the default build; bound checker of
+       one report per split load
+   * - V2
+     - The µtags were compared with the fold of the full 48-bit AGU sum in
+       LA, and the predicted word's syndrome was computed after the bank
+       read in LT. Both are same-cycle paths across units from an adder or
+       an array read and an ECC decode, and the LM PA confirm into the fast
+       valid was not listed.
+     - Medium
+     - The µtags of the set are registered in LA by the early index and
+       compared in LT with the hash of the registered address. The word is
+       selected in LM from the registered bank read and checked there. The
+       µtag read and the LM confirm into the fast valid are timed crossings
+       (internal interfaces, section 10).
+     - ``make synth DESIGN=lgh_load_pipe``, ``DESIGN=lgh_way_pred`` and the
+       whole-block ``make synth``
+   * - V3
+     - With an optional bubble one slow hit in a pipe that takes a load every
+       cycle holds about 17 hits at 4 cycles before LW is empty once, so the
+       95 % figure needs slow hits below 0.3 %. With a bubble after every
+       slow result and the control bit set, a pipe takes three loads in six
+       cycles and the block falls to 1.0 loads a cycle.
+     - Medium
+     - The bubble is mandatory and is taken only when a load leaves LM on the
+       slow path while the fast path is on and the load in LT has a
+       prediction (specification section 19.2).
+     - ``test-top`` measure_throughput (3-cycle fraction on both builds),
+       measure_throughput_wp_off (1.6 loads a cycle with the fast path off),
+       wp_slow_run, and the skipped-slot cover point
+   * - V4
+     - A load whose every byte is forwarded, with a wrong prediction, may
+       take the fast path, but the planned checker (a fast result came from
+       a way that hit exactly) fires on it.
+     - Low
+     - The checker accepts a fast result that hit exactly in its predicted
+       way with a clean word, or took every byte from the SQ and SB, with a
+       clean PA confirm in both cases.
+     - ``test-top`` wp_forward_wrong_pred with the checker on
+
+One more fault was found while the specification was written, and the
+specification was changed before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - V5
+     - A fast result leaves in cycle 3, a cycle before the load's writeback
+       reaches the LQ, and the core could commit the load in cycle 4. A
+       broadcast of the load's line in LM, or an older store's address in SM
+       during LM, is carried by the writeback and reported only in cycle 5,
+       so the load would commit with a stale value or after the answer to
+       the broadcast has left.
+     - High
+     - The core commits a load no earlier than the second cycle after its
+       result (specification section 2.5), and a load marked in LT or LM
+       takes the slow path (section 19.1).
+     - ``make model`` lgh_fast and its broken variant; the core model's
+       commit rule in every top-level test
