@@ -2180,6 +2180,9 @@ otherwise takes the slow path.
   DTLB miss, a store-set wait, a same-row collision, an older store in SM, a
   tag error with no hit).
 * The SQ and the SB confirm on the PA without a replay.
+* No update-pipe broadcast of the load's line and no older store address in
+  SM that overlaps the load has met the pass in LT or LM (such a load would
+  be squashed, and it stays on the slow path, see section 19.2).
 * Either every byte of the load is forwarded from the SQ and the SB, or the
   predicted way is the only way whose tag matches the PA, it matches exactly
   (with ECC, the stored tag and check bits equal those of the PA), and its
