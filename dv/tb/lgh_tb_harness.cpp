@@ -406,13 +406,14 @@ void Harness::Tick() {
     walkers_[hart]->Drive(cycle_, &instance.ptw_ready, &instance.ptw_rsp_valid, &instance.ptw_rsp);
   }
 
-  // Register accesses go to hart 0
-  Instance& first = *instances_[0];
-  first.reg_valid = false;
+  // Register accesses in queue order, each to its own hart
+  for (auto& instance : instances_) instance->reg_valid = false;
   if (!reg_queue_.empty() && (first_cycle_ || random_.Chance(config_.register_chance))) {
-    first.reg_valid = true;
-    first.reg       = reg_queue_.front().req;
-    if (start[0].reg_ready) {
+    const unsigned target = reg_queue_.front().hart;
+    Instance&      chosen = *instances_.at(target);
+    chosen.reg_valid      = true;
+    chosen.reg            = reg_queue_.front().req;
+    if (start[target].reg_ready) {
       reg_waiting_.push_back(reg_queue_.front());
       reg_accepted_.push_back(cycle_);
       reg_queue_.pop_front();
@@ -459,14 +460,18 @@ void Harness::Tick() {
   home_->Sample(cycle_, home_in);
 
   // Register responses, one cycle after the accept
-  if (out[0].reg_rsp_valid) {
+  const unsigned answering = reg_waiting_.empty() ? 0 : reg_waiting_.front().hart;
+  for (unsigned hart = 0; hart < harts; hart++)
+    if (hart != answering && out[hart].reg_rsp_valid)
+      Fail("hart " + std::to_string(hart) + ": register response without an access");
+  if (out[answering].reg_rsp_valid) {
     if (reg_waiting_.empty() || reg_accepted_.front() + 1 != cycle_) {
       Fail("register response without an access accepted in the previous cycle");
     } else {
       const RegAccess access = reg_waiting_.front();
       reg_waiting_.pop_front();
       reg_accepted_.erase(reg_accepted_.begin());
-      const RegRsp& rsp = out[0].reg_rsp;
+      const RegRsp& rsp = out[answering].reg_rsp;
       if (rsp.error != access.expect_error ||
           (access.check_data && (rsp.rdata & access.mask) != access.expect))
         Fail("register " + std::string(access.req.write ? "write" : "read") + " at " +
@@ -547,7 +552,10 @@ bool Harness::Run() {
       if (reset.second) reset.second();
     }
     Tick();
-    if (AllDone()) break;
+    if (AllDone()) {
+      if (config_.slow_hits) ReadSlowHits();
+      break;
+    }
 
     uint64_t progress = last_phase_change_;
     for (const auto& core : cores_) progress = std::max(progress, core->Stats().last_progress);
@@ -580,6 +588,20 @@ bool Harness::Run() {
   if (!settled) Fail("lines still owned or home still busy after the final recalls");
   FinalChecks();
   return report_->Ok();
+}
+
+// The programs have ended, so every load has returned its result
+void Harness::ReadSlowHits() {
+  slow_hits_.assign(cores_.size(), ~0ull);
+  for (unsigned hart = 0; hart < cores_.size(); hart++) {
+    RegAccess access{{false, kRegWpSlow, 0}, false};
+    access.hart    = hart;
+    access.on_data = [this, hart](uint64_t data) { slow_hits_[hart] = data; };
+    reg_queue_.push_back(access);
+  }
+  for (unsigned cycle = 0; cycle < 64 * cores_.size() && !AllDone(); cycle++) Tick();
+  for (unsigned hart = 0; hart < cores_.size(); hart++)
+    if (slow_hits_[hart] == ~0ull) Fail("hart " + std::to_string(hart) + ": WP_SLOW was not read");
 }
 
 void Harness::FinalChecks() {

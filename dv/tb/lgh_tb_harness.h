@@ -41,7 +41,10 @@ struct TestConfig {
   bool       tso_check        = false;  // axiomatic check of the whole run
   unsigned   phase_skew_max   = 0;      // start skew of synchronized phases
   double     register_chance  = 0.5;    // a queued register access is presented
+  bool       slow_hits        = false;  // WP_SLOW of every hart read once the programs end
 };
+
+constexpr uint8_t kRegWpSlow = 0x88;
 
 struct RegAccess {
   RegReq   req;
@@ -50,6 +53,7 @@ struct RegAccess {
   bool     expect_error = false;
   uint64_t mask         = ~0ull;
   std::function<void(uint64_t)> on_data;  // receives the read data
+  unsigned hart = 0;
 };
 
 // Image of every block output, with payloads masked where undefined
@@ -98,6 +102,8 @@ class Harness {
   unsigned FirstCycleChecks() const { return first_cycle_checks_; }
   // Error interrupt of a hart as sampled in the last cycle
   bool Irq(unsigned hart) const { return hart < irq_.size() && irq_[hart]; }
+  // WP_SLOW of each hart at the end of the programs, with slow_hits set
+  const std::vector<uint64_t>& SlowHits() const { return slow_hits_; }
 
  private:
   struct Instance;
@@ -109,6 +115,7 @@ class Harness {
   void CheckResetOutputs(unsigned hart, const DutOutputs& out);
   void CheckFirstCycle(unsigned hart, const DutOutputs& out);
   void FinalChecks();
+  void ReadSlowHits();
   bool AllDone() const;
   void Fail(const std::string& text) { report_->Fail(cycle_, text); }
 
@@ -136,6 +143,7 @@ class Harness {
   std::vector<uint64_t>                reg_accepted_;
   uint64_t                             last_phase_change_ = 0;
   std::vector<bool>                    irq_;
+  std::vector<uint64_t>                slow_hits_;
 };
 
 }  // namespace lgh

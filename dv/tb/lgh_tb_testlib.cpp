@@ -178,9 +178,10 @@ void FillLines(Harness* harness, Random* random, uint64_t pa, unsigned lines) {
 // Running and reporting
 // ----------------------------------------------------------------------------
 
-bool Finish(TestRun*, Harness* harness, Report* report, bool ok) {
+bool Finish(TestRun* run, Harness* harness, Report* report, bool ok) {
   CheckStorePorts(harness, report);
   ok = ok && report->Ok();
+  if (!harness->SlowHits().empty()) ReportSlowHits(run, harness);
   std::printf("  cycles %llu, snoops %llu, max snoop latency %u, recalls %llu\n",
               static_cast<unsigned long long>(harness->Cycle()),
               static_cast<unsigned long long>(harness->HomeNode().Snoops()),
@@ -200,6 +201,25 @@ bool Finish(TestRun*, Harness* harness, Report* report, bool ok) {
                 static_cast<unsigned long long>(use.dual_data));
   for (const auto& line : report->Messages()) std::printf("  %s\n", line.c_str());
   return ok;
+}
+
+// WP_SLOW against the load results that the cores took, per hart and in sum
+void ReportSlowHits(TestRun* run, Harness* harness) {
+  uint64_t    slow    = 0;
+  uint64_t    results = 0;
+  std::string harts;
+  for (unsigned hart = 0; hart < harness->SlowHits().size(); hart++) {
+    const uint64_t hits  = harness->SlowHits()[hart];
+    const uint64_t taken = harness->CoreOf(hart).Stats().results;
+    slow += hits;
+    results += taken;
+    harts += " " + std::to_string(hits) + "/" + std::to_string(taken);
+  }
+  std::printf("  slow hits %llu of %llu load results, per hart%s\n",
+              static_cast<unsigned long long>(slow), static_cast<unsigned long long>(results),
+              harts.c_str());
+  run->measures.push_back("slow_hits " + std::to_string(slow));
+  run->measures.push_back("load_results " + std::to_string(results));
 }
 
 TestConfig BaseConfig(TestRun* run, unsigned harts) {
@@ -321,6 +341,7 @@ bool RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count, bool t
   config.home             = home;
   config.core.flush_rate  = 0.01;
   config.max_cycles       = 400000;
+  config.slow_hits        = true;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   Footprint  footprint = SameSetFootprint(&random, lines);
@@ -402,10 +423,10 @@ Phase Registers(Harness* harness, std::vector<RegAccess> accesses, std::function
   return phase;
 }
 
-// Zabha, Zacas and the RVWMO mode are in every build, and bit 7 follows the
-// store pipes of the build
+// Zabha, Zacas, the RVWMO mode and way prediction are in every build, and
+// bit 7 follows the store pipes of the build
 uint64_t FeatureReset() {
-  return (0x4c474831ull << 32) | (kStorePipes > 1 ? 0x80 : 0) | 0x70 | kFeatureBits;
+  return (0x4c474831ull << 32) | 0x100 | (kStorePipes > 1 ? 0x80 : 0) | 0x70 | kFeatureBits;
 }
 
 std::vector<RegAccess> RegisterChecks() {

@@ -78,6 +78,9 @@ void                FillLines(Harness* harness, Random* random, uint64_t pa, uns
 // ----------------------------------------------------------------------------
 
 bool       Finish(TestRun* run, Harness* harness, Report* report, bool ok);
+// Prints WP_SLOW of every hart with the load results and adds both sums to
+// the measures. Finish calls it when the run read the counters.
+void       ReportSlowHits(TestRun* run, Harness* harness);
 TestConfig BaseConfig(TestRun* run, unsigned harts);
 // Store port choices given on the command line (+store_port1=0,
 // +dual_store_rate=0.2), which BaseConfig applies and a test that sets its
@@ -132,7 +135,8 @@ HomeConfig          RecallingHome();
 // ----------------------------------------------------------------------------
 
 // CONTROL bits 2:0 follow the built options (prefetcher, predictor, ECC
-// scrub) and bit 3, which belongs to no option, resets to 1
+// scrub), bit 3, which belongs to no option, resets to 1 and bit 4 (fast
+// path off) resets to 0
 uint64_t               ControlReset();
 uint64_t               FeatureReset();
 RegAccess              Read(uint8_t address, uint64_t expect, uint64_t mask = ~0ull);
@@ -166,6 +170,7 @@ constexpr uint8_t kRegEccFlip   = 0x40;
 
 constexpr uint64_t kControlPrefetch = 0x1;
 constexpr uint64_t kControlScrub    = 0x4;
+constexpr uint64_t kControlFastOff  = 0x10;
 constexpr uint64_t kStatusFixed     = 0x1;
 constexpr uint64_t kStatusUnfix     = 0x2;
 constexpr uint64_t kStatusTag       = 0x4;

@@ -57,6 +57,7 @@ TestConfig RandomConfig(TestRun* run, unsigned harts) {
   config.home             = RecallingHome();
   config.core.flush_rate  = 0.01;
   config.max_cycles       = 600000;
+  config.slow_hits        = true;
   return config;
 }
 

@@ -468,6 +468,7 @@ bool TestRandomInjections(TestRun* run) {
   config.tso_check        = true;
   config.home             = RecallingHome();
   config.max_cycles       = 400000;
+  config.slow_hits        = true;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   Footprint  footprint = SameSetFootprint(&random, 10);
@@ -695,6 +696,7 @@ bool TestTagLostTso(TestRun* run) {
   config.home.lost_lines  = 1;
   config.core.flush_rate  = 0.01;
   config.max_cycles       = 400000;
+  config.slow_hits        = true;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   Footprint  footprint = SameSetFootprint(&random, 10);

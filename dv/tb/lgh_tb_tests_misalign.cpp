@@ -160,6 +160,7 @@ bool TestMisalignTso(TestRun* run) {
   config.home             = RecallingHome();
   config.core.flush_rate  = 0.01;
   config.max_cycles       = 400000;
+  config.slow_hits        = true;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   const auto footprint = MapMisalignFootprint(&random, &harness.Tables(), 11);

@@ -356,6 +356,7 @@ bool TestTsoStreams(TestRun* run) {
   config.home             = RecallingHome();
   config.core.flush_rate  = 0.01;
   config.max_cycles       = 400000;
+  config.slow_hits        = true;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
 

@@ -456,6 +456,7 @@ bool TestSspTso(TestRun* run, unsigned harts, uint64_t interval) {
   config.core.flush_rate      = 0.01;
   config.core.issue_delay_max = 24;
   config.max_cycles           = 400000;
+  config.slow_hits            = true;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   Footprint  footprint = SameSetFootprint(&random, 10);

@@ -434,6 +434,7 @@ WmoRun RunWmo(TestRun* run, const std::vector<bool>& modes, unsigned lines, unsi
   config.home             = RecallingHome();
   config.core.flush_rate  = 0.01;
   config.max_cycles       = 400000;
+  config.slow_hits        = true;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
   Footprint  footprint = SameSetFootprint(&random, lines);
