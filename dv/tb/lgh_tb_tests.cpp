@@ -693,22 +693,46 @@ bool TestRegisters(TestRun* run) {
   TestConfig config = BaseConfig(run, 1);
   config.shadow     = true;
   Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 1);
   const uint64_t         feature  = FeatureReset();
   const uint64_t         control  = ControlReset();
+  const uint64_t         slow_off = control | kControlFastOff;
   std::vector<RegAccess> accesses = {
       Read(0x00, feature),      Read(0x08, control),
       Write(0x08, 0),           Read(0x08, 0),
-      Write(0x08, ~0ull),       Read(0x08, control),
+      Write(0x08, ~0ull),       Read(0x08, slow_off),
+      Write(0x08, 0x10),        Read(0x08, 0x10),
+      Write(0x08, control),     Read(0x08, control),
       Write(0x00, 0),           Read(0x00, feature),
       Read(0x10, 0),            Read(0x18, 0),
       Read(0x20, 0),            Read(0x28, 0),
       Write(0x20, 0xf0),        Read(0x20, 0),
       Bad(false, 0x04),         Bad(true, 0x09),
       Read(0x80, 0),            Bad(false, 0xf8),
-      Read(0x08, control),
+      Read(0x88, 0),            Write(0x88, ~0ull),
+      Read(0x88, 0),            Bad(false, 0x8c),
+      Bad(false, 0x90),         Read(0x08, control),
+      Write(0x08, slow_off),    Read(0x08, slow_off),
   };
-  for (const auto& access : accesses) harness.QueueRegister(access);
-  harness.CoreOf(0).SetProgram({MakePhase(Bare(), {FenceOp()}, harness.Tables())});
+
+  // Hits on distinct words of one line, counted from a clear after the miss
+  // that brought it. Every hit is counted with the fast path off, and none
+  // with it on, because the install wrote the µtag of the same virtual page.
+  constexpr unsigned  kHits = 7;
+  std::vector<ProgOp> hits;
+  for (unsigned word = 0; word < kHits; word++) hits.push_back(LoadOp(kData + 8 * word, 8));
+  harness.CoreOf(0).SetProgram({
+      Registers(&harness, accesses),
+      MakePhase(Bare(), {LoadOp(kData + 56, 8)}, harness.Tables()),
+      Registers(&harness, {Write(0x88, ~0ull), Read(0x88, 0)}),
+      MakePhase(Bare(), hits, harness.Tables()),
+      Registers(&harness, {Read(0x88, kHits), Read(0x88, kHits), Write(0x88, 0x2),
+                           Read(0x88, kHits & ~0x2ull), Write(0x88, ~0ull), Read(0x88, 0),
+                           Write(0x08, control), Read(0x08, control)}),
+      MakePhase(Bare(), hits, harness.Tables()),
+      Registers(&harness, {Read(0x88, 0), Read(0x08, control)}),
+  });
   return Finish(run, &harness, &report, harness.Run());
 }
 
