@@ -80,6 +80,14 @@ Field              Content
 ``release``        rl of an Amo, Lr or Sc
 ================== ============================================================
 
+Every address is physical. The harness gives each operation the address that
+its own page tables translate it to, so accesses through synonyms (several
+virtual pages of one physical page) and through one virtual page mapped to
+different physical pages under several ASIDs reach the checker as the
+physical locations they touched. The random runs that use such mappings
+therefore obey the rules below without any change to the model or the
+checker.
+
 The defaults make a plain FENCE rw,rw. ``Execution.rvwmo`` holds one flag
 per hart, set for a hart in RVWMO mode. A hart beyond the end of the vector,
 or with its flag clear, is checked under TSO. The last seven fields of the

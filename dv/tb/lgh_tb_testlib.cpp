@@ -5,8 +5,11 @@
 
 #include "lgh_tb_testlib.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <set>
+#include <stdexcept>
 #include <string>
 
 #include "verilated.h"
@@ -333,7 +336,7 @@ std::vector<ProgOp> TsoOps(Random* random, unsigned count, const Footprint& foot
 }
 
 bool RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count, bool translate,
-            bool atomics, const HomeConfig& home) {
+            bool atomics, const HomeConfig& home, bool aliases) {
   Report     report;
   TestConfig config       = BaseConfig(run, harts);
   config.single_reference = false;
@@ -354,12 +357,22 @@ bool RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count, bool t
     for (uint64_t mega = 0; mega < 4; mega++)
       harness.Tables().Map(1, kData + mega * 0x20'0000, kData + mega * 0x20'0000, 1, kPermRw);
   }
+  // Aliases draw from a generator of their own, so the programs stay those
+  // of the seed
+  Random   alias_random(run->seed * 7 + 3);
+  AliasMap alias_map;
+  if (aliases) {
+    ctx       = Supervisor();
+    alias_map = MapAliases(&harness.Tables(), &alias_random, footprint.lines);
+  }
   std::map<uint64_t, uint64_t> counters;
-  for (unsigned hart = 0; hart < harts; hart++)
+  for (unsigned hart = 0; hart < harts; hart++) {
+    const auto ops = TsoOps(&random, static_cast<unsigned>(count * run->scale), footprint,
+                            &counters, atomics);
     harness.CoreOf(hart).SetProgram(
-        {MakePhase(ctx, TsoOps(&random, static_cast<unsigned>(count * run->scale), footprint,
-                               &counters, atomics),
-                   harness.Tables())});
+        aliases ? AliasedPhases(alias_map, &alias_random, ctx, ops, harness.Tables())
+                : std::vector<Phase>{MakePhase(ctx, ops, harness.Tables())});
+  }
   bool ok = harness.Run();
   run->measures.push_back("snoop_latency_max_" + std::to_string(harts) + "hart " +
                           std::to_string(harness.HomeNode().MaxSnoopLatency()));
@@ -373,6 +386,76 @@ bool RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count, bool t
                             std::to_string(use.older_port1));
   }
   return Finish(run, &harness, &report, ok);
+}
+
+// ----------------------------------------------------------------------------
+// Synonyms and ASID reuse
+// ----------------------------------------------------------------------------
+
+// Virtual pages are drawn from VA[44:12] at random, so that their µtag hashes
+// differ in every field
+AliasMap MapAliases(PageTables* tables, Random* random, const std::vector<uint64_t>& lines) {
+  std::vector<uint64_t> physical;
+  for (uint64_t line : lines) {
+    const uint64_t page = (line << 6) & ~0xfffull;
+    if (std::find(physical.begin(), physical.end(), page) == physical.end())
+      physical.push_back(page);
+  }
+  std::set<uint64_t>    taken;
+  std::vector<uint64_t> virtual_pages;
+  while (virtual_pages.size() < physical.size() * kAliasSynonyms) {
+    const uint64_t page = random->Range(1ull << 32, (1ull << 33) - 1) << 12;
+    if (taken.insert(page).second) virtual_pages.push_back(page);
+  }
+
+  AliasMap map;
+  for (unsigned index = 0; index < kAliasAsids; index++) {
+    const uint16_t asid = static_cast<uint16_t>(1 + index);
+    map.asids.push_back(asid);
+    for (size_t page = 0; page < virtual_pages.size(); page++) {
+      const uint64_t target = physical[(page + index) % physical.size()];
+      tables->Map(asid, virtual_pages[page], target, 0, kPermRw);
+      map.pages[{asid, target}].push_back(virtual_pages[page]);
+    }
+  }
+  return map;
+}
+
+// A cut never falls between an LR and its SC
+std::vector<Phase> AliasedPhases(const AliasMap& map, Random* random, Ctx ctx,
+                                 const std::vector<ProgOp>& ops, const PageTables& tables) {
+  std::vector<Phase> phases;
+  size_t             next = 0;
+  uint16_t           last = 0;
+  for (unsigned phase = 0; phase < kAliasPhases && next < ops.size(); phase++) {
+    size_t end = phase + 1 == kAliasPhases ? ops.size() : next + ops.size() / kAliasPhases;
+    end        = std::min(end, ops.size());
+    while (end < ops.size() && end > next && ops[end - 1].kind == Kind::Lr) end++;
+
+    uint16_t asid = random->Pick(map.asids);
+    if (asid == last) asid = map.asids[(asid - map.asids[0] + 1) % map.asids.size()];
+    last     = asid;
+    ctx.asid = asid;
+
+    std::vector<ProgOp> chunk(ops.begin() + static_cast<std::ptrdiff_t>(next),
+                              ops.begin() + static_cast<std::ptrdiff_t>(end));
+    std::vector<uint64_t> physical;
+    for (auto& op : chunk) {
+      physical.push_back(op.va);
+      if (op.kind == Kind::Fence || op.kind == Kind::Sfence) continue;
+      const auto& synonyms = map.pages.at({asid, op.va & ~0xfffull});
+      op.va                = random->Pick(synonyms) | (op.va & 0xfff);
+    }
+    phases.push_back(MakePhase(ctx, chunk, tables));
+    for (size_t i = 0; i < chunk.size(); i++) {
+      const ProgOp& op = phases.back().ops[i];
+      if (op.kind != Kind::Fence && (op.expect.valid || op.pa != physical[i]))
+        throw std::logic_error("synonym " + Hex(op.va) + " of ASID " + std::to_string(asid) +
+                               " translates to " + Hex(op.pa) + ", not " + Hex(physical[i]));
+    }
+    next = end;
+  }
+  return phases;
 }
 
 HomeConfig RecallingHome() {

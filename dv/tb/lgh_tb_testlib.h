@@ -126,8 +126,35 @@ struct Footprint {
 Footprint           SameSetFootprint(Random* random, unsigned lines);
 std::vector<ProgOp> TsoOps(Random* random, unsigned count, const Footprint& footprint,
                            std::map<uint64_t, uint64_t>* counters, bool atomics);
+// With aliases, every hart runs its program through synonyms under several
+// ASIDs (AliasedPhases)
 bool                RunTso(TestRun* run, unsigned harts, unsigned lines, unsigned count,
-                           bool translate, bool atomics, const HomeConfig& home);
+                           bool translate, bool atomics, const HomeConfig& home,
+                           bool aliases = false);
+
+// ----------------------------------------------------------------------------
+// Synonyms and ASID reuse
+// ----------------------------------------------------------------------------
+
+// Virtual pages of the physical pages of a footprint. Under every ASID each
+// physical page has several virtual pages (synonyms), and under each further
+// ASID every virtual page reaches the next physical page.
+struct AliasMap {
+  std::vector<uint16_t> asids;
+  std::map<std::pair<uint16_t, uint64_t>, std::vector<uint64_t>> pages;  // ASID and PA page
+};
+
+constexpr unsigned kAliasAsids    = 3;
+constexpr unsigned kAliasSynonyms = 2;
+constexpr unsigned kAliasPhases   = 6;
+
+AliasMap           MapAliases(PageTables* tables, Random* random, const std::vector<uint64_t>& lines);
+// A program of physical addresses cut into phases, each under a random ASID
+// of the map, with every access moved to a random synonym of its page. A
+// phase starts only when the hart holds nothing uncommitted, so the ASID
+// changes as the context rule allows.
+std::vector<Phase> AliasedPhases(const AliasMap& map, Random* random, Ctx ctx,
+                                 const std::vector<ProgOp>& ops, const PageTables& tables);
 HomeConfig          RecallingHome();
 
 // ----------------------------------------------------------------------------

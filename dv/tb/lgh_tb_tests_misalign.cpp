@@ -96,6 +96,10 @@ struct MisalignFootprint {
 // locations inside a word, across words, across lines and across the page
 // end. The second page of a group maps below the first, so that a page
 // crossing reaches a physical page that does not follow.
+// Distance of the synonym window, which changes field VA[43:36] of the µtag
+// hash
+constexpr uint64_t kSynonymOffset = 0x10'0000'0000ull;
+
 MisalignFootprint MapMisalignFootprint(Random* random, PageTables* tables, unsigned groups) {
   MisalignFootprint footprint;
   for (unsigned group = 0; group < groups; group++) {
@@ -166,12 +170,25 @@ bool TestMisalignTso(TestRun* run) {
   const auto footprint = MapMisalignFootprint(&random, &harness.Tables(), 11);
   harness.HomeNode().AddRecallLines(footprint.lines);
 
+  // A second window maps every group again, so that half of the accesses go
+  // through a synonym of both pages. Its choices draw from a generator of
+  // their own, so the programs stay those of the seed.
+  for (uint64_t group = 0; group < 11; group++)
+    for (uint64_t page = 0; page < 2; page++) {
+      const uint64_t va = kMapped + group * 0x2000 + page * 0x1000;
+      const auto     pa = harness.Tables().Translate(Supervisor(), va, 8, false, false).pa;
+      harness.Tables().Map(1, va + kSynonymOffset, pa, 0, kPermRw);
+    }
+  Random synonyms(run->seed * 7 + 3);
+
   std::map<uint64_t, uint64_t> counters;
   const unsigned               count = static_cast<unsigned>(1200 * run->scale);
-  for (unsigned hart = 0; hart < 2; hart++)
-    harness.CoreOf(hart).SetProgram(
-        {MakePhase(Supervisor(), MisalignTsoOps(&random, count, footprint, &counters),
-                   harness.Tables())});
+  for (unsigned hart = 0; hart < 2; hart++) {
+    auto ops = MisalignTsoOps(&random, count, footprint, &counters);
+    for (auto& op : ops)
+      if (op.kind != Kind::Fence && synonyms.Chance(0.5)) op.va += kSynonymOffset;
+    harness.CoreOf(hart).SetProgram({MakePhase(Supervisor(), ops, harness.Tables())});
+  }
   bool ok = harness.Run();
   CheckFaults(&harness, &report, 2);
   CheckSplitCommits(&harness, &report, 2, count / 4);

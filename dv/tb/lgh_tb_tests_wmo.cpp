@@ -425,7 +425,7 @@ struct WmoRun {
 };
 
 WmoRun RunWmo(TestRun* run, const std::vector<bool>& modes, unsigned lines, unsigned count,
-              bool translate, bool atomics, const char* label) {
+              bool translate, bool atomics, const char* label, bool aliases = false) {
   const unsigned harts = static_cast<unsigned>(modes.size());
   Report     report;
   TestConfig config       = BaseConfig(run, harts);
@@ -446,16 +446,23 @@ WmoRun RunWmo(TestRun* run, const std::vector<bool>& modes, unsigned lines, unsi
     for (uint64_t mega = 0; mega < 4; mega++)
       harness.Tables().Map(1, kData + mega * 0x20'0000, kData + mega * 0x20'0000, 1, kPermRw);
   }
+  Random   alias_random(run->seed * 7 + 3);
+  AliasMap alias_map;
+  if (aliases) {
+    ctx       = Supervisor();
+    alias_map = MapAliases(&harness.Tables(), &alias_random, footprint.lines);
+  }
   std::map<uint64_t, uint64_t> counters;
   std::string                  shown;
   for (unsigned hart = 0; hart < harts; hart++) {
     Ctx mode = ctx;
     mode.rvwmo = modes[hart];
     shown += modes[hart] ? " RVWMO" : " TSO";
+    const auto ops =
+        WmoOps(&random, static_cast<unsigned>(count * run->scale), footprint, &counters, atomics);
     harness.CoreOf(hart).SetProgram(
-        {MakePhase(mode, WmoOps(&random, static_cast<unsigned>(count * run->scale), footprint,
-                                &counters, atomics),
-                   harness.Tables())});
+        aliases ? AliasedPhases(alias_map, &alias_random, mode, ops, harness.Tables())
+                : std::vector<Phase>{MakePhase(mode, ops, harness.Tables())});
   }
   std::printf("  %s: harts%s\n", label, shown.c_str());
   WmoRun result;
@@ -615,7 +622,7 @@ const TestTable kWmoTests({
     {"wmo_random_2",
      [](TestRun* run) { return RunWmo(run, {true, false}, 12, 1200, false, false, "2hart").ok; }},
     {"wmo_random_4",
-     [](TestRun* run) { return RunWmo(run, MixedModes(run->seed, 4), 10, 800, true, false, "4hart").ok; }},
+     [](TestRun* run) { return RunWmo(run, MixedModes(run->seed, 4), 10, 800, true, false, "4hart", true).ok; }},
     {"wmo_atomics",
      [](TestRun* run) { return RunWmo(run, MixedModes(run->seed, 3), 10, 600, false, true, "atomics").ok; }},
     {"wmo_squash_count", TestSquashCount},
