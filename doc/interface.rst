@@ -2284,8 +2284,8 @@ priority below.
    is taken. A correction that loses to an install or to the other pipe is
    dropped and not retried, which costs at most a later slow hit.
 
-Every write also clears the valid bit of every other way of the same set
-whose valid µtag holds the written hash, so a set never holds two valid equal
+Every write of a valid µtag also clears the valid bit of every other way of
+the same set whose valid µtag holds the written hash, so a set never holds two valid equal
 µtags. Evictions, invalidations, scrubs and lost ways leave the µtags alone,
 because the physical compare rejects a stale prediction. Reset clears every
 valid bit. A read of a set in the cycle of a write to it returns the µtags
