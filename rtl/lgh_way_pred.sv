@@ -50,20 +50,21 @@ module lgh_way_pred
   // Write select
   // --------------------------------------------------------------------------
 
-  logic       fix_older;
+  logic     fix_1_older;
+  logic     fix_from_1;
   // The chosen correction's LQ position has served the age compare
   /* verilator lint_off UNUSEDSIGNAL */
-  wp_fix_t    fix;
+  wp_fix_t  fix;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       wr_valid;
-  wp_set_t    wr_set;
-  way_idx_t   wr_way;
-  utag_t      wr_utag;
+  logic     wr_valid;
+  wp_set_t  wr_set;
+  way_idx_t wr_way;
+  utag_t    wr_utag;
 
   // Pipe 1's correction wins only when pipe 0 has none or a younger load
-  assign fix_older = lp_wp_fix_lw_i[1].valid &&
-      (!lp_wp_fix_lw_i[0].valid || lq_older(lp_wp_fix_lw_i[1].lq, lp_wp_fix_lw_i[0].lq));
-  assign fix = fix_older ? lp_wp_fix_lw_i[1] : lp_wp_fix_lw_i[0];
+  assign fix_1_older = lq_older(lp_wp_fix_lw_i[1].lq, lp_wp_fix_lw_i[0].lq);
+  assign fix_from_1  = lp_wp_fix_lw_i[1].valid && (!lp_wp_fix_lw_i[0].valid || fix_1_older);
+  assign fix         = fix_from_1 ? lp_wp_fix_lw_i[1] : lp_wp_fix_lw_i[0];
 
   always_comb begin
     if (up_wp_install_u4_i.valid) begin
