@@ -13,6 +13,7 @@ rtl/chk/lgh_coh_chk.sv
 rtl/chk/lgh_mshr_alloc_chk.sv
 rtl/chk/lgh_mshr_chk.sv
 rtl/chk/lgh_prefetch_chk.sv
+rtl/chk/lgh_way_pred_chk.sv
 rtl/chk/lgh_coh_rspo_credit_sva.sv
 rtl/chk/lgh_coh_snoop_credit_sva.sv
 rtl/chk/lgh_sb_order_sva.sv
