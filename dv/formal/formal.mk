@@ -5,7 +5,8 @@
 
 FORMAL_DIR         := dv/formal
 FORMAL_BUILD       := $(BUILD)/formal
-FORMAL_JOBS        := lgh_sb lgh_coh_snoop lgh_coh_rspo lgh_mshr lgh_lq lgh_update_pipe lgh_lq_wmo
+FORMAL_JOBS        := lgh_sb lgh_coh_snoop lgh_coh_rspo lgh_mshr lgh_lq lgh_update_pipe lgh_lq_wmo \
+                      lgh_way_pred
 FORMAL_TASKS       := prove cover
 FORMAL_LIMIT       := 1800
 
