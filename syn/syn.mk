@@ -36,7 +36,7 @@ SYN_LAYOUT_DONT_USE := *x1p*_ASAP7* A*xp*_ASAP7* F*xp*_ASAP7* HA*xp*_ASAP7* \
 # Each unit instance of lgh_lsu is synthesized on its own by the stock flow,
 # in parallel make jobs, largest first. A row holds the module, the instance
 # and the parameters of the instance in the default build.
-SYN_UNITS          := sq lq mshr dtlb up sb ssp dc coh lp0 lp1 pf regs sp0 sp1 amo
+SYN_UNITS          := sq lq mshr dtlb up sb ssp dc coh wp lp0 lp1 pf regs sp0 sp1 amo
 
 syn_unit_lq        := lgh_lq          u_lq
 syn_unit_sq        := lgh_sq          u_sq
@@ -56,6 +56,7 @@ syn_unit_regs      := lgh_regs        u_regs                STORE_SET_EN 1 PREFE
                                                             ECC_EN 1 MISALIGN_EN 1 \
                                                             STORE_PIPE2_EN 1
 syn_unit_amo       := lgh_amo         u_amo
+syn_unit_wp        := lgh_way_pred    u_wp
 
 syn_module         = $(word 1,$(syn_unit_$(1)))
 syn_units_of       = $(foreach unit,$(SYN_UNITS),$(if $(filter $(1),$(call syn_module,$(unit))),$(unit)))
