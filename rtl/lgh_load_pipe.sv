@@ -38,6 +38,13 @@ module lgh_load_pipe
     input  dc_lp_rd_t   dc_lp_rd_lt_i,
     output plru_touch_t lp_dc_touch_lm_o,
 
+    // Way predictor and registers
+    output set_idx_t   lp_wp_set_la_o,
+    input  set_utags_t wp_lp_utags_la_i,
+    output wp_fix_t    lp_wp_fix_lw_o,
+    input  logic       regs_lp_wp_off_i,
+    output logic       lp_regs_slow_hit_o,
+
     // DTLB
     output tlb_lookup_t   lp_tlb_lookup_lt_o,
     input  tlb_result_t   tlb_lp_result_lt_i,
@@ -123,6 +130,8 @@ module lgh_load_pipe
   // --------------------------------------------------------------------------
 
   logic                   issue_ready_q;
+  logic                   skip_q;
+  logic                   skip_next;
   logic                   issue_fire;
   logic                   la_valid;
   logic                   la_replay;
@@ -140,16 +149,21 @@ module lgh_load_pipe
   logic                   agu_split;
   logic                   agu_cross_page;
   exc_t                   agu_exc;
+  logic                   la_turned;
   logic                   la_denied;
   ld_ctl_t                la_ctl;
 
   // The ready flop comes out of reset set so that an issue can be accepted in
   // the first cycle after reset, and it is masked while reset is asserted.
+  // It is also cleared for the skipped slot, which ends a run of fast results
+  // held behind a slow one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_ready_q <= 1'b1;
+      skip_q        <= 1'b0;
     end else begin
-      issue_ready_q <= !lq_lp_replay_soon_i;
+      issue_ready_q <= !lq_lp_replay_soon_i && !skip_next;
+      skip_q        <= skip_next;
     end
   end
 
@@ -190,14 +204,21 @@ module lgh_load_pipe
       .exc_o        (agu_exc)
   );
 
+  // The LQ picks its replays a cycle ahead, so a replay can arrive in the
+  // skipped slot. It is turned away as a load denied its bank.
+  assign la_turned = la_replay && skip_q;
+
   // Bank request, skipped by a replay that reads the fill buffer
   assign lp_dc_req_la_o = '{
-          valid: la_valid && !(la_replay && lq_lp_replay_la_i.fill),
+          valid: la_valid && !(la_replay && lq_lp_replay_la_i.fill) && !la_turned,
           set: agu_set,
           bank: agu_bank,
           lq: la_lq
       };
-  assign la_denied = lp_dc_req_la_o.valid && !dc_lp_gnt_la_i;
+  assign la_denied = (lp_dc_req_la_o.valid && !dc_lp_gnt_la_i) || la_turned;
+
+  // Micro-tags of the set
+  assign lp_wp_set_la_o = agu_set;
 
   always_comb begin
     la_ctl            = '0;
@@ -396,7 +417,9 @@ module lgh_load_pipe
   logic                lm_live;
   logic                lm_pa_valid;
   logic     [WAYS-1:0] ecc_lm_near;
+  logic     [WAYS-1:0] ecc_lm_exact;
   logic                ecc_lm_tag_park;
+  logic                ecc_lm_clean;
   logic     [WAYS-1:0] lm_way_hit;
   way_idx_t            lm_way;
   logic                lm_hit;
@@ -482,6 +505,54 @@ module lgh_load_pipe
     end
   end
 
+  // --------------------------------------------------------------------------
+  // LT and LM: way prediction and fast result
+  // --------------------------------------------------------------------------
+
+  logic                  lt_pred_valid;
+  logic       [WAYS-1:0] lm_pred;
+  xlen_t                 lm_pred_word;
+  logic                  lm_fast;
+  logic                  fast_valid;
+  ld_result_t            fast_result;
+  logic                  lm_slow_leave;
+
+  lgh_load_pipe_fast u_fast (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .la_valid_i      (la_valid),
+      .wp_lp_utags_la_i(wp_lp_utags_la_i),
+      .lt_valid_i      (lt_valid_q),
+      .lt_va_i         (lt_q.va),
+      .lt_pred_valid_o (lt_pred_valid),
+      .regs_lp_wp_off_i(regs_lp_wp_off_i),
+      .lm_valid_i      (lm_valid_q),
+      .lm_live_i       (lm_live),
+      .lm_ctl_i        (lm_ctl),
+      .lm_pa_valid_i   (lm_pa_valid),
+      .lm_inv_hit_i    (lm_inv_hit),
+      .lm_viol_hit_i   (lm_viol_hit),
+      .lm_data_i       (lm_data_q),
+      .lm_way_hit_i    (lm_way_hit),
+      .ecc_lm_exact_i  (ecc_lm_exact),
+      .ecc_lm_clean_i  (ecc_lm_clean),
+      .sq_lp_fwd_lm_i  (sq_lp_fwd_lm_i),
+      .sb_lp_fwd_lm_i  (sb_lp_fwd_lm_i),
+      .lm_pred_o       (lm_pred),
+      .lm_pred_word_o  (lm_pred_word),
+      .lm_fast_o       (lm_fast),
+      .fast_valid_o    (fast_valid),
+      .fast_result_o   (fast_result)
+  );
+
+  // A load that can report in LW without the fast path leaves LM on the slow
+  // path. Parks and replays are left out, except for those of a faulting or
+  // fill-reading load, which only cost a skipped slot.
+  assign lm_slow_leave = lm_live && !lm_fast && (lm_q.exc.valid || lm_q.fill ||
+      (!lm_ctl.park && !sq_lp_fwd_lm_i.replay && !sb_lp_fwd_lm_i.replay));
+
+  assign skip_next = !regs_lp_wp_off_i && lm_slow_leave && lt_valid_q && lt_pred_valid;
+
   // LM to LW register
   logic     lw_valid_q;
   ld_ctl_t  lw_q;
@@ -493,6 +564,9 @@ module lgh_load_pipe
   fwd_rsp_t lw_sb_q;
   logic     lw_inv_hit_q;
   logic     lw_viol_hit_q;
+  logic     lw_fast_q;
+  logic     [WAYS-1:0] lw_pred_q;
+  way_idx_t lw_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,6 +587,9 @@ module lgh_load_pipe
       lw_sb_q       <= '0;
       lw_inv_hit_q  <= 1'b0;
       lw_viol_hit_q <= 1'b0;
+      lw_fast_q     <= 1'b0;
+      lw_pred_q     <= '0;
+      lw_way_q      <= '0;
     end else if (lm_valid_q) begin
       lw_q          <= lm_ctl;
       lw_pa_q       <= lm_pa_q;
@@ -523,6 +600,9 @@ module lgh_load_pipe
       lw_sb_q       <= sb_lp_fwd_lm_i;
       lw_inv_hit_q  <= lm_inv_hit;
       lw_viol_hit_q <= lm_viol_hit;
+      lw_fast_q     <= lm_fast;
+      lw_pred_q     <= lm_pred;
+      lw_way_q      <= lm_way;
     end
   end
 
@@ -572,6 +652,13 @@ module lgh_load_pipe
       .lw_viol_hit_i         (lw_viol_hit),
       .ecc_lw_park_i         (ecc_lw_park),
       .ecc_lw_fault_i        (ecc_lw_fault),
+      .lw_fast_i             (lw_fast_q),
+      .lw_pred_i             (lw_pred_q),
+      .lw_way_i              (lw_way_q),
+      .fast_valid_i          (fast_valid),
+      .fast_result_i         (fast_result),
+      .lp_wp_fix_lw_o        (lp_wp_fix_lw_o),
+      .lp_regs_slow_hit_o    (lp_regs_slow_hit_o),
       .lp_mshr_req_lw_o      (lp_mshr_req_lw_o),
       .mshr_lp_rsp_lw_i      (mshr_lp_rsp_lw_i),
       .lw_wb_o               (lw_wb),
@@ -596,8 +683,12 @@ module lgh_load_pipe
       .lm_pa_tag_i             (lm_pa_q[PA_W-1:PAGE_OFF_W]),
       .lm_way_hit_i            (lm_way_hit),
       .mshr_lp_fill_poison_lm_i(mshr_lp_fill_poison_lm_i),
+      .lm_pred_i               (lm_pred),
+      .lm_pred_word_i          (lm_pred_word),
       .ecc_lm_near_o           (ecc_lm_near),
+      .ecc_lm_exact_o          (ecc_lm_exact),
       .ecc_lm_tag_park_o       (ecc_lm_tag_park),
+      .ecc_lm_clean_o          (ecc_lm_clean),
       .lw_valid_i              (lw_live),
       .lw_data_i               (lw_data_q),
       .lw_hit_i                (lw_hit_q),

@@ -27,8 +27,12 @@ module lgh_load_pipe_ecc
     input  tag_t                       lm_pa_tag_i,
     input  logic [WAYS-1:0]            lm_way_hit_i,
     input  logic                       mshr_lp_fill_poison_lm_i,
+    input  logic [WAYS-1:0]            lm_pred_i,
+    input  xlen_t                      lm_pred_word_i,
     output logic [WAYS-1:0]            ecc_lm_near_o,
+    output logic [WAYS-1:0]            ecc_lm_exact_o,
     output logic                       ecc_lm_tag_park_o,
+    output logic                       ecc_lm_clean_o,
 
     // LW
     input  logic       lw_valid_i,
@@ -106,6 +110,7 @@ module lgh_load_pipe_ecc
       assign diff               = {lm_tag_i[way], lm_tag_check_q[way]} ^ {lm_pa_tag_i, pa_check};
       assign below              = diff - 1'b1;
       assign ecc_lm_near_o[way] = way_valid[way] && ((diff & below) == '0);
+      assign ecc_lm_exact_o[way] = way_valid[way] && (diff == '0);
     end
   end else begin : g_no_tag
     assign pa_check  = '0;
@@ -121,6 +126,7 @@ module lgh_load_pipe_ecc
     assign tag_error = '0;
     assign tag_syndrome = '0;
     assign ecc_lm_near_o = '0;
+    assign ecc_lm_exact_o = lm_way_hit_i;
   end
 
   always_comb begin
@@ -143,6 +149,53 @@ module lgh_load_pipe_ecc
 
   // A tag error with no hit may hide the line, so no Get is sent
   assign ecc_lm_tag_park_o = error_any && !(|lm_way_hit_i);
+
+  // --------------------------------------------------------------------------
+  // LM check of the predicted word
+  // --------------------------------------------------------------------------
+
+  word_check_t pred_check;
+  logic        pred_poison;
+
+  always_comb begin
+    pred_check = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (lm_pred_i[way]) pred_check = pred_check | lm_data_check_q[way];
+    end
+  end
+
+  assign pred_poison = |(lm_poison_q & lm_pred_i);
+
+  if (ECC_EN) begin : g_pred
+    logic                  correctable;
+    logic                  uncorrectable;
+
+    // A clean word needs neither the correction nor the syndrome
+    /* verilator lint_off UNUSEDSIGNAL */
+    xlen_t                 fixed;
+    logic  [ECC_SYN_W-1:0] syndrome;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lgh_ecc_dec #(
+        .DATA_W(XLEN)
+    ) u_dec (
+        .data_i         (lm_pred_word_i),
+        .check_i        (pred_check),
+        .data_o         (fixed),
+        .syndrome_o     (syndrome),
+        .correctable_o  (correctable),
+        .uncorrectable_o(uncorrectable)
+    );
+
+    assign ecc_lm_clean_o = !pred_poison && !correctable && !uncorrectable;
+  end else begin : g_no_pred
+    assign ecc_lm_clean_o = !pred_poison;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_pred;
+    assign unused_pred = ^{lm_pred_word_i, pred_check};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // --------------------------------------------------------------------------
   // LW data check

@@ -28,6 +28,15 @@ module lgh_load_pipe_lw
     input logic       ecc_lw_park_i,
     input logic       ecc_lw_fault_i,
 
+    // Way prediction
+    input  logic            lw_fast_i,
+    input  logic [WAYS-1:0] lw_pred_i,
+    input  way_idx_t        lw_way_i,
+    input  logic            fast_valid_i,
+    input  ld_result_t      fast_result_i,
+    output wp_fix_t         lp_wp_fix_lw_o,
+    output logic            lp_regs_slow_hit_o,
+
     // MSHR file
     output lp_mshr_req_t lp_mshr_req_lw_o,
     input  mshr_lp_rsp_t mshr_lp_rsp_lw_i,
@@ -184,24 +193,34 @@ module lgh_load_pipe_lw
   // Result register
   // --------------------------------------------------------------------------
 
+  // A fast result meets the slow result of the load ahead when both are ready
+  // for one cycle. The slow one is driven, and the fast one, whose load is in
+  // LW then, is held here for a cycle. A held result is dropped when its load
+  // is flushed in LW.
   logic       result_valid_q;
   ld_result_t result_q;
   logic       lw_final;
+  logic       lw_slow_final;
+  logic       held;
 
-  assign lw_final = lw_wb.valid && (lw_wb.outcome != LDO_PARK);
+  assign lw_final      = lw_wb.valid && (lw_wb.outcome != LDO_PARK);
+  assign lw_slow_final = lw_final && !lw_fast_i;
+  assign held          = fast_valid_i && result_valid_q && lw_live_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= lw_final;
+      result_valid_q <= lw_slow_final || held;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_q <= '0;
-    end else if (lw_final) begin
+    end else if (held) begin
+      result_q <= fast_result_i;
+    end else if (lw_slow_final) begin
       result_q.rob_id <= lw_ctl_i.rob_id;
       result_q.lq     <= lw_ctl_i.lq;
       result_q.data   <= lw_ctl_i.exc.valid ? '0 : lw_value;
@@ -212,8 +231,36 @@ module lgh_load_pipe_lw
     end
   end
 
-  assign lp_core_result_valid_o = result_valid_q;
-  assign lp_core_result_o       = result_q;
+  assign lp_core_result_valid_o = result_valid_q || fast_valid_i;
+  assign lp_core_result_o       = result_valid_q ? result_q : fast_result_i;
+
+  // --------------------------------------------------------------------------
+  // Correction and slow hit
+  // --------------------------------------------------------------------------
+
+  logic [WAYS-1:0] lw_hit_onehot;
+  logic            slow_hit_q;
+
+  assign lw_hit_onehot = WAYS'(1) << lw_way_i;
+
+  assign lp_wp_fix_lw_o = '{
+          valid: lw_live_i && lw_hit_i && !lw_ctl_i.fill && (lw_pred_i != lw_hit_onehot),
+          lq: lw_ctl_i.lq,
+          set: lw_pa_i[LINE_OFF_W+:SET_W],
+          way: lw_way_i,
+          hash: utag_hash(lw_ctl_i.va)
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slow_hit_q <= 1'b0;
+    end else begin
+      slow_hit_q <= lw_wb.valid && (lw_wb.outcome == LDO_DONE) && lw_hit_i && !lw_ctl_i.fill &&
+          !lw_fast_i;
+    end
+  end
+
+  assign lp_regs_slow_hit_o = slow_hit_q;
 
   // The SQ age and the MSHR index are no longer read in LW, and a full MSHR
   // file parks the same way as any other refusal

@@ -9,6 +9,7 @@ rtl/lgh_dtlb.sv
 rtl/lgh_way_pred.sv
 rtl/lgh_load_pipe_ecc.sv
 rtl/lgh_load_pipe_lw.sv
+rtl/lgh_load_pipe_fast.sv
 rtl/lgh_load_pipe.sv
 rtl/lgh_store_pipe.sv
 rtl/lgh_age_prefix.sv

@@ -114,6 +114,12 @@ module lgh_lsu
   lp_fill_rd_t  [LP_N-1:0] lp_mshr_fill_rd_lm;
   xlen_t        [LP_N-1:0] mshr_lp_fill_data_lm;
 
+  // Way predictor
+  set_idx_t     [LP_N-1:0] lp_wp_set_la;
+  set_utags_t   [LP_N-1:0] wp_lp_utags_la;
+  wp_fix_t      [LP_N-1:0] lp_wp_fix_lw;
+  logic         [LP_N-1:0] lp_regs_slow_hit;
+
   // Store pipes. SQ replays enter pipe 0 alone.
   logic                         sq_sp_replay_soon;
   sq_replay_t                   sq_sp_replay_sa;
@@ -449,6 +455,11 @@ module lgh_lsu
         .dc_lp_gnt_la_i         (dc_lp_gnt_la[pipe]),
         .dc_lp_rd_lt_i          (dc_lp_rd_lt[pipe]),
         .lp_dc_touch_lm_o       (lp_dc_touch_lm[pipe]),
+        .lp_wp_set_la_o         (lp_wp_set_la[pipe]),
+        .wp_lp_utags_la_i       (wp_lp_utags_la[pipe]),
+        .lp_wp_fix_lw_o         (lp_wp_fix_lw[pipe]),
+        .regs_lp_wp_off_i       (regs_ctrl.wp_off),
+        .lp_regs_slow_hit_o     (lp_regs_slow_hit[pipe]),
         .lp_tlb_lookup_lt_o     (lp_tlb_lookup_lt[pipe]),
         .tlb_lp_result_lt_i     (tlb_lp_result_lt[pipe]),
         .lp_tlb_miss_lm_o       (lp_tlb_miss_lm[pipe]),
@@ -472,6 +483,23 @@ module lgh_lsu
         .lp_core_result_o       (lsu_core_ld_result_o[pipe])
     );
   end
+
+  // --------------------------------------------------------------------------
+  // Way predictor
+  // --------------------------------------------------------------------------
+
+  // Install write, from the update pipe
+  wp_install_t up_wp_install_u4;
+  assign up_wp_install_u4 = '0;
+
+  lgh_way_pred u_wp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lp_wp_set_la_i    (lp_wp_set_la),
+      .wp_lp_utags_la_o  (wp_lp_utags_la),
+      .lp_wp_fix_lw_i    (lp_wp_fix_lw),
+      .up_wp_install_u4_i(up_wp_install_u4)
+  );
 
   // --------------------------------------------------------------------------
   // Store-address pipe
@@ -816,6 +844,7 @@ module lgh_lsu
       .ssp_regs_stat_i       (ssp_regs_stat),
       .regs_pf_cfg_o         (regs_pf_cfg),
       .pf_regs_stat_i        (pf_regs_stat),
+      .lp_regs_slow_hit_i    (lp_regs_slow_hit),
       .regs_irq_error_o      (lsu_irq_error_o)
   );
 

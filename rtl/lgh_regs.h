@@ -24,6 +24,7 @@
 #define LGH_REG_PF_DROPPED          0x70u
 #define LGH_REG_PF_USEFUL           0x78u
 #define LGH_REG_MODEL               0x80u
+#define LGH_REG_WP_SLOW             0x88u
 
 /* FEATURE */
 #define LGH_FEATURE_STORE_SET       (1ull << 0)
@@ -34,6 +35,7 @@
 #define LGH_FEATURE_ZABHA           (1ull << 5)
 #define LGH_FEATURE_ZACAS           (1ull << 6)
 #define LGH_FEATURE_STORE_PIPE2     (1ull << 7)
+#define LGH_FEATURE_WAY_PRED        (1ull << 8)
 #define LGH_FEATURE_ID_SHIFT        32
 #define LGH_FEATURE_ID              0x4c474831ull
 
@@ -45,6 +47,7 @@
 #define LGH_CONTROL_PREDICTOR_EN    (1ull << 1)
 #define LGH_CONTROL_SCRUB_EN        (1ull << 2)
 #define LGH_CONTROL_IRQ_EN          (1ull << 3)
+#define LGH_CONTROL_WP_OFF          (1ull << 4)
 
 /* ECC_STATUS, write 1 to clear */
 #define LGH_ECC_STATUS_CORRECTED    (1ull << 0)
@@ -78,7 +81,7 @@
 #define LGH_PF_DEGREE_MASK          (0x7ull << 8)
 
 /* Counters: ECC_COUNT, ECC_UCOUNT, SSP_WAITS, SSP_VIOL, PF_ISSUED,
- * PF_DROPPED and PF_USEFUL, write 1 to clear */
+ * PF_DROPPED, PF_USEFUL and WP_SLOW, write 1 to clear */
 #define LGH_COUNT_MASK              0xffffffffull
 
 #endif

@@ -31,6 +31,7 @@ module lgh_regs
     input  ssp_stat_t                   ssp_regs_stat_i,
     output pf_cfg_t                     regs_pf_cfg_o,
     input  pf_stat_t                    pf_regs_stat_i,
+    input  logic       [LP_N-1:0]       lp_regs_slow_hit_i,
     output logic                        regs_irq_error_o
 );
 
@@ -49,14 +50,16 @@ module lgh_regs
   localparam bit HAS_ECC       = ECC_EN & ECC_BUILT;
   localparam bit HAS_MISALIGN  = MISALIGN_EN & MISALIGN_BUILT;
 
-  // Zacas, Zabha and RVWMO mode are in every build
-  localparam bit HAS_ZACAS = 1'b1;
-  localparam bit HAS_ZABHA = 1'b1;
-  localparam bit HAS_RVWMO = 1'b1;
+  // Zacas, Zabha, RVWMO mode and way prediction are in every build
+  localparam bit HAS_ZACAS    = 1'b1;
+  localparam bit HAS_ZABHA    = 1'b1;
+  localparam bit HAS_RVWMO    = 1'b1;
+  localparam bit HAS_WAY_PRED = 1'b1;
 
   localparam xlen_t FEATURE_VALUE = {
     FEATURE_ID,
-    24'd0,
+    23'd0,
+    HAS_WAY_PRED,
     STORE_PIPE2_EN,
     HAS_ZACAS,
     HAS_ZABHA,
@@ -68,6 +71,15 @@ module lgh_regs
   };
 
   localparam ctrl_t CTRL_WRITABLE = '{
+      wp_off: HAS_WAY_PRED,
+      irq_en: 1'b1,
+      scrub_en: HAS_ECC,
+      predictor_en: HAS_STORE_SET,
+      prefetch_en: HAS_PREFETCH
+  };
+
+  // The fast path is on out of reset, and every built enable is set
+  localparam ctrl_t CTRL_RESET = '{
       wp_off: 1'b0,
       irq_en: 1'b1,
       scrub_en: HAS_ECC,
@@ -83,10 +95,18 @@ module lgh_regs
   localparam int unsigned CNT_PF_ISSUED = 4;
   localparam int unsigned CNT_PF_DROP   = 5;
   localparam int unsigned CNT_PF_USEFUL = 6;
-  localparam int unsigned CNT_N         = 7;
+  localparam int unsigned CNT_WP_SLOW   = 7;
+  localparam int unsigned CNT_N         = 8;
 
   localparam logic [CNT_N-1:0] CNT_BUILT = {
-    HAS_PREFETCH, HAS_PREFETCH, HAS_PREFETCH, HAS_STORE_SET, HAS_STORE_SET, HAS_ECC, HAS_ECC
+    HAS_WAY_PRED,
+    HAS_PREFETCH,
+    HAS_PREFETCH,
+    HAS_PREFETCH,
+    HAS_STORE_SET,
+    HAS_STORE_SET,
+    HAS_ECC,
+    HAS_ECC
   };
 
   // --------------------------------------------------------------------------
@@ -130,6 +150,7 @@ module lgh_regs
   assign hit_count[CNT_PF_ISSUED] = aligned & (reg_regs_req_i.addr == REG_PF_ISSUED);
   assign hit_count[CNT_PF_DROP]   = aligned & (reg_regs_req_i.addr == REG_PF_DROPPED);
   assign hit_count[CNT_PF_USEFUL] = aligned & (reg_regs_req_i.addr == REG_PF_USEFUL);
+  assign hit_count[CNT_WP_SLOW]   = aligned & (reg_regs_req_i.addr == REG_WP_SLOW);
 
   assign decode_error = ~(hit_feature | hit_control | hit_status | hit_addr | hit_inject |
                           hit_info | hit_flip | hit_interval | hit_pf_config | hit_model |
@@ -171,7 +192,7 @@ module lgh_regs
   assign ctrl_d  = ctrl_t'(reg_regs_req_i.wdata[4:0]) & CTRL_WRITABLE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ctrl_q <= CTRL_WRITABLE;
+    if (!rst_ni) ctrl_q <= CTRL_RESET;
     else if (ctrl_en) ctrl_q <= ctrl_d;
   end
 
@@ -318,6 +339,9 @@ module lgh_regs
     count_inc[CNT_PF_ISSUED] = pf_regs_stat_i.issued;
     count_inc[CNT_PF_DROP]   = pf_regs_stat_i.dropped;
     count_inc[CNT_PF_USEFUL] = pf_regs_stat_i.useful;
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      count_inc[CNT_WP_SLOW] += 2'(lp_regs_slow_hit_i[pipe]);
+    end
   end
 
   // Counters saturate, and a write clears the bits set in its data

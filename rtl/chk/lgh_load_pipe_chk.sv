@@ -8,7 +8,8 @@
 module lgh_load_pipe_chk
   import lgh_pkg::*;
 #(
-    parameter int unsigned SP_N = 2
+    parameter int unsigned SP_N   = 2,
+    parameter bit          ECC_EN = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,7 +40,36 @@ module lgh_load_pipe_chk
 
     input logic                  lt_valid_q,
     input ld_ctl_t               lt_q,
-    input sp_bypass_t [SP_N-1:0] sp_lp_bypass_sm_i
+    input sp_bypass_t [SP_N-1:0] sp_lp_bypass_sm_i,
+
+    // Way prediction
+    input logic                                    regs_lp_wp_off_i,
+    input logic                                    skip_q,
+    input logic                                    lt_pred_valid,
+    input lp_dc_req_t                              lp_dc_req_la_o,
+    input ld_ctl_t                                 la_ctl,
+    input fwd_rsp_t                                sq_lp_fwd_lm_i,
+    input fwd_rsp_t                                sb_lp_fwd_lm_i,
+    input logic                                    lm_live,
+    input logic                                    lm_fast,
+    input ld_ctl_t                                 lm_ctl,
+    input logic       [WAYS-1:0]                   lm_pred,
+    input logic       [WAYS-1:0]                   lm_way_hit,
+    input tag_t                                    lm_pa_tag,
+    input logic       [WAYS-1:0][TAG_W-1:0]        lm_tag,
+    input logic       [WAYS-1:0][1:0]              lm_state,
+    input logic       [WAYS-1:0][XLEN-1:0]         lm_data,
+    input logic       [WAYS-1:0][ECC_TAG_CHK_W-1:0]  lm_tag_check,
+    input logic       [WAYS-1:0][ECC_DATA_CHK_W-1:0] lm_data_check,
+    input logic       [WAYS-1:0]                   lm_poison,
+    input logic                                    lw_fast_q,
+    input logic                                    lw_hit_q,
+    input ld_ctl_t                                 lw_q,
+    input xlen_t                                   lw_value,
+    input logic                                    fast_valid,
+    input ld_result_t                              fast_result,
+    input logic                                    result_valid_q,
+    input ld_result_t                              result_q
 );
 
   logic wb_final;
@@ -225,24 +255,224 @@ module lgh_load_pipe_chk
   // Result
   // --------------------------------------------------------------------------
 
+  // The result register holds the slow result of the load that was in LW,
+  // or its fast result held for a cycle
   a_result_after_final :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lp_core_result_valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_q |-> $past(
       wb_final
-  ) && (lp_core_result_o.lq == $past(
+  ) && (result_q.lq == $past(
       lw_wb.lq
   )));
 
   a_final_gives_result :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_final |=> lp_core_result_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_final && !lw_fast_q |=> result_valid_q);
 
   a_park_gives_no_result :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_park |=> !lp_core_result_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_park |=> !result_valid_q &&
+      !(lp_core_result_valid_o && (lp_core_result_o.lq == $past(
+      lw_wb.lq
+  ))));
 
   a_fault_matches_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lp_core_result_valid_o |-> lp_core_result_o.exc.valid == $past(
+      result_valid_q |-> result_q.exc.valid == $past(
       lw_wb.outcome == LDO_FAULT
   ));
+
+  // The port drives the result register first and the fast register only
+  // when it is empty
+  a_port_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lp_core_result_valid_o |-> result_valid_q ? (lp_core_result_o == result_q) :
+      (fast_valid && (lp_core_result_o == fast_result)));
+
+  // --------------------------------------------------------------------------
+  // Way prediction: fast results
+  // --------------------------------------------------------------------------
+
+  logic       [WAYS-1:0] lm_pred_valid_way;
+  logic       [WAYS-1:0] lm_pred_other;
+  logic                  lm_pred_exact;
+  logic                  lm_pred_clean;
+  logic                  lm_covered;
+  xlen_t                 lm_pred_word;
+  word_check_t           lm_pred_check;
+  logic                  lm_pred_poison;
+  tag_check_t            pa_tag_check;
+  word_check_t           pred_word_check;
+
+  always_comb begin
+    lm_pred_word   = '0;
+    lm_pred_check  = '0;
+    lm_pred_poison = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (lm_pred[way]) begin
+        lm_pred_word   = lm_data[way];
+        lm_pred_check  = lm_data_check[way];
+        lm_pred_poison = lm_poison[way];
+      end
+    end
+  end
+
+  if (ECC_EN) begin : g_ecc
+    lgh_ecc_enc #(
+        .DATA_W(TAG_W)
+    ) u_tag_enc (
+        .data_i (lm_pa_tag),
+        .check_o(pa_tag_check)
+    );
+
+    lgh_ecc_enc #(
+        .DATA_W(XLEN)
+    ) u_word_enc (
+        .data_i (lm_pred_word),
+        .check_o(pred_word_check)
+    );
+  end else begin : g_no_ecc
+    assign pa_tag_check    = '0;
+    assign pred_word_check = '0;
+  end
+
+  // With ECC a way whose stored codeword lies within one bit of the PA's also
+  // counts as a match, and only an equal codeword is exact
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      if (ECC_EN) begin
+        lm_pred_valid_way[way] = (lm_state[way] != COH_I) && (lm_tag[way] == lm_pa_tag) &&
+            (lm_tag_check[way] == pa_tag_check);
+        lm_pred_other[way] = (lm_state[way] != COH_I) &&
+            ($countones({lm_tag[way], lm_tag_check[way]} ^ {lm_pa_tag, pa_tag_check}) <= 1);
+      end else begin
+        lm_pred_valid_way[way] = (lm_state[way] != COH_I) && (lm_tag[way] == lm_pa_tag);
+        lm_pred_other[way] = lm_pred_valid_way[way];
+      end
+    end
+  end
+
+  assign lm_pred_exact = $onehot(lm_pred) && ((lm_pred_valid_way & lm_pred) == lm_pred) &&
+      ((lm_pred_other & ~lm_pred) == '0);
+  assign lm_pred_clean = !lm_pred_poison && (!ECC_EN || (pred_word_check == lm_pred_check));
+  assign lm_covered = (lm_mask & ~(sq_lp_fwd_lm_i.mask | sb_lp_fwd_lm_i.mask)) == '0;
+
+  // A fast pass hit exactly in its predicted way with a clean word, or took
+  // every byte from the SQ and SB, with a clean PA confirm
+  a_wp_fast_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lm_fast |-> lm_live && !regs_lp_wp_off_i && !lm_ctl.split && !lm_ctl.fill &&
+      !lm_ctl.exc.valid && lm_pa_valid && !lm_ctl.park && !sq_lp_fwd_lm_i.replay &&
+      !sb_lp_fwd_lm_i.replay && (lm_covered || (lm_pred_exact && lm_pred_clean)));
+
+  // The fast result register follows the load into LW
+  a_wp_fast_in_lw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fast_valid == (lw_valid_q && lw_fast_q));
+
+  // The fast value is the value that the slow path computes in LW
+  a_wp_fast_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lw_valid_q && lw_fast_q && !flushed |-> (lw_wb.outcome == LDO_DONE) &&
+      (fast_result.data == lw_value) && (fast_result.lq == lw_lq) &&
+      (fast_result.rob_id == lw_q.rob_id) && !fast_result.exc.valid);
+
+  // Neither pass of a split load is fast, so a first half drives no result
+  // unless it faults and ends the load
+  a_wp_split_slow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lm_fast |-> !lm_ctl.split) and (lw_valid_q && lw_q.split |-> !lw_fast_q));
+
+  a_wp_first_half_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lw_wb.valid && lw_wb.split && !lw_wb.second && (lw_wb.outcome != LDO_FAULT) |->
+      !(lp_core_result_valid_o && (lp_core_result_o.lq == lw_lq)) ##1
+      !(lp_core_result_valid_o && (lp_core_result_o.lq == $past(
+      lw_lq
+  ))));
+
+  // A hit leaves in its LW cycle when fast and not held, and otherwise in the
+  // next cycle
+  logic lw_done_hit;
+  logic held;
+
+  assign lw_done_hit = lw_wb.valid && (lw_wb.outcome == LDO_DONE) && lw_hit_q;
+  assign held        = fast_valid && result_valid_q && lw_wb.valid;
+
+  a_wp_hit_fast_now :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lw_done_hit && lw_fast_q && !result_valid_q |->
+      lp_core_result_valid_o && (lp_core_result_o.lq == lw_lq));
+
+  a_wp_hit_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lw_done_hit && (!lw_fast_q || result_valid_q) |=>
+      lp_core_result_valid_o && (lp_core_result_o.lq == $past(
+      lw_lq
+  )));
+
+  // A fast result that meets a slow one is driven in the next cycle
+  a_wp_held_driven :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held |=> result_valid_q && (result_q == $past(
+      fast_result
+  )));
+
+  // --------------------------------------------------------------------------
+  // Way prediction: skipped slot
+  // --------------------------------------------------------------------------
+
+  a_wp_skip_when_on :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skip_q |-> $past(!regs_lp_wp_off_i && lt_valid_q && lt_pred_valid));
+
+  a_wp_skip_no_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q |-> !lp_core_issue_ready_o);
+
+  // A replay in the skipped slot reads no bank and parks as a denied load
+  a_wp_skip_turns_away :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skip_q && lq_lp_replay_la_i.valid |-> !lp_dc_req_la_o.valid && la_ctl.park &&
+      (la_ctl.wake inside {WAKE_NEXT, WAKE_STORE_ADDR}));
+
+  // --------------------------------------------------------------------------
+  // Way prediction: cover points
+  // --------------------------------------------------------------------------
+
+  logic held_q;
+  logic held_drive_q;
+  logic fast_drive;
+
+  assign fast_drive = fast_valid && !result_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= 1'b0;
+      held_drive_q <= 1'b0;
+    end else begin
+      held_q       <= held;
+      held_drive_q <= held_q && result_valid_q;
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_fast_way
+    c_wp_fast_way :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        lm_fast && lm_pred[way] && lm_way_hit[way] && !lm_covered);
+  end
+
+  c_wp_fast_forwarded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lm_fast && lm_covered);
+
+  c_wp_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) held);
+
+  c_wp_handover :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) held_drive_q && fast_drive);
+
+  c_wp_skip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skip_q);
+
+  c_wp_skip_replay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skip_q && lq_lp_replay_la_i.valid);
 
   // --------------------------------------------------------------------------
   // Store in SM during LT
@@ -292,7 +522,8 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind lgh_load_pipe lgh_load_pipe_chk #(
-    .SP_N(SP_N)
+    .SP_N  (SP_N),
+    .ECC_EN(ECC_EN)
 ) u_load_pipe_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -319,5 +550,32 @@ bind lgh_load_pipe lgh_load_pipe_chk #(
     .lw_lq                 (lw_q.lq),
     .lt_valid_q            (lt_valid_q),
     .lt_q                  (lt_q),
-    .sp_lp_bypass_sm_i     (sp_lp_bypass_sm_i)
+    .sp_lp_bypass_sm_i     (sp_lp_bypass_sm_i),
+    .regs_lp_wp_off_i      (regs_lp_wp_off_i),
+    .skip_q                (skip_q),
+    .lt_pred_valid         (lt_pred_valid),
+    .lp_dc_req_la_o        (lp_dc_req_la_o),
+    .la_ctl                (la_ctl),
+    .sq_lp_fwd_lm_i        (sq_lp_fwd_lm_i),
+    .sb_lp_fwd_lm_i        (sb_lp_fwd_lm_i),
+    .lm_live               (lm_live),
+    .lm_fast               (lm_fast),
+    .lm_ctl                (lm_ctl),
+    .lm_pred               (lm_pred),
+    .lm_way_hit            (lm_way_hit),
+    .lm_pa_tag             (lm_pa_q[PA_W-1:PAGE_OFF_W]),
+    .lm_tag                (lm_tag_q),
+    .lm_state              (lm_state_q),
+    .lm_data               (lm_data_q),
+    .lm_tag_check          (u_ecc.lm_tag_check_q),
+    .lm_data_check         (u_ecc.lm_data_check_q),
+    .lm_poison             (u_ecc.lm_poison_q),
+    .lw_fast_q             (lw_fast_q),
+    .lw_hit_q              (lw_hit_q),
+    .lw_q                  (lw_q),
+    .lw_value              (u_lw.lw_value),
+    .fast_valid            (fast_valid),
+    .fast_result           (fast_result),
+    .result_valid_q        (u_lw.result_valid_q),
+    .result_q              (u_lw.result_q)
 );
