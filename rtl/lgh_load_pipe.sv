@@ -554,19 +554,19 @@ module lgh_load_pipe
   assign skip_next = !regs_lp_wp_off_i && lm_slow_leave && lt_valid_q && lt_pred_valid;
 
   // LM to LW register
-  logic     lw_valid_q;
-  ld_ctl_t  lw_q;
-  paddr_t   lw_pa_q;
-  logic     lw_pa_valid_q;
-  logic     lw_hit_q;
-  xlen_t    lw_data_q;
-  fwd_rsp_t lw_sq_q;
-  fwd_rsp_t lw_sb_q;
-  logic     lw_inv_hit_q;
-  logic     lw_viol_hit_q;
-  logic     lw_fast_q;
+  logic                lw_valid_q;
+  ld_ctl_t             lw_q;
+  paddr_t              lw_pa_q;
+  logic                lw_pa_valid_q;
+  logic                lw_hit_q;
+  xlen_t               lw_data_q;
+  fwd_rsp_t            lw_sq_q;
+  fwd_rsp_t            lw_sb_q;
+  logic                lw_inv_hit_q;
+  logic                lw_viol_hit_q;
+  logic                lw_fast_q;
   logic     [WAYS-1:0] lw_pred_q;
-  way_idx_t lw_way_q;
+  way_idx_t            lw_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -20,19 +20,19 @@ module lgh_load_pipe_ecc
     /* verilator lint_on UNUSEDSIGNAL */
 
     // LM
-    input  logic                       lm_valid_i,
-    input  logic                       lm_read_ok_i,
-    input  logic [WAYS-1:0][TAG_W-1:0] lm_tag_i,
-    input  logic [WAYS-1:0][      1:0] lm_state_i,
-    input  tag_t                       lm_pa_tag_i,
-    input  logic [WAYS-1:0]            lm_way_hit_i,
-    input  logic                       mshr_lp_fill_poison_lm_i,
-    input  logic [WAYS-1:0]            lm_pred_i,
-    input  xlen_t                      lm_pred_word_i,
-    output logic [WAYS-1:0]            ecc_lm_near_o,
-    output logic [WAYS-1:0]            ecc_lm_exact_o,
-    output logic                       ecc_lm_tag_park_o,
-    output logic                       ecc_lm_clean_o,
+    input  logic                        lm_valid_i,
+    input  logic                        lm_read_ok_i,
+    input  logic  [WAYS-1:0][TAG_W-1:0] lm_tag_i,
+    input  logic  [WAYS-1:0][      1:0] lm_state_i,
+    input  tag_t                        lm_pa_tag_i,
+    input  logic  [WAYS-1:0]            lm_way_hit_i,
+    input  logic                        mshr_lp_fill_poison_lm_i,
+    input  logic  [WAYS-1:0]            lm_pred_i,
+    input  xlen_t                       lm_pred_word_i,
+    output logic  [WAYS-1:0]            ecc_lm_near_o,
+    output logic  [WAYS-1:0]            ecc_lm_exact_o,
+    output logic                        ecc_lm_tag_park_o,
+    output logic                        ecc_lm_clean_o,
 
     // LW
     input  logic       lw_valid_i,
@@ -105,11 +105,11 @@ module lgh_load_pipe_ecc
           .uncorrectable_o(uncorrectable)
       );
 
-      assign way_valid[way]     = coh_state_e'(lm_state_i[way]) != COH_I;
-      assign tag_error[way]     = lm_read_ok_i && way_valid[way] && (correctable || uncorrectable);
-      assign diff               = {lm_tag_i[way], lm_tag_check_q[way]} ^ {lm_pa_tag_i, pa_check};
-      assign below              = diff - 1'b1;
-      assign ecc_lm_near_o[way] = way_valid[way] && ((diff & below) == '0);
+      assign way_valid[way]      = coh_state_e'(lm_state_i[way]) != COH_I;
+      assign tag_error[way]      = lm_read_ok_i && way_valid[way] && (correctable || uncorrectable);
+      assign diff                = {lm_tag_i[way], lm_tag_check_q[way]} ^ {lm_pa_tag_i, pa_check};
+      assign below               = diff - 1'b1;
+      assign ecc_lm_near_o[way]  = way_valid[way] && ((diff & below) == '0);
       assign ecc_lm_exact_o[way] = way_valid[way] && (diff == '0);
     end
   end else begin : g_no_tag

@@ -22,28 +22,28 @@ module lgh_load_pipe_fast
     output logic   lt_pred_valid_o,
 
     // LM
-    input  logic                      regs_lp_wp_off_i,
-    input  logic                      lm_valid_i,
-    input  logic                      lm_live_i,
+    input  logic                          regs_lp_wp_off_i,
+    input  logic                          lm_valid_i,
+    input  logic                          lm_live_i,
     // Fields of the load record that the fast path does not take
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ld_ctl_t                   lm_ctl_i,
+    input  ld_ctl_t                       lm_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      lm_pa_valid_i,
-    input  logic                      lm_inv_hit_i,
-    input  logic                      lm_viol_hit_i,
-    input  logic [WAYS-1:0][XLEN-1:0] lm_data_i,
-    input  logic [WAYS-1:0]           lm_way_hit_i,
-    input  logic [WAYS-1:0]           ecc_lm_exact_i,
-    input  logic                      ecc_lm_clean_i,
+    input  logic                          lm_pa_valid_i,
+    input  logic                          lm_inv_hit_i,
+    input  logic                          lm_viol_hit_i,
+    input  logic     [WAYS-1:0][XLEN-1:0] lm_data_i,
+    input  logic     [WAYS-1:0]           lm_way_hit_i,
+    input  logic     [WAYS-1:0]           ecc_lm_exact_i,
+    input  logic                          ecc_lm_clean_i,
     // The replay wake-up of a forwarding answer belongs to the slow path
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fwd_rsp_t                  sq_lp_fwd_lm_i,
-    input  fwd_rsp_t                  sb_lp_fwd_lm_i,
+    input  fwd_rsp_t                      sq_lp_fwd_lm_i,
+    input  fwd_rsp_t                      sb_lp_fwd_lm_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [WAYS-1:0]           lm_pred_o,
-    output xlen_t                     lm_pred_word_o,
-    output logic                      lm_fast_o,
+    output logic     [WAYS-1:0]           lm_pred_o,
+    output xlen_t                         lm_pred_word_o,
+    output logic                          lm_fast_o,
 
     // Fast result, on the port in LW
     output logic       fast_valid_o,
@@ -131,16 +131,16 @@ module lgh_load_pipe_fast
   // The forwarding answers arrive late in LM, so the rotate and the sign
   // extension take one-hot selects decoded from the LM flops, and only the
   // byte selects sit in front of them.
-  logic [WORD_OFF_W-1:0]                   offset;
-  logic [WORD_OFF_W-1:0]                   top_byte;
-  logic [WORD_BYTES-1:0][WORD_BYTES-1:0]   rotate_sel;
-  logic [WORD_BYTES-1:0]                   keep_byte;
-  logic [WORD_BYTES-1:0]                   sign_sel;
-  logic [WORD_BYTES-1:0][7:0]              lane_byte;
-  logic                                    sign_bit;
-  logic [WORD_BYTES-1:0][7:0]              value_byte;
+  logic [WORD_OFF_W-1:0]                 offset;
+  logic [WORD_OFF_W-1:0]                 top_byte;
+  logic [WORD_BYTES-1:0][WORD_BYTES-1:0] rotate_sel;
+  logic [WORD_BYTES-1:0]                 keep_byte;
+  logic [WORD_BYTES-1:0]                 sign_sel;
+  logic [WORD_BYTES-1:0][           7:0] lane_byte;
+  logic                                  sign_bit;
+  logic [WORD_BYTES-1:0][           7:0] value_byte;
 
-  assign offset     = lm_ctl_i.load_va[WORD_OFF_W-1:0];
+  assign offset = lm_ctl_i.load_va[WORD_OFF_W-1:0];
 
   always_comb begin
     case (lm_ctl_i.size)

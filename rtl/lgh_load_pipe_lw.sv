@@ -29,13 +29,13 @@ module lgh_load_pipe_lw
     input logic       ecc_lw_fault_i,
 
     // Way prediction
-    input  logic            lw_fast_i,
-    input  logic [WAYS-1:0] lw_pred_i,
-    input  way_idx_t        lw_way_i,
-    input  logic            fast_valid_i,
-    input  ld_result_t      fast_result_i,
-    output wp_fix_t         lp_wp_fix_lw_o,
-    output logic            lp_regs_slow_hit_o,
+    input  logic                  lw_fast_i,
+    input  logic       [WAYS-1:0] lw_pred_i,
+    input  way_idx_t              lw_way_i,
+    input  logic                  fast_valid_i,
+    input  ld_result_t            fast_result_i,
+    output wp_fix_t               lp_wp_fix_lw_o,
+    output logic                  lp_regs_slow_hit_o,
 
     // MSHR file
     output lp_mshr_req_t lp_mshr_req_lw_o,
