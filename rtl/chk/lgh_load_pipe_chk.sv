@@ -43,33 +43,33 @@ module lgh_load_pipe_chk
     input sp_bypass_t [SP_N-1:0] sp_lp_bypass_sm_i,
 
     // Way prediction
-    input logic                                    regs_lp_wp_off_i,
-    input logic                                    skip_q,
-    input logic                                    lt_pred_valid,
-    input lp_dc_req_t                              lp_dc_req_la_o,
-    input ld_ctl_t                                 la_ctl,
-    input fwd_rsp_t                                sq_lp_fwd_lm_i,
-    input fwd_rsp_t                                sb_lp_fwd_lm_i,
-    input logic                                    lm_live,
-    input logic                                    lm_fast,
-    input ld_ctl_t                                 lm_ctl,
-    input logic       [WAYS-1:0]                   lm_pred,
-    input logic       [WAYS-1:0]                   lm_way_hit,
-    input tag_t                                    lm_pa_tag,
-    input logic       [WAYS-1:0][TAG_W-1:0]        lm_tag,
-    input logic       [WAYS-1:0][1:0]              lm_state,
-    input logic       [WAYS-1:0][XLEN-1:0]         lm_data,
-    input logic       [WAYS-1:0][ECC_TAG_CHK_W-1:0]  lm_tag_check,
+    input logic                                      regs_lp_wp_off_i,
+    input logic                                      skip_q,
+    input logic                                      lt_pred_valid,
+    input lp_dc_req_t                                lp_dc_req_la_o,
+    input ld_ctl_t                                   la_ctl,
+    input fwd_rsp_t                                  sq_lp_fwd_lm_i,
+    input fwd_rsp_t                                  sb_lp_fwd_lm_i,
+    input logic                                      lm_live,
+    input logic                                      lm_fast,
+    input ld_ctl_t                                   lm_ctl,
+    input logic       [WAYS-1:0]                     lm_pred,
+    input logic       [WAYS-1:0]                     lm_way_hit,
+    input tag_t                                      lm_pa_tag,
+    input logic       [WAYS-1:0][         TAG_W-1:0] lm_tag,
+    input logic       [WAYS-1:0][               1:0] lm_state,
+    input logic       [WAYS-1:0][          XLEN-1:0] lm_data,
+    input logic       [WAYS-1:0][ ECC_TAG_CHK_W-1:0] lm_tag_check,
     input logic       [WAYS-1:0][ECC_DATA_CHK_W-1:0] lm_data_check,
-    input logic       [WAYS-1:0]                   lm_poison,
-    input logic                                    lw_fast_q,
-    input logic                                    lw_hit_q,
-    input ld_ctl_t                                 lw_q,
-    input xlen_t                                   lw_value,
-    input logic                                    fast_valid,
-    input ld_result_t                              fast_result,
-    input logic                                    result_valid_q,
-    input ld_result_t                              result_q
+    input logic       [WAYS-1:0]                     lm_poison,
+    input logic                                      lw_fast_q,
+    input logic                                      lw_hit_q,
+    input ld_ctl_t                                   lw_q,
+    input xlen_t                                     lw_value,
+    input logic                                      fast_valid,
+    input ld_result_t                                fast_result,
+    input logic                                      result_valid_q,
+    input ld_result_t                                result_q
 );
 
   logic wb_final;
@@ -291,16 +291,16 @@ module lgh_load_pipe_chk
   // Way prediction: fast results
   // --------------------------------------------------------------------------
 
-  logic       [WAYS-1:0] lm_pred_valid_way;
-  logic       [WAYS-1:0] lm_pred_other;
-  logic                  lm_pred_exact;
-  logic                  lm_pred_clean;
-  logic                  lm_covered;
-  xlen_t                 lm_pred_word;
-  word_check_t           lm_pred_check;
-  logic                  lm_pred_poison;
-  tag_check_t            pa_tag_check;
-  word_check_t           pred_word_check;
+  logic        [WAYS-1:0] lm_pred_valid_way;
+  logic        [WAYS-1:0] lm_pred_other;
+  logic                   lm_pred_exact;
+  logic                   lm_pred_clean;
+  logic                   lm_covered;
+  xlen_t                  lm_pred_word;
+  word_check_t            lm_pred_check;
+  logic                   lm_pred_poison;
+  tag_check_t             pa_tag_check;
+  word_check_t            pred_word_check;
 
   always_comb begin
     lm_pred_word   = '0;
@@ -350,8 +350,9 @@ module lgh_load_pipe_chk
     end
   end
 
-  assign lm_pred_exact = $onehot(lm_pred) && ((lm_pred_valid_way & lm_pred) == lm_pred) &&
-      ((lm_pred_other & ~lm_pred) == '0);
+  assign lm_pred_exact = $onehot(
+      lm_pred
+  ) && ((lm_pred_valid_way & lm_pred) == lm_pred) && ((lm_pred_other & ~lm_pred) == '0);
   assign lm_pred_clean = !lm_pred_poison && (!ECC_EN || (pred_word_check == lm_pred_check));
   assign lm_covered = (lm_mask & ~(sq_lp_fwd_lm_i.mask | sb_lp_fwd_lm_i.mask)) == '0;
 
@@ -365,8 +366,7 @@ module lgh_load_pipe_chk
 
   // The fast result register follows the load into LW
   a_wp_fast_in_lw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fast_valid == (lw_valid_q && lw_fast_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fast_valid == (lw_valid_q && lw_fast_q));
 
   // The fast value is the value that the slow path computes in LW
   a_wp_fast_value :
@@ -421,8 +421,9 @@ module lgh_load_pipe_chk
   // --------------------------------------------------------------------------
 
   a_wp_skip_when_on :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skip_q |-> $past(!regs_lp_wp_off_i && lt_valid_q && lt_pred_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q |-> $past(
+      !regs_lp_wp_off_i && lt_valid_q && lt_pred_valid
+  ));
 
   a_wp_skip_no_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q |-> !lp_core_issue_ready_o);
