@@ -13,6 +13,7 @@
 #include "lgh_litmus.h"
 #include "lgh_tb_harness.h"
 #include "lgh_tb_testlib.h"
+#include "lgh_tb_tests_wp.h"
 
 namespace lgh {
 
@@ -941,122 +942,146 @@ bool TestMisaligned(TestRun* run) {
 // Issue to result of a split load whose halves both hit
 constexpr unsigned kSplitLoadCycles = 10;
 
+// Each sample is a phase of its own, so that its load is alone in the pipes.
+// Stores are ready one cycle after dispatch and their loads follow well after
+// the store pipe, so that every byte is found without a replay. The home
+// answers no sooner than kOwnerLatency cycles, which keeps a committed store
+// to a line that is not present waiting in the SB while its load executes.
 bool TestLoadToUse(TestRun* run) {
-  Report     report;
-  TestConfig config           = BaseConfig(run, 1);
-  config.core.dispatch_chance = 1.0;
-  config.core.issue_chance    = 1.0;
-  Harness    harness(config, run->context, &report);
-  Random     random(run->seed);
-  FillLines(&harness, &random, kData, 4);
+  constexpr unsigned kSamples      = 8;
+  constexpr unsigned kOwnerLatency = 40;
+  constexpr uint64_t kLine         = 64;
+  const uint64_t     pair          = kData + 8 * kLine;
+  const uint64_t     other         = SameMicroTag(pair);
+  const uint64_t     queued        = kData + 32 * kLine;  // never present
+  const uint64_t     buffered      = kData + 48 * kLine;  // never present
+  const uint64_t     page_a        = kMapped;
+  const uint64_t     page_b        = kMapped + 0x1000;
 
-  // Warm the line, then single loads with nothing else in flight
-  std::vector<ProgOp> warm = {LoadOp(kData, 8), LoadOp(kData + 64, 8), FenceOp()};
-  std::vector<ProgOp> hits;
-  for (unsigned i = 0; i < 16; i++) {
-    ProgOp load      = LoadOp(kData + 8 * (i % 8), 8);
-    load.issue_delay = 1;
-    hits.push_back(load);
-    hits.push_back(FenceOp());
-  }
-  // Loads forwarded from an older store
-  std::vector<ProgOp> forwarded;
-  for (unsigned i = 0; i < 8; i++) {
-    ProgOp store      = StoreOp(kData + 64 + 8 * i, 8, random.Next());
-    store.issue_delay = 1;
-    store.data_delay  = 1;
-    ProgOp load       = LoadOp(kData + 64 + 8 * i, 8);
-    load.issue_delay  = 4;
-    forwarded.push_back(store);
-    forwarded.push_back(load);
-    forwarded.push_back(FenceOp());
-  }
-  forwarded.push_back(FenceOp());
-  // Loads split across the two warm lines
-  std::vector<ProgOp> split;
-  for (unsigned i = 0; i < 8; i++) {
-    ProgOp load      = LoadOp(kData + 63 - random.Range(0, 6), 8);
-    load.issue_delay = 1;
-    split.push_back(load);
-    split.push_back(FenceOp());
-  }
-  std::vector<Phase> phases = {MakePhase(Bare(), warm, harness.Tables()),
-                               MakePhase(Bare(), hits, harness.Tables()),
-                               MakePhase(Bare(), forwarded, harness.Tables())};
-  if (kMisalignSplit) phases.push_back(MakePhase(Bare(), split, harness.Tables()));
-  harness.CoreOf(0).SetProgram(phases);
-  bool ok = harness.Run();
-
-  std::map<size_t, unsigned> best;
-  for (const auto& [key, timing] : harness.CoreOf(0).LoadTimings()) {
-    if (key.first == 0 || timing.result == 0) continue;
-    const Phase& phase = harness.CoreOf(0).Phases()[key.first];
-    if (phase.ops[key.second].kind != Kind::Load) continue;
-    const unsigned cycles = static_cast<unsigned>(timing.result - timing.issue);
-    best[key.first] = best.count(key.first) ? std::min(best[key.first], cycles) : cycles;
-  }
-  const unsigned hit     = best.count(1) ? best[1] : 0;
-  const unsigned forward = best.count(2) ? best[2] : 0;
-  run->measures.push_back("load_to_use_hit " + std::to_string(hit));
-  run->measures.push_back("load_to_use_forward " + std::to_string(forward));
-  if (hit == 0 || forward == 0) report.Fail(harness.Cycle(), "no load-to-use sample");
-  if (hit > 4) report.Fail(harness.Cycle(), "hit load-to-use is " + std::to_string(hit) + " cycles, target 4");
-  if (forward > 4)
-    report.Fail(harness.Cycle(), "forwarded load-to-use is " + std::to_string(forward) + " cycles, target 4");
-  if (kMisalignSplit) {
-    const unsigned split_hit = best.count(3) ? best[3] : 0;
-    run->measures.push_back("load_to_use_split " + std::to_string(split_hit));
-    if (split_hit == 0) report.Fail(harness.Cycle(), "no split-load sample");
-    if (split_hit > kSplitLoadCycles)
-      report.Fail(harness.Cycle(), "split load-to-use is " + std::to_string(split_hit) +
-                                       " cycles, target " + std::to_string(kSplitLoadCycles));
-  }
-  return Finish(run, &harness, &report, ok);
-}
-
-bool TestThroughput(TestRun* run) {
   Report     report;
   TestConfig config           = BaseConfig(run, 1);
   config.core.dispatch_chance = 1.0;
   config.core.issue_chance    = 1.0;
   config.core.commit_chance   = 1.0;
-  config.core.issue_delay_max = 2;
-  config.core.data_delay_max  = 2;
-  config.core.rob_limit       = 128;
-  config.core.greedy          = true;
+  config.register_chance      = 1.0;
+  config.home.latency_min     = kOwnerLatency;
+  config.home.latency_max     = kOwnerLatency + 8;
   Harness    harness(config, run->context, &report);
   Random     random(run->seed);
-  const unsigned lines = 64;  // 4 KiB, resident
-  FillLines(&harness, &random, kData, lines);
+  FillLines(&harness, &random, kData, 64);
+  FillLines(&harness, &random, other, 1);
+  FillLines(&harness, &random, kMappedPa, 64);
+  harness.Tables().Map(1, page_a, kMappedPa, 0, kPermRw);
+  harness.Tables().Map(1, page_b, kMappedPa, 0, kPermRw);
+  if (MicroTag(page_a) == MicroTag(page_b) || MicroTag(pair) != MicroTag(other))
+    report.Fail(0, "synonym or pair hashes not as planned");
 
+  // Lines 0 to 7 held in M, the pair installed in order, page A installed
+  // through its own address and page B in the DTLB
+  std::vector<Phase> phases = {Registers(&harness, {Write(kRegControl, QuietFastControl(false))})};
   std::vector<ProgOp> warm;
-  for (unsigned line = 0; line < lines; line++) warm.push_back(StoreOp(kData + line * 64, 8, random.Next()));
+  for (unsigned line = 0; line < 8; line++) warm.push_back(StoreOp(kData + line * kLine, 8, random.Next()));
   warm.push_back(FenceOp());
-  std::vector<ProgOp> loads;
-  for (unsigned i = 0; i < static_cast<unsigned>(4000 * run->scale); i++) {
-    const uint64_t va = kData + 8 * random.Range(0, lines * 8 - 1);
-    loads.push_back(i % 4 == 3 ? StoreOp(va, 8, random.Next()) : LoadOp(va, 8));
+  phases.push_back(MakePhase(Bare(), warm, harness.Tables()));
+  phases.push_back(MakePhase(Bare(), {LoadOp(pair, 8), FenceOp()}, harness.Tables()));
+  phases.push_back(MakePhase(Bare(), {LoadOp(other, 8), FenceOp()}, harness.Tables()));
+  warm.clear();
+  for (unsigned line = 0; line < 8; line++) warm.push_back(LoadOp(page_a + line * kLine, 8));
+  warm.push_back(LoadOp(page_b + 63 * kLine, 8));
+  warm.push_back(FenceOp());
+  phases.push_back(MakePhase(Supervisor(), warm, harness.Tables()));
+
+  // Samples
+  struct Sample {
+    size_t phase;
+    size_t index;
+  };
+  std::map<std::string, std::vector<Sample>> samples;
+  auto add = [&](const std::string& name, const Ctx& ctx, std::vector<ProgOp> ops) {
+    samples[name].push_back({phases.size(), ops.size() - 1});
+    ops.push_back(FenceOp());
+    phases.push_back(MakePhase(ctx, ops, harness.Tables()));
+  };
+  auto load = [](uint64_t va, unsigned size, int delay) {
+    ProgOp op      = LoadOp(va, size);
+    op.issue_delay = delay;
+    return op;
+  };
+  auto store = [&random](uint64_t va, unsigned size, int commit) {
+    ProgOp op       = StoreOp(va, size, random.Next());
+    op.issue_delay  = 1;
+    op.data_delay   = 1;
+    op.commit_delay = commit;
+    return op;
+  };
+
+  for (unsigned i = 0; i < kSamples; i++) {
+    const uint64_t line = page_a + i * kLine;
+    const uint64_t word = 8 * random.Range(0, 7);
+    add("no_prediction", Supervisor(), {load(page_b + (line - page_a) + word, 8, 1)});
+    add("corrected", Supervisor(), {load(page_b + (line - page_a) + word, 8, 1)});
   }
-  loads.push_back(FenceOp());
-  harness.CoreOf(0).SetProgram({MakePhase(Bare(), warm, harness.Tables()),
-                                MakePhase(Bare(), loads, harness.Tables())});
+  for (unsigned i = 0; i < kSamples; i++) {
+    const uint64_t word = 8 * random.Range(0, 7);
+    add("hit", Bare(), {load(kData + i * kLine + word, 8, 1)});
+    add("other_way", Bare(), {load((i % 2 ? other : pair) + word, 8, 1)});
+    add("forward_sq", Bare(), {store(queued + i * kLine + word, 8, 30), load(queued + i * kLine + word, 8, 10)});
+    add("forward_sb", Bare(), {store(buffered + i * kLine + word, 8, -1), load(buffered + i * kLine + word, 8, 12)});
+    add("forward_mixed", Bare(), {store(kData + i * kLine + word, 4, 30), load(kData + i * kLine + word, 8, 10)});
+    if (kMisalignSplit) add("split", Bare(), {load(kData + 63 - random.Range(0, 6), 8, 1)});
+  }
+
+  harness.CoreOf(0).SetProgram(phases);
   bool ok = harness.Run();
 
-  uint64_t first = ~0ull, last = 0, count = 0;
-  for (const auto& [key, timing] : harness.CoreOf(0).LoadTimings()) {
-    if (key.first != 1 || timing.result == 0) continue;
-    if (harness.CoreOf(0).Phases()[1].ops[key.second].kind != Kind::Load) continue;
-    first = std::min(first, timing.issue);
-    last  = std::max(last, timing.result);
-    count++;
+  const Core&                           core = harness.CoreOf(0);
+  const std::map<std::string, unsigned> expect = {
+      {"hit", 3},        {"forward_sq", 3},    {"forward_sb", 3}, {"forward_mixed", 3},
+      {"other_way", 4},  {"no_prediction", 4}, {"corrected", 3},  {"split", kSplitLoadCycles}};
+  // Each forward_sb store has committed ahead of its load, and no grant can
+  // have reached its line before the load's result
+  for (const Sample& sample : samples["forward_sb"]) {
+    const auto found = core.LoadTimings().find({sample.phase, sample.index});
+    if (found == core.LoadTimings().end()) continue;
+    const auto&          timing = found->second;
+    const auto           commit = core.CommitCycles().find({sample.phase, 0});
+    const uint64_t       line   = core.Phases()[sample.phase].ops[0].pa >> 6;
+    const RequestRecord* owner  = FirstRequest(harness, 0, line, {kGetM, kUpgrade});
+    if (commit == core.CommitCycles().end() || commit->second >= timing.issue)
+      report.Fail(timing.issue, "forward_sb load of phase " + std::to_string(sample.phase) +
+                                    " issued before its store committed");
+    if (!owner || owner->cycle + kOwnerLatency <= timing.result)
+      report.Fail(timing.issue, "forward_sb store of phase " + std::to_string(sample.phase) +
+                                    " may have drained before its load");
   }
-  const double rate = count && last > first ? static_cast<double>(count) / (last - first) : 0.0;
-  char text[64];
-  std::snprintf(text, sizeof text, "loads_per_cycle %.2f", rate);
-  run->measures.push_back(text);
-  if (rate < 1.6) report.Fail(harness.Cycle(), std::string(text) + ", target 1.6");
+
+  for (const auto& [name, list] : samples) {
+    unsigned best = ~0u;
+    for (const Sample& sample : list) {
+      const auto found = core.LoadTimings().find({sample.phase, sample.index});
+      if (found == core.LoadTimings().end() || found->second.result == 0) {
+        report.Fail(harness.Cycle(), name + " sample in phase " + std::to_string(sample.phase) +
+                                         " has no result");
+        continue;
+      }
+      const auto&    timing = found->second;
+      const unsigned cycles = static_cast<unsigned>(timing.result - timing.issue);
+      best                  = std::min(best, cycles);
+      const bool split = name == "split";
+      if (split ? cycles > kSplitLoadCycles : cycles != expect.at(name))
+        report.Fail(timing.result, name + " load of phase " + std::to_string(sample.phase) +
+                                       " returned in cycle " + std::to_string(cycles) +
+                                       (split ? ", target at most " : ", expected ") +
+                                       std::to_string(expect.at(name)));
+    }
+    run->measures.push_back("load_to_use_" + name + " " + std::to_string(best));
+  }
+  const size_t cases = kMisalignSplit ? expect.size() : expect.size() - 1;
+  if (samples.size() != cases) report.Fail(harness.Cycle(), "a load-to-use case has no sample");
   return Finish(run, &harness, &report, ok);
 }
+
+bool TestThroughput(TestRun* run) { return RunThroughput(run, false); }
 
 bool TestSlowHome(TestRun* run) {
   HomeConfig home;
