@@ -980,7 +980,8 @@ bool TestLoadToUse(TestRun* run) {
   // through its own address and page B in the DTLB
   std::vector<Phase> phases = {Registers(&harness, {Write(kRegControl, QuietFastControl(false))})};
   std::vector<ProgOp> warm;
-  for (unsigned line = 0; line < 8; line++) warm.push_back(StoreOp(kData + line * kLine, 8, random.Next()));
+  for (unsigned line = 0; line < 8; line++)
+    warm.push_back(StoreOp(kData + line * kLine, 8, random.Next()));
   warm.push_back(FenceOp());
   phases.push_back(MakePhase(Bare(), warm, harness.Tables()));
   phases.push_back(MakePhase(Bare(), {LoadOp(pair, 8), FenceOp()}, harness.Tables()));
@@ -1025,9 +1026,12 @@ bool TestLoadToUse(TestRun* run) {
     const uint64_t word = 8 * random.Range(0, 7);
     add("hit", Bare(), {load(kData + i * kLine + word, 8, 1)});
     add("other_way", Bare(), {load((i % 2 ? other : pair) + word, 8, 1)});
-    add("forward_sq", Bare(), {store(queued + i * kLine + word, 8, 30), load(queued + i * kLine + word, 8, 10)});
-    add("forward_sb", Bare(), {store(buffered + i * kLine + word, 8, -1), load(buffered + i * kLine + word, 8, 12)});
-    add("forward_mixed", Bare(), {store(kData + i * kLine + word, 4, 30), load(kData + i * kLine + word, 8, 10)});
+    const uint64_t in_sq = queued + i * kLine + word;
+    const uint64_t in_sb = buffered + i * kLine + word;
+    const uint64_t mixed = kData + i * kLine + word;
+    add("forward_sq", Bare(), {store(in_sq, 8, 30), load(in_sq, 8, 10)});
+    add("forward_sb", Bare(), {store(in_sb, 8, -1), load(in_sb, 8, 12)});
+    add("forward_mixed", Bare(), {store(mixed, 4, 30), load(mixed, 8, 10)});
     if (kMisalignSplit) add("split", Bare(), {load(kData + 63 - random.Range(0, 6), 8, 1)});
   }
 

@@ -66,11 +66,11 @@ namespace {
 // ----------------------------------------------------------------------------
 
 // Mapped page and its synonym, whose hashes differ in bit 0
-constexpr uint64_t kPageA    = kMapped;
-constexpr uint64_t kPageB    = kMapped + 0x1000;
-constexpr uint64_t kLine     = 64;
-constexpr uint64_t kTlbLine  = 63 * kLine;  // enters the DTLB, never timed
-constexpr unsigned kRepeats  = 4;
+constexpr uint64_t kPageA   = kMapped;
+constexpr uint64_t kPageB   = kMapped + 0x1000;
+constexpr uint64_t kLine    = 64;
+constexpr uint64_t kTlbLine = 63 * kLine;  // enters the DTLB, never timed
+constexpr unsigned kRepeats = 4;
 
 // Loads of one phase, in presentation order, with the presentation cycle
 // relative to the first dispatch of the phase
@@ -139,25 +139,29 @@ bool CheckGroup(Harness& harness, Report* report, const Group& group) {
       return false;
     }
     const ProgOp& op = core.Phases()[group.phase].ops[i];
-    loads.push_back({found->second.dispatch + static_cast<uint64_t>(op.issue_delay), group.loads[i].path});
+    const uint64_t present = found->second.dispatch + static_cast<uint64_t>(op.issue_delay);
+    loads.push_back({present, group.loads[i].path});
   }
 
   // Presentation as planned
-  for (size_t i = 1; i < loads.size(); i++)
-    if (loads[i].present - loads[0].present != group.loads[i].offset - group.loads[0].offset) {
+  for (size_t i = 1; i < loads.size(); i++) {
+    const uint64_t seen    = loads[i].present - loads[0].present;
+    const uint64_t planned = group.loads[i].offset - group.loads[0].offset;
+    if (seen != planned) {
       report->Fail(harness.Cycle(), "phase " + std::to_string(group.phase) + " load #" +
-                                        std::to_string(i) + " presented " +
-                                        std::to_string(loads[i].present - loads[0].present) +
+                                        std::to_string(i) + " presented " + std::to_string(seen) +
                                         " cycles after the first, planned " +
-                                        std::to_string(group.loads[i].offset - group.loads[0].offset));
+                                        std::to_string(planned));
       return false;
     }
+  }
 
   PipeSchedule(&loads, group.fast_off);
   bool ok = true;
   for (size_t i = 0; i < loads.size(); i++) {
-    const auto&        seen = timings.at({group.phase, i});
-    const std::string  name = "phase " + std::to_string(group.phase) + " load #" + std::to_string(i);
+    const auto&       seen = timings.at({group.phase, i});
+    const std::string name =
+        "phase " + std::to_string(group.phase) + " load #" + std::to_string(i);
     if (seen.issue != loads[i].issue) {
       report->Fail(seen.issue, name + " presented in cycle " + std::to_string(loads[i].present) +
                                    " was accepted in cycle " + std::to_string(seen.issue) +
@@ -167,8 +171,8 @@ bool CheckGroup(Harness& harness, Report* report, const Group& group) {
     }
     if (seen.result - seen.issue != loads[i].result - loads[i].issue) {
       report->Fail(seen.result, name + " issued in cycle " + std::to_string(seen.issue) +
-                                    " returned in cycle " + std::to_string(seen.result - seen.issue) +
-                                    ", expected cycle " +
+                                    " returned in cycle " +
+                                    std::to_string(seen.result - seen.issue) + ", expected cycle " +
                                     std::to_string(loads[i].result - loads[i].issue));
       ok = false;
     }
@@ -325,8 +329,10 @@ bool TestCtrlToggle(TestRun* run) {
     for (unsigned i = 0; i < 4; i++)
       group.loads.push_back({predicted[(toggle + i) % predicted.size()] + 8 * random.Range(0, 7),
                              Path::Fast, 3 + i});
-    group.loads.push_back({(toggle % 2 ? other : pair) + 8 * random.Range(0, 7), Path::SlowPredicted, 12});
-    group.loads.push_back({predicted[toggle % predicted.size()] + 8 * random.Range(0, 7), Path::Fast, 18});
+    const uint64_t other_way = (toggle % 2 ? other : pair) + 8 * random.Range(0, 7);
+    const uint64_t last      = predicted[toggle % predicted.size()] + 8 * random.Range(0, 7);
+    group.loads.push_back({other_way, Path::SlowPredicted, 12});
+    group.loads.push_back({last, Path::Fast, 18});
 
     Phase     phase = TimedPhase(Bare(), group.loads, harness.Tables());
     RegAccess write = Write(kRegControl, QuietFastControl(fast_off));
@@ -339,21 +345,21 @@ bool TestCtrlToggle(TestRun* run) {
     phases.push_back(phase);
     groups.push_back(group);
 
-    const unsigned slow = SlowLoads({group});
-    phases.push_back(Registers(&harness, {Read(kRegWpSlow, slow, kCounterMask), ClearSlow()}));
+    const unsigned counted = SlowLoads({group});
+    phases.push_back(Registers(&harness, {Read(kRegWpSlow, counted, kCounterMask), ClearSlow()}));
   }
 
   harness.CoreOf(0).SetProgram(phases);
   bool ok = harness.Run();
 
-  // Every load issued four or more cycles after the write
+  // The first load issued exactly four cycles after the write
   for (unsigned toggle = 0; toggle < kToggles; toggle++) {
     const auto& timings = harness.CoreOf(0).LoadTimings();
     const auto  first   = timings.find({groups[toggle].phase, 0});
     if (written[toggle] == 0 || first == timings.end()) {
       report.Fail(harness.Cycle(), "toggle " + std::to_string(toggle) + " did not run");
       ok = false;
-    } else if (first->second.issue < written[toggle] + 4) {
+    } else if (first->second.issue != written[toggle] + 4) {
       report.Fail(first->second.issue, "toggle " + std::to_string(toggle) +
                                            ": first load issued " +
                                            std::to_string(first->second.issue - written[toggle]) +
@@ -454,7 +460,8 @@ bool RunThroughput(TestRun* run, bool fast_off) {
   FillLines(&harness, &random, kData, lines);
 
   std::vector<ProgOp> warm;
-  for (unsigned line = 0; line < lines; line++) warm.push_back(StoreOp(kData + line * 64, 8, random.Next()));
+  for (unsigned line = 0; line < lines; line++)
+    warm.push_back(StoreOp(kData + line * 64, 8, random.Next()));
   warm.push_back(FenceOp());
   std::vector<ProgOp> loads;
   for (unsigned i = 0; i < static_cast<unsigned>(4000 * run->scale); i++) {
@@ -490,7 +497,7 @@ bool RunThroughput(TestRun* run, bool fast_off) {
     count++;
     latency[std::min<uint64_t>(timing.result - timing.issue, 5)]++;
   }
-  const double   rate    = count && last > first ? static_cast<double>(count) / (last - first) : 0.0;
+  const double   rate = count && last > first ? static_cast<double>(count) / (last - first) : 0.0;
   const uint64_t results = after.results - before.results;
   const uint64_t flushes = after.flushes - before.flushes;
   slow &= kCounterMask;
@@ -523,7 +530,8 @@ bool RunThroughput(TestRun* run, bool fast_off) {
       report.Fail(harness.Cycle(), "WP_SLOW " + std::to_string(slow) + " with the fast path off, " +
                                        std::to_string(results) + " hits");
     if (latency[3] > 0)
-      report.Fail(harness.Cycle(), std::to_string(latency[3]) + " results in cycle 3 with the fast path off");
+      report.Fail(harness.Cycle(),
+                  std::to_string(latency[3]) + " results in cycle 3 with the fast path off");
   } else {
     if (fast < 0.95)
       report.Fail(harness.Cycle(), "3-cycle fraction " + std::to_string(fast) + ", target 0.95");
