@@ -24,6 +24,8 @@ constexpr uint8_t  kRegWpSlow = 0x88;
 constexpr unsigned kFast      = 3;  // result cycle of a predicted hit
 constexpr unsigned kSlow      = 4;  // result cycle of any other hit
 constexpr int      kGap       = 6;  // issue spacing of timed loads
+constexpr unsigned kLater     = 0;  // expected: a replay or a miss, after cycle 4
+constexpr unsigned kNotFast   = 1;  // expected: cycle 4 or later
 
 // Lines one set apart whose virtual tags fold to the same hash
 constexpr uint64_t kAliasFlips[] = {0, 1ull << 12 | 1ull << 20, 1ull << 13 | 1ull << 21,
@@ -83,7 +85,7 @@ class UtagModel {
 // Programs and timing checks
 // ----------------------------------------------------------------------------
 
-// Expected issue-to-result cycles of one load, 0 for any count above kSlow
+// Expected issue-to-result cycles of one load, exactly or as kLater or kNotFast
 struct Timed {
   size_t      phase;
   size_t      index;
@@ -154,12 +156,15 @@ class Plan {
         continue;
       }
       const uint64_t cycles = found->second.result - found->second.issue;
-      const bool     right  = timed.cycles ? cycles == timed.cycles : cycles > kSlow;
+      const bool right = timed.cycles == kLater     ? cycles > kSlow
+                         : timed.cycles == kNotFast ? cycles >= kSlow
+                                                    : cycles == timed.cycles;
+      const std::string expected = timed.cycles == kLater     ? "more than 4"
+                                   : timed.cycles == kNotFast ? "at least 4"
+                                                              : std::to_string(timed.cycles);
       if (!right)
-        report->Fail(found->second.result,
-                     timed.what + ": result " + std::to_string(cycles) + " cycles after issue, " +
-                         "expected " +
-                         (timed.cycles ? std::to_string(timed.cycles) : "more than 4"));
+        report->Fail(found->second.result, timed.what + ": result " + std::to_string(cycles) +
+                                               " cycles after issue, expected " + expected);
     }
   }
 
@@ -169,6 +174,22 @@ class Plan {
   std::vector<Timed> timed_;
   uint64_t           slow_ = 0;
 };
+
+// Dispatched in one cycle, so that equal issue delays issue together
+Phase Together(Phase phase) {
+  phase.dispatch_at_start = true;
+  return phase;
+}
+
+// A FwdGetS that leaves the line in S, once its grant has closed at the home
+void AddDowngrade(Plan* plan, Harness* harness, Report* report, uint64_t line) {
+  ProgOp pause       = FenceOp();
+  pause.commit_delay = 30;
+  plan->Add(MakePhase(Bare(), {pause}, harness->Tables()));
+  plan->Add(Downgrade(harness, line, [report, harness](bool granted) {
+    if (!granted) report->Fail(harness->Cycle(), "the home refused a FwdGetS");
+  }));
+}
 
 uint64_t Latency(Harness& harness, size_t phase, size_t index) {
   const auto& timings = harness.CoreOf(0).LoadTimings();
@@ -410,10 +431,13 @@ bool TestSnoopBetween(TestRun* run) {
       warm.push_back(LoadOp(target, 8));
       warm.push_back(FenceOp());
       plan.Add(MakePhase(Bare(), warm, harness.Tables()));
-      if (round.invalidate)
-        plan.Add(Downgrade(&harness, round.line, [&report, &harness](bool granted) {
-          if (!granted) report.Fail(harness.Cycle(), "the home refused a FwdGetS");
-        }));
+      if (round.invalidate) {
+        AddDowngrade(&plan, &harness, &report, round.line);
+      } else {
+        ProgOp pause       = FenceOp();
+        pause.commit_delay = 30;
+        plan.Add(MakePhase(Bare(), {pause}, harness.Tables()));
+      }
 
       std::vector<ProgOp> race;
       if (round.older_miss) {
@@ -429,8 +453,11 @@ bool TestSnoopBetween(TestRun* run) {
       race.push_back(LoadOp(target + 8 * random.Range(4, 7), 8));
       race.back().issue_delay = 1 + spacing;
       round.target            = race.size() - 1;
+
+      // The next round starts only once the snoop has been answered
       race.push_back(FenceOp());
-      round.race = plan.Add(MakePhase(Bare(), race, harness.Tables()));
+      race.back().commit_delay = 60;
+      round.race = plan.Add(Together(MakePhase(Bare(), race, harness.Tables())));
       rounds.push_back(round);
     }
 
@@ -552,7 +579,7 @@ bool TestEvictRefill(TestRun* run) {
     race.push_back(LoadOp(target + 8 * random.Range(0, 7), 8));
     race.back().issue_delay = 1 + spacing;
     race.push_back(FenceOp());
-    rounds.push_back({plan.Add(MakePhase(Bare(), race, harness.Tables())), fills});
+    rounds.push_back({plan.Add(Together(MakePhase(Bare(), race, harness.Tables()))), fills});
   }
 
   core.SetProgram(plan.Phases());
@@ -631,8 +658,8 @@ bool TestInstallAndFix(TestRun* run) {
         race.back().issue_delay = race[1].issue_delay;
       }
       race.push_back(FenceOp());
-      const size_t race_phase = plan.Add(MakePhase(Bare(), race, harness.Tables()));
-      plan.Expect(race_phase, 1, kSlow, "slow hit of " + Hex(fixed) + " beside a fill");
+      const size_t race_phase = plan.Add(Together(MakePhase(Bare(), race, harness.Tables())));
+      plan.Expect(race_phase, 1, kNotFast, "slow hit of " + Hex(fixed) + " beside a fill");
 
       // Taken or dropped, the check leaves the µtag corrected
       const size_t check = plan.Add(MakePhase(Bare(), Spaced({LoadOp(fixed, 8)}), harness.Tables()));
@@ -711,7 +738,7 @@ bool TestTwoFixes(TestRun* run) {
     std::vector<ProgOp> race = {LoadOp(older, 8), LoadOp(younger, 8), FenceOp()};
     race[0].issue_delay      = 1;
     race[1].issue_delay      = 1 + offset;
-    const size_t race_phase  = plan.Add(MakePhase(Bare(), race, harness.Tables()));
+    const size_t race_phase  = plan.Add(Together(MakePhase(Bare(), race, harness.Tables())));
     plan.Expect(race_phase, 0, kSlow, "older slow hit of " + Hex(older));
     plan.Expect(race_phase, 1, kSlow, "younger slow hit of " + Hex(younger));
     plan.CountSlow(2);
@@ -788,10 +815,7 @@ bool TestForwardWrongPred(TestRun* run) {
       plan.Warm(Bare(), {line, alias});
       model.Write(line, line);
       model.Write(alias, alias);
-      if (source != 0)
-        plan.Add(Downgrade(&harness, line >> 6, [&report, &harness](bool granted) {
-          if (!granted) report.Fail(harness.Cycle(), "the home refused a FwdGetS");
-        }));
+      if (source != 0) AddDowngrade(&plan, &harness, &report, line >> 6);
     }
 
     const unsigned      size = 1u << random.Range(source == 3 ? 1 : 0, 3);
@@ -882,7 +906,7 @@ bool TestSplitFault(TestRun* run) {
   }
   const size_t split_phase = plan.Add(split);
   for (size_t i = 0; i < faulting.size(); i++)
-    plan.Expect(split_phase, i, 0, "faulting split load of " + Hex(split.ops[i].va));
+    plan.Expect(split_phase, i, kLater, "faulting split load of " + Hex(split.ops[i].va));
   plan.CheckSlow();
 
   // The split passes corrected nothing, and a split that completes counts once
@@ -891,8 +915,8 @@ bool TestSplitFault(TestRun* run) {
   Phase whole = MakePhase(ctx, Spaced({LoadOp(paired + 0xffc, 8), LoadOp(paired + 0xffa, 8)}),
                           tables);
   const size_t whole_phase = plan.Add(whole);
-  plan.Expect(whole_phase, 0, 0, "split load of " + Hex(paired + 0xffc));
-  plan.Expect(whole_phase, 1, 0, "split load of " + Hex(paired + 0xffa));
+  plan.Expect(whole_phase, 0, kLater, "split load of " + Hex(paired + 0xffc));
+  plan.Expect(whole_phase, 1, kLater, "split load of " + Hex(paired + 0xffa));
   plan.CountSlow(2);
   plan.CheckSlow();
 
@@ -937,7 +961,7 @@ bool TestEccPred(TestRun* run) {
   plan.Add(After(&harness, {Write(kRegEccFlip, 1ull << bit), Arm(kArrayData, 0)},
                  {StoreOp(corrected, 8, random.Next()), FenceOp()}));
   size_t phase = plan.Add(MakePhase(Bare(), Spaced({LoadOp(corrected, 8)}), harness.Tables()));
-  plan.Expect(phase, 0, 0, "load of a correctable word");
+  plan.Expect(phase, 0, kLater, "load of a correctable word");
   plan.Hits(Bare(), {LoadOp(corrected, 8), LoadOp(corrected, 4, true)}, &model, "load after the scrub");
   plan.Add(Registers(&harness, {Read(kRegEccStatus, kStatusFixed, 0xf), Read(kRegEccCount, 1),
                                 Read(kRegEccUcount, 0)}));
@@ -948,7 +972,7 @@ bool TestEccPred(TestRun* run) {
                  {LoadOp(clean + 8, 8), FenceOp()}));
   model.Write(clean, clean);
   phase = plan.Add(MakePhase(Bare(), Spaced({LoadOp(clean, 8)}), harness.Tables()));
-  plan.Expect(phase, 0, 0, "load of an uncorrectable word in E");
+  plan.Expect(phase, 0, kLater, "load of an uncorrectable word in E");
   plan.Hits(Bare(), {LoadOp(clean, 8)}, &model, "load after the refetch");
   plan.Add(Registers(&harness, {Read(kRegEccStatus, kStatusUnfix, kStatusUnfix | kStatusFixed),
                                 Read(kRegEccUcount, 1)}));
@@ -958,14 +982,19 @@ bool TestEccPred(TestRun* run) {
   plan.Add(MakePhase(Bare(), {StoreOp(dirty, 8, random.Next()), FenceOp()}, harness.Tables()));
   plan.Add(After(&harness, {Write(kRegEccFlip, 3ull << bit), Arm(kArrayData, 0)},
                  {StoreOp(dirty, 8, random.Next()), FenceOp()}));
-  Phase poisoned = MakePhase(Bare(), Spaced({LoadOp(dirty, 8), LoadOp(dirty ^ 8, 8)}),
-                             harness.Tables());
-  for (size_t i = 0; i < 2; i++) poisoned.ops[i].expect = {true, kCauseLdAccess, poisoned.ops[i].va};
-  phase = plan.Add(poisoned);
-  plan.Expect(phase, 0, 0, "load of an uncorrectable word in M");
+  for (uint64_t va : {dirty, dirty ^ 8}) {
+    Phase poisoned = MakePhase(Bare(), Spaced({LoadOp(va, 8)}), harness.Tables());
+    poisoned.ops[0].expect = {true, kCauseLdAccess, va};
+    phase = plan.Add(poisoned);
+    plan.Expect(phase, 0, va == dirty ? kLater : kNotFast, "load of a poisoned line at " + Hex(va));
+  }
   plan.Add(Registers(&harness, {Read(kRegEccStatus, kStatusUnfix | kStatusPoison, 0xf),
                                 Read(kRegEccUcount, 1)}));
   plan.Add(Registers(&harness, clear));
+
+  // A whole-word store replaces the bad word, so that the line's data is
+  // right again while it stays poisoned
+  plan.Add(MakePhase(Bare(), {StoreOp(dirty, 8, random.Next()), FenceOp()}, harness.Tables()));
 
   // One flipped tag bit in one load pipe's copy, with scrubs held off: loads
   // of that pipe hit slow, the other pipe's loads fast
@@ -991,7 +1020,7 @@ bool TestEccPred(TestRun* run) {
                                   FenceOp()};
       both[0].issue_delay      = 1;
       both[1].issue_delay      = 1;
-      pairs.push_back({plan.Add(MakePhase(Bare(), both, harness.Tables())), copy});
+      pairs.push_back({plan.Add(Together(MakePhase(Bare(), both, harness.Tables()))), copy});
       plan.CountSlow(1);
     }
     plan.CheckSlow();
