@@ -24,8 +24,8 @@ constexpr uint8_t  kRegWpSlow = 0x88;
 constexpr unsigned kFast      = 3;  // result cycle of a predicted hit
 constexpr unsigned kSlow      = 4;  // result cycle of any other hit
 constexpr int      kGap       = 6;  // issue spacing of timed loads
-constexpr unsigned kLater     = 0;  // expected: a replay or a miss, after cycle 4
-constexpr unsigned kNotFast   = 1;  // expected: cycle 4 or later
+constexpr unsigned kLater     = 0;  // a replay or a miss, after cycle 4
+constexpr unsigned kNotFast   = 1;  // cycle 4 or later
 
 // Lines one set apart whose virtual tags fold to the same hash
 constexpr uint64_t kAliasFlips[] = {0, 1ull << 12 | 1ull << 20, 1ull << 13 | 1ull << 21,
@@ -51,7 +51,7 @@ class UtagModel {
     return found != hashes_.end() && found->second == Hash(va);
   }
 
-  // Install or correction: equal hashes elsewhere in the set are cleared
+  // Install or correction, clearing equal hashes elsewhere in the set
   void Write(uint64_t pa, uint64_t va) {
     const uint64_t line = pa >> 6;
     const uint8_t  hash = Hash(va);
@@ -198,11 +198,10 @@ uint64_t Latency(Harness& harness, size_t phase, size_t index) {
   return found->second.result - found->second.issue;
 }
 
-unsigned CountRequests(Harness& harness, uint64_t line, uint8_t msg, uint64_t after = 0) {
+unsigned CountRequests(Harness& harness, uint64_t line, uint8_t msg) {
   unsigned count = 0;
   for (const auto& record : harness.HomeNode().Requests())
-    if (record.hart == 0 && record.line == line && record.msg == msg && record.cycle >= after)
-      count++;
+    if (record.hart == 0 && record.line == line && record.msg == msg) count++;
   return count;
 }
 
@@ -506,11 +505,12 @@ bool TestSnoopBetween(TestRun* run) {
                              std::to_string(snoop->arrived);
     offsets.insert(offset);
 
-    // Answered before the issue: the line is gone
+    // Answered before the issue, so the line is gone
     if (snoop->answered < round.issue && round.result && latency <= kSlow)
       report.Fail(round.result, what + " and answered at " + std::to_string(snoop->answered) +
                                     " hit in " + std::to_string(latency) + " cycles");
-    // Arrived after the result: a predicted hit, squashed while an older miss waits
+    // Arrived after the result, so a predicted hit that an older miss keeps
+    // from committing
     const bool resulted = round.result && snoop->arrived > round.result;
     if (resulted && !round.older_miss && latency != kFast)
       report.Fail(round.result, what + " took " + std::to_string(latency) + " cycles, expected 3");
@@ -698,7 +698,7 @@ bool TestInstallAndFix(TestRun* run) {
   return Finish(run, &harness, &report, ok);
 }
 
-// Slow hits of both pipes in one cycle: the older load's correction is taken
+// Slow hits of both pipes in one cycle, where the older load's correction is taken
 bool TestTwoFixes(TestRun* run) {
   Report     report;
   TestConfig config = TimedConfig(run);
@@ -955,7 +955,7 @@ bool TestEccPred(TestRun* run) {
   Plan      plan(&harness);
   plan.Add(Quiet(&harness));
 
-  // Correctable word: parked for the scrub, then a predicted hit
+  // Correctable word, parked for the scrub, then a predicted hit
   plan.Add(MakePhase(Bare(), {StoreOp(corrected, 8, random.Next()), FenceOp()}, harness.Tables()));
   model.Write(corrected, corrected);
   plan.Add(After(&harness, {Write(kRegEccFlip, 1ull << bit), Arm(kArrayData, 0)},
@@ -967,7 +967,7 @@ bool TestEccPred(TestRun* run) {
                                 Read(kRegEccUcount, 0)}));
   plan.Add(Registers(&harness, clear));
 
-  // Uncorrectable word of an E line: dropped, refetched, then predicted
+  // Uncorrectable word of an E line, dropped, refetched, then predicted
   plan.Add(After(&harness, {Write(kRegEccFlip, 3ull << bit), Arm(kArrayData, 0)},
                  {LoadOp(clean + 8, 8), FenceOp()}));
   model.Write(clean, clean);
@@ -978,7 +978,7 @@ bool TestEccPred(TestRun* run) {
                                 Read(kRegEccUcount, 1)}));
   plan.Add(Registers(&harness, clear));
 
-  // Uncorrectable word of an M line: poisoned, every load faults
+  // Uncorrectable word of an M line, poisoned, so every load faults
   plan.Add(MakePhase(Bare(), {StoreOp(dirty, 8, random.Next()), FenceOp()}, harness.Tables()));
   plan.Add(After(&harness, {Write(kRegEccFlip, 3ull << bit), Arm(kArrayData, 0)},
                  {StoreOp(dirty, 8, random.Next()), FenceOp()}));
@@ -996,9 +996,9 @@ bool TestEccPred(TestRun* run) {
   // right again while it stays poisoned
   plan.Add(MakePhase(Bare(), {StoreOp(dirty, 8, random.Next()), FenceOp()}, harness.Tables()));
 
-  // One flipped tag bit in one load pipe's copy, with scrubs held off: loads
-  // of that pipe hit slow, the other pipe's loads fast
-  std::vector<std::pair<size_t, unsigned>> pairs;  // phase and expected slow loads
+  // One flipped tag bit in one load pipe's copy, with scrubs held off. Loads
+  // of that pipe hit slow, those of the other pipe fast.
+  std::vector<std::pair<size_t, unsigned>> pairs;  // phase and tag copy
   for (unsigned copy = 0; copy < 2; copy++) {
     const uint64_t line = tagged[copy];
     const unsigned flip = static_cast<unsigned>(random.Range(0, kTagBits - 1));
