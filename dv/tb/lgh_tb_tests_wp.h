@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <vector>
 
+#include "lgh_tb_harness.h"
 #include "lgh_tb_testlib.h"
 
 namespace lgh {
@@ -16,9 +17,8 @@ namespace lgh {
 // Registers
 // ----------------------------------------------------------------------------
 
-constexpr uint8_t  kRegWpSlow      = 0x88;
+// WP_SLOW comes from the harness and CONTROL bit 4 from the test library
 constexpr uint64_t kFeatureWayPred = 0x100;
-constexpr uint64_t kControlFastOff = 0x10;
 constexpr uint64_t kCounterMask    = 0xffff'ffffull;
 
 // Fast path on or off over the reset value of the other bits
