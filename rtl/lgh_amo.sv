@@ -64,6 +64,7 @@ module lgh_amo
   size_e                   size_q;
   paddr_t                  pa_q;
   xlen_t                   data_q;
+  utag_t                   utag_q;
   atom_kind_e              kind_q;
   line_addr_t              op_line;
   logic                    shared_q;
@@ -117,6 +118,7 @@ module lgh_amo
       size_q <= SIZE_D;
       pa_q   <= '0;
       data_q <= '0;
+      utag_q <= '0;
       kind_q <= ATOM_AMO;
     end else if (accept) begin
       sq_q   <= sq_amo_i.sq;
@@ -124,6 +126,7 @@ module lgh_amo
       size_q <= sq_amo_i.size;
       pa_q   <= sq_amo_i.pa;
       data_q <= sq_amo_i.data;
+      utag_q <= sq_amo_i.utag;
       case (sq_amo_i.op)
         MOP_LR:  kind_q <= ATOM_LR;
         MOP_SC:  kind_q <= ATOM_SC;
@@ -284,6 +287,7 @@ module lgh_amo
   assign amo_mshr_req_o.line    = op_line;
   assign amo_mshr_req_o.upgrade = shared_q;
   assign amo_mshr_req_o.head    = 1'b1;
+  assign amo_mshr_req_o.utag    = utag_q;
 
   // --------------------------------------------------------------------------
   // Completion

@@ -175,7 +175,7 @@ module lgh_lsu
   logic          up_mshr_install_ready;
   mshr_event_t   up_installed_u4;
   logic          sb_up_probe_valid;
-  line_addr_t    sb_up_probe;
+  pf_req_t       sb_up_probe;
   logic          up_sb_probe_ready;
   logic          pf_up_req_valid;
   pf_req_t       pf_up_req;
@@ -231,6 +231,9 @@ module lgh_lsu
   ecc_inject_t                  regs_ecc_inject;
   ssp_cfg_t                     regs_ssp_cfg;
   pf_cfg_t                      regs_pf_cfg;
+  // MERGE(h-fill): no reader until the way predictor is instanced. Drop the
+  // next line from this list and declare it with the update pipe signals.
+  wp_install_t                  up_wp_install_u4;
   /* verilator lint_on UNUSEDSIGNAL */
   ecc_event_t  [ECC_SRC_N-1:0]  ecc_regs_event;
   logic                         ecc_regs_inject_used;
@@ -620,6 +623,7 @@ module lgh_lsu
       .coh_up_wb_match_u3_i   (coh_up_wb_match_u3),
       .up_inv_u4_o            (up_inv_u4),
       .up_lost_u4_o           (up_lost_u4),
+      .up_wp_install_u4_o     (up_wp_install_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
       .dc_up_tag_u1_i         (dc_up_tag_u1),
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
@@ -714,10 +718,19 @@ module lgh_lsu
           (lp_lq_wb_le[pipe].outcome != LDO_FAULT);
       lsu_pf_access[pipe].store = 1'b0;
       lsu_pf_access[pipe].line  = lp_lq_wb_le[pipe].pa[PA_W-1:LINE_OFF_W];
+      // va is the load's own address, outside the line of a second pass
+      lsu_pf_access[pipe].utag  = '{
+          valid: !lp_lq_wb_le[pipe].second,
+          hash: utag_hash(lp_lq_wb_le[pipe].va)
+      };
     end
     lsu_pf_access[LP_N].valid = sp_viol_sm[0].valid;
     lsu_pf_access[LP_N].store = 1'b1;
     lsu_pf_access[LP_N].line  = sp_viol_sm[0].pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W];
+    lsu_pf_access[LP_N].utag  = '{
+        valid: 1'b1,
+        hash: utag_hash({sp_lp_bypass_sm[0].va, WORD_OFF_W'(0)})
+    };
   end
 
   if (PREFETCH_EN) begin : g_prefetch

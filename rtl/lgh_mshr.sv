@@ -77,6 +77,9 @@ module lgh_mshr
   mshr_state_e [MSHR_N-1:0]              state_q;
   mshr_state_e [MSHR_N-1:0]              state_d;
   line_addr_t  [MSHR_N-1:0]              line_q;
+  // µtag of the request that allocated the entry, which a merge or a
+  // takeover leaves as it is
+  utag_t       [MSHR_N-1:0]              utag_q;
   req_msg_e    [MSHR_N-1:0]              msg_q;
   entry_vec_t                            sent_q;
   logic        [MSHR_N-1:0][  BEATS-1:0] beats_q;
@@ -216,6 +219,7 @@ module lgh_mshr
   entry_vec_t                           take_amo;
   entry_vec_t                           take_sb;
   line_addr_t [MSHR_N-1:0]              alloc_line;
+  utag_t      [MSHR_N-1:0]              alloc_utag;
   logic       [MSHR_N-1:0]              alloc_upgrade;
   lq_vec_t    [MSHR_N-1:0]              join_mask;
   logic       [MSHR_N-1:0][COUNT_W-1:0] join_count;
@@ -224,6 +228,7 @@ module lgh_mshr
     for (int entry = 0; entry < MSHR_N; entry++) begin
       alloc_load[entry]    = 1'b0;
       alloc_line[entry]    = '0;
+      alloc_utag[entry]    = '0;
       alloc_upgrade[entry] = 1'b0;
       joined[entry]        = 1'b0;
       join_mask[entry]     = '0;
@@ -234,6 +239,7 @@ module lgh_mshr
           if (lp_alloc[pipe]) begin
             alloc_load[entry] = 1'b1;
             alloc_line[entry] = lp_mshr_req_lw_i[pipe].line;
+            alloc_utag[entry] = lp_mshr_req_lw_i[pipe].utag;
           end
           if (lp_alloc[pipe] || lp_merge[pipe]) begin
             joined[entry] = 1'b1;
@@ -249,16 +255,19 @@ module lgh_mshr
       take_sb[entry]   = sb_takeover && sb_pick[entry];
       if (alloc_amo[entry]) begin
         alloc_line[entry]    = amo_mshr_req_i.line;
+        alloc_utag[entry]    = amo_mshr_req_i.utag;
         alloc_upgrade[entry] = amo_mshr_req_i.upgrade;
       end
       if (alloc_sb[entry]) begin
         alloc_line[entry]    = sb_mshr_req_i.line;
+        alloc_utag[entry]    = sb_mshr_req_i.utag;
         alloc_upgrade[entry] = sb_mshr_req_i.upgrade;
       end
 
       alloc_pf[entry] = pf_alloc && pf_pick[entry];
       if (alloc_pf[entry]) begin
         alloc_line[entry]    = up_mshr_pf_req_u2_i.line;
+        alloc_utag[entry]    = up_mshr_pf_req_u2_i.utag;
         alloc_upgrade[entry] = up_mshr_pf_req_u2_i.msg == REQ_UPGRADE;
       end
 
@@ -352,6 +361,7 @@ module lgh_mshr
     mshr_up_install_o.sb_head = sb_head_q[install_idx];
     mshr_up_install_o.amo     = amo_q[install_idx];
     mshr_up_install_o.data    = fill_q[install_idx];
+    mshr_up_install_o.utag    = utag_q[install_idx];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -472,6 +482,7 @@ module lgh_mshr
     if (!rst_ni) begin
       state_q   <= '{default: MS_FREE};
       line_q    <= '0;
+      utag_q    <= '0;
       msg_q     <= '{default: REQ_GETS};
       sent_q    <= '0;
       beats_q   <= '0;
@@ -492,6 +503,7 @@ module lgh_mshr
       for (int entry = 0; entry < MSHR_N; entry++) begin
         if (alloc[entry]) begin
           line_q[entry] <= alloc_line[entry];
+          utag_q[entry] <= alloc_utag[entry];
           msg_q[entry]     <= alloc_read[entry] ? REQ_GETS :
                               alloc_upgrade[entry] ? REQ_UPGRADE : REQ_GETM;
           sent_q[entry] <= 1'b0;

@@ -410,16 +410,19 @@ module lgh_mshr_alloc
   end
 
   // Only the set of the head and held lines counts, and the entry records
-  // the Upgrade flag itself
+  // the Upgrade flag and the µtags itself
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{
           sb_mshr_req_i.upgrade,
+          sb_mshr_req_i.utag,
           amo_mshr_req_i.upgrade,
+          amo_mshr_req_i.utag,
           sb_mshr_head_line_i[LINE_W-1:SET_W],
           amo_mshr_hold_i.line[LINE_W-1:SET_W],
           amo_mshr_hold_i.lr,
-          up_mshr_pf_req_u2_i.probe
+          up_mshr_pf_req_u2_i.probe,
+          up_mshr_pf_req_u2_i.utag
       };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -53,6 +53,10 @@ module lgh_prefetch
     index_t     next;
     logic [3:0] lead;
     logic [2:0] plan;
+    // µtag of the latest training access that had one. A stream lives in
+    // one 4 KiB physical page and issues only inside it (next_ok), so every
+    // prefetch shares the virtual page, and the hash, of its training access.
+    utag_t      utag;
   } stream_t;
 
   // Next line index one stride on, and whether it stays in the page
@@ -197,6 +201,7 @@ module lgh_prefetch
           entry.last = train_index;
         end
         entry.write = entry.write | train.store;
+        if (train.utag.valid) entry.utag = train.utag;
       end else if (train_valid && !(|stream_hit) && (replace_q == stream_idx_t'(stream))) begin
         entry = '{
             valid: 1'b1,
@@ -208,7 +213,8 @@ module lgh_prefetch
             next_ok: 1'b0,
             next: '0,
             lead: '0,
-            plan: '0
+            plan: '0,
+            utag: train.utag
         };
       end
 
@@ -245,6 +251,7 @@ module lgh_prefetch
         req_valid_q <= 1'b1;
         req_q.line  <= {stream_q[issue_idx].page, stream_q[issue_idx].next};
         req_q.write <= stream_q[issue_idx].write;
+        req_q.utag  <= stream_q[issue_idx].utag;
       end else if (up_pf_req_ready_i) begin
         req_valid_q <= 1'b0;
       end

@@ -38,9 +38,9 @@ module lgh_sb
     input  logic         mshr_sb_retire_valid_i,
 
     // Ownership probes
-    output logic       sb_up_probe_valid_o,
-    output line_addr_t sb_up_probe_o,
-    input  logic       up_sb_probe_ready_i
+    output logic    sb_up_probe_valid_o,
+    output pf_req_t sb_up_probe_o,
+    input  logic    up_sb_probe_ready_i
 );
 
   localparam int unsigned PTR_W = SB_IDX_W + 1;
@@ -102,6 +102,9 @@ module lgh_sb
   sb_vec_t               sent_q;
   line_addr_t [SB_N-1:0] line_q;
   vline_t     [SB_N-1:0] vline_q;
+  // µtag hash of the VA line, folded at allocation so that the ownership
+  // request and the probes read it like the line
+  utag_hash_t [SB_N-1:0] hash_q;
   line_mask_t [SB_N-1:0] mask_q;
   line_data_t [SB_N-1:0] data_q;
 
@@ -236,6 +239,7 @@ module lgh_sb
   assign sb_mshr_req_o.line    = line_q[head_idx];
   assign sb_mshr_req_o.upgrade = upgrade_q;
   assign sb_mshr_req_o.head    = 1'b1;
+  assign sb_mshr_req_o.utag    = '{valid: 1'b1, hash: hash_q[head_idx]};
 
   // --------------------------------------------------------------------------
   // Ownership probes
@@ -261,7 +265,11 @@ module lgh_sb
   end
 
   assign sb_up_probe_valid_o = own_state_q != OWN_IDLE && probe_found;
-  assign sb_up_probe_o       = line_q[probe_idx];
+  assign sb_up_probe_o       = '{
+          line: line_q[probe_idx],
+          write: 1'b1,
+          utag: '{valid: 1'b1, hash: hash_q[probe_idx]}
+      };
   assign probe_take          = sb_up_probe_valid_o && up_sb_probe_ready_i;
 
   // Every entry may probe again once the head advances
@@ -373,6 +381,7 @@ module lgh_sb
       if (alloc && tail_idx == sb_idx_t'(entry)) begin
         line_q[entry]  <= in_line;
         vline_q[entry] <= sq_sb_i.va[VA_W-WORD_OFF_W-1:LINE_LO];
+        hash_q[entry]  <= utag_hash({sq_sb_i.va, WORD_OFF_W'(0)});
         mask_q[entry]  <= in_mask;
         data_q[entry]  <= in_data;
       end else if (merge && young_idx == sb_idx_t'(entry)) begin

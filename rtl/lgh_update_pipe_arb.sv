@@ -29,7 +29,10 @@ module lgh_update_pipe_arb
     input  sb_drain_t     sb_up_head_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          sb_up_probe_valid_i,
-    input  line_addr_t    sb_up_probe_i,
+    // A probe always asks for ownership
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pf_req_t       sb_up_probe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic          up_sb_probe_ready_o,
     input  logic          pf_up_req_valid_i,
     input  pf_req_t       pf_up_req_i,
@@ -50,7 +53,8 @@ module lgh_update_pipe_arb
     input  logic     [3:0] stage_busy_i,
     input  set_idx_t [3:0] stage_set_i,
     input  logic           drain_fail_u2_i,
-    output up_op_t         u1_o
+    output up_op_t         u1_o,
+    output utag_t          u1_utag_o
 );
 
   // verilog_format: off
@@ -78,6 +82,8 @@ module lgh_update_pipe_arb
   logic        [STARVE_W-1:0] starve_q;
   up_op_t                     u1_d;
   up_op_t                     u1_q;
+  utag_t                      u1_utag_d;
+  utag_t                      u1_utag_q;
   logic                       scrub_valid;
   scrub_req_t                 scrub_head;
   scrub_req_t  [      LP_N:0] scrub_req;
@@ -149,7 +155,7 @@ module lgh_update_pipe_arb
 
   // Probes go ahead of prefetches
   assign pf_probe_pick = sb_up_probe_valid_i;
-  assign pf_line = pf_probe_pick ? sb_up_probe_i : pf_up_req_i.line;
+  assign pf_line = pf_probe_pick ? sb_up_probe_i.line : pf_up_req_i.line;
 
   always_comb begin
     up_coh_reserve_u0_o = '0;
@@ -347,17 +353,31 @@ module lgh_update_pipe_arb
     endcase
   end
 
+  // µtag of an install, prefetch or probe, which the pipe carries beside the
+  // operation: to U4 for the install's way and to U2 for the MSHR request
+  always_comb begin
+    u1_utag_d = '0;
+    if (src_accept[SRC_INSTALL]) begin
+      u1_utag_d = mshr_up_install_i.utag;
+    end else if (src_accept[SRC_PREFETCH]) begin
+      u1_utag_d = pf_probe_pick ? sb_up_probe_i.utag : pf_up_req_i.utag;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      u1_q <= '0;
+      u1_q      <= '0;
+      u1_utag_q <= '0;
     end else begin
       u1_q.valid <= u1_d.valid;
       if (u1_d.valid) begin
-        u1_q <= u1_d;
+        u1_q      <= u1_d;
+        u1_utag_q <= u1_utag_d;
       end
     end
   end
 
-  assign u1_o = u1_q;
+  assign u1_o      = u1_q;
+  assign u1_utag_o = u1_utag_q;
 
 endmodule

@@ -12,6 +12,7 @@ module lgh_update_pipe_resp
     // U4 controls and the line read in U2
     input up_u4_t     u4_i,
     input logic       u3_valid_i,
+    input utag_t      u3_utag_i,
     input line_data_t u3_rdata_i,
 
     // U4 registers seen by the pipe
@@ -30,6 +31,7 @@ module lgh_update_pipe_resp
     output fill_update_t up_mshr_fill_upd_u4_o,
     output ecc_event_t   up_regs_event_u4_o,
     output logic         up_lq_scrub_done_u4_o,
+    output wp_install_t  up_wp_install_u4_o,
 
     // U5 responses
     output up_snp_rsp_t up_coh_snp_rsp_u5_o,
@@ -38,6 +40,7 @@ module lgh_update_pipe_resp
 );
 
   up_u4_t      u4_q;
+  utag_t       u4_utag_q;
   line_data_t  u4_rdata_q;
   up_snp_rsp_t u5_snp_q;
   mshr_event_t u5_compack_q;
@@ -50,10 +53,12 @@ module lgh_update_pipe_resp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       u4_q       <= '0;
+      u4_utag_q  <= '0;
       u4_rdata_q <= '0;
     end else begin
       u4_q <= u4_i;
       if (u3_valid_i) begin
+        u4_utag_q  <= u3_utag_i;
         u4_rdata_q <= u3_rdata_i;
       end
     end
@@ -71,6 +76,15 @@ module lgh_update_pipe_resp
   assign up_sb_done_u4_o       = u4_q.sb_done;
   assign up_regs_event_u4_o    = u4_q.ecc;
   assign up_lq_scrub_done_u4_o = u4_q.scrub_done;
+
+  // The install of a fill writes the µtag of the way it fills, and an
+  // UpgradeAck that keeps its line in place writes no tag and no µtag
+  always_comb begin
+    up_wp_install_u4_o.valid = u4_q.installed.valid && u4_q.wr.valid && u4_q.wr.tag_we;
+    up_wp_install_u4_o.set   = u4_q.wr.set;
+    up_wp_install_u4_o.way   = u4_q.wr.way;
+    up_wp_install_u4_o.utag  = u4_utag_q;
+  end
 
   always_comb begin
     up_coh_evict_u4_o.valid     = u4_q.evict.valid;

@@ -21,7 +21,7 @@ module lgh_update_pipe_fv
     input logic                     sb_up_head_valid_i,
     input sb_drain_t                sb_up_head_i,
     input logic                     sb_up_probe_valid_i,
-    input line_addr_t               sb_up_probe_i,
+    input pf_req_t                  sb_up_probe_i,
     input logic                     pf_up_req_valid_i,
     input pf_req_t                  pf_up_req_i,
     input coh_reserve_t             coh_up_reserve_u0_i,
@@ -42,7 +42,10 @@ module lgh_update_pipe_fv
   typedef struct packed {
     logic     valid;
     logic     drain;
+    logic     fill;
+    logic     prefetch;
     set_idx_t set;
+    utag_t    utag;
   } stage_t;
 
   logic        up_coh_snp_ready;
@@ -54,6 +57,8 @@ module lgh_update_pipe_fv
   up_sb_fail_t up_sb_fail_u2;
   up_reserve_t up_coh_reserve_u0;
   up_tag_rd_t  up_dc_tag_rd_u0;
+  pf_mshr_req_t up_mshr_pf_req_u2;
+  wp_install_t up_wp_install_u4;
   logic        reset_seen_q;
 
   // --------------------------------------------------------------------------
@@ -110,7 +115,7 @@ module lgh_update_pipe_fv
       .pf_up_req_valid_i      (pf_up_req_valid_i),
       .pf_up_req_i            (pf_up_req_i),
       .up_pf_req_ready_o      (up_pf_req_ready),
-      .up_mshr_pf_req_u2_o    (),
+      .up_mshr_pf_req_u2_o    (up_mshr_pf_req_u2),
       .up_coh_reserve_u0_o    (up_coh_reserve_u0),
       .coh_up_reserve_u0_i    (coh_up_reserve_u0_i),
       .up_coh_wb_release_u3_o (),
@@ -120,6 +125,7 @@ module lgh_update_pipe_fv
       .coh_up_wb_match_u3_i   (coh_up_wb_match_u3_i),
       .up_inv_u4_o            (),
       .up_lost_u4_o           (),
+      .up_wp_install_u4_o     (up_wp_install_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
       .dc_up_tag_u1_i         (dc_up_tag_u1_i),
       .up_dc_data_rd_u1_o     (),
@@ -144,14 +150,35 @@ module lgh_update_pipe_fv
   logic                   admit;
   stage_t [WRITE_STAGE:1] stage_q;
   logic                   set_conflict;
+  logic                   fill_u0;
+  logic                   prefetch_u0;
+  utag_t                  utag_u0;
 
   assign admit = up_dc_tag_rd_u0.valid && (!(|up_coh_reserve_u0) || coh_up_reserve_u0_i.granted);
+
+  // An install that brings data fills a way and carries its MSHR's µtag, and
+  // a prefetch or probe carries its own to the MSHR request in U2
+  assign fill_u0 = mshr_up_install_valid_i && up_mshr_install_ready && !mshr_up_install_i.upgrade;
+  assign prefetch_u0 = up_sb_probe_ready || up_pf_req_ready;
+  always_comb begin
+    utag_u0 = '0;
+    if (up_mshr_install_ready) utag_u0 = mshr_up_install_i.utag;
+    else if (up_sb_probe_ready) utag_u0 = sb_up_probe_i.utag;
+    else if (up_pf_req_ready) utag_u0 = pf_up_req_i.utag;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
     end else begin
-      stage_q[1] <= '{valid: admit, drain: up_sb_drain_ready, set: up_dc_tag_rd_u0.set};
+      stage_q[1] <= '{
+          valid: admit,
+          drain: up_sb_drain_ready,
+          fill: fill_u0,
+          prefetch: prefetch_u0,
+          set: up_dc_tag_rd_u0.set,
+          utag: utag_u0
+      };
       stage_q[2] <= stage_q[1];
       if (stage_q[1].drain && up_sb_fail_u2.valid) stage_q[2].valid <= 1'b0;
       for (int stage = 3; stage <= WRITE_STAGE; stage++) stage_q[stage] <= stage_q[stage-1];
@@ -198,6 +225,14 @@ module lgh_update_pipe_fv
       p_set_interlock : assert (!admit || !set_conflict);
       p_snoop_wait : assert (snoop_wait_q <= WAIT_W'(SNOOP_WAIT));
 
+      // µtags: the install of a fill writes its way's µtag in U4, an
+      // UpgradeAck none, and a prefetch or probe asks in U2 with its own
+      p_wp_install : assert (up_wp_install_u4.valid == (stage_q[4].valid && stage_q[4].fill));
+      p_wp_install_set : assert (!up_wp_install_u4.valid || up_wp_install_u4.set == stage_q[4].set);
+      p_wp_install_utag : assert (!up_wp_install_u4.valid || up_wp_install_u4.utag == stage_q[4].utag);
+      p_pf_utag : assert (!up_mshr_pf_req_u2.valid || (stage_q[2].prefetch &&
+                                                         up_mshr_pf_req_u2.utag == stage_q[2].utag));
+
     end
   end
 
@@ -234,6 +269,7 @@ module lgh_update_pipe_fv
       c_prefetch_taken : cover (pf_up_req_valid_i && up_pf_req_ready);
       c_reserve_refused : cover (up_dc_tag_rd_u0.valid && !admit);
       c_pipe_full : cover (admit && pipe_full);
+      c_wp_install : cover (up_wp_install_u4.valid && up_wp_install_u4.utag.valid);
     end
   end
 

@@ -121,6 +121,7 @@ void Env::clear_inputs() {
   t.lp_req_valid_i = 0;
   clear_wide(t.lp_req_line_i);
   t.lp_req_lq_i = 0;
+  t.lp_req_utag_i = 0;
   t.lp_fill_valid_i = 0;
   t.lp_fill_mshr_i = 0;
   t.lp_fill_bank_i = 0;
@@ -129,12 +130,14 @@ void Env::clear_inputs() {
   t.sb_req_line_i = 0;
   t.sb_req_upgrade_i = 0;
   t.sb_req_head_i = 0;
+  t.sb_req_utag_i = 0;
   t.sb_head_valid_i = 0;
   t.sb_head_line_i = 0;
   t.amo_req_valid_i = 0;
   t.amo_req_line_i = 0;
   t.amo_req_upgrade_i = 0;
   t.amo_req_head_i = 0;
+  t.amo_req_utag_i = 0;
   t.hold_valid_i = 0;
   t.hold_line_i = 0;
   t.hold_lr_i = 0;
@@ -143,6 +146,7 @@ void Env::clear_inputs() {
   t.pf_req_ask_i = 0;
   t.pf_req_msg_i = 0;
   t.pf_req_line_i = 0;
+  t.pf_req_utag_i = 0;
   t.inst_ready_i = 0;
   t.installed_valid_i = 0;
   t.installed_mshr_i = 0;

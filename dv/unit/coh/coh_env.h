@@ -138,6 +138,7 @@ struct MshrEntry {
   bool amo = false;
   bool read = false;
   bool nonbinding = false;
+  uint64_t utag = 0;  // of the request that allocated the entry
   uint64_t alloc_cycle = 0;
   bool get_seen = false;
   int get_msg = -1;
@@ -252,6 +253,7 @@ struct PipeOp {
   bool sb_head = false;
   bool amo = false;
   bool poison = false;
+  uint64_t utag = 0;
   Line data{};
   int wb = -1;
   bool evict = false;
@@ -454,7 +456,13 @@ class Env {
   void atom_drive();
   bool hold_allowed(uint64_t line) const;
   int sm_a_in_set(uint64_t line, std::set<uint64_t>& lines) const;
-  void accept_request(uint64_t line, Requester who, bool upgrade);
+  void accept_request(uint64_t line, Requester who, bool upgrade, uint64_t utag);
+  // µtag of a request, mixed from the cycle and the requester so that the
+  // random stream of the stimulus stays as it was
+  uint64_t random_utag(uint64_t requester) const {
+    uint64_t mix = (now_ << 3 | requester) * 0x9e3779b97f4a7c15ull;
+    return (mix >> 40) & 0x1ff;
+  }
   MshrEntry* entry_by_index(int index);
   int live_entries() const { return static_cast<int>(mshrs_.size()); }
   int wb_in_use() const;
@@ -534,6 +542,7 @@ class Env {
   LqEntry lq_[kLqEntries];
   uint64_t lq_free_now_ = 0;
   int load_req_[2] = {-1, -1};
+  uint64_t load_utag_[2] = {0, 0};
   int fill_req_[2] = {-1, -1};
   int fill_bank_[2] = {0, 0};
   uint64_t fill_expect_[2] = {0, 0};
@@ -542,6 +551,7 @@ class Env {
   bool sb_req_head_ = false;
   bool sb_req_upgrade_ = false;
   uint64_t sb_req_line_ = 0;
+  uint64_t sb_req_utag_ = 0;
   int sb_req_store_ = -1;
   bool sb_req_driven_ = false;
   bool sb_req_forced_ = false;
@@ -553,6 +563,7 @@ class Env {
   bool pf_probe_ = false;
   int pf_msg_ = 0;
   uint64_t pf_line_ = 0;
+  uint64_t pf_utag_ = 0;
   int entries_before_ = 0;
   bool get_two_seen_ = false;
   bool get_two_prev_ = false;
@@ -573,6 +584,7 @@ class Env {
   int lr_waited_ = 0;
   bool amo_req_driven_ = false;
   bool amo_req_upgrade_ = false;
+  uint64_t amo_req_utag_ = 0;
   bool amo_op_queued_ = false;
   bool drain_queued_ = false;
 

@@ -552,6 +552,7 @@ void Env::pipe_u0() {
       op.sb_head = t.inst_sb_head_o;
       op.amo = t.inst_amo_o;
       op.poison = t.inst_poison_o;
+      op.utag = t.inst_utag_o;
       op.data = get_line(t.inst_data_o);
       if (!upgrade) {
         op.wb = t.reserve_wb_o;
@@ -622,6 +623,12 @@ void Env::check_install(const PipeOp& op) {
   if (op.sb_head != entry->sb_head || op.amo != entry->amo) {
     fail("MSHR %d install sb_head=%d amo=%d, expected %d %d", op.mshr, op.sb_head, op.amo, entry->sb_head,
          entry->amo);
+    return;
+  }
+  // A merge or takeover keeps the µtag of the request that allocated the entry
+  if (op.utag != entry->utag) {
+    fail("MSHR %d install utag %03llx, the allocating request carried %03llx", op.mshr,
+         static_cast<unsigned long long>(op.utag), static_cast<unsigned long long>(entry->utag));
     return;
   }
   entry->install_accepted = true;

@@ -69,6 +69,8 @@ void Env::pf_drive() {
   t.pf_req_ask_i = pf_ask_;
   t.pf_req_msg_i = pf_msg_;
   t.pf_req_line_i = pf_line_;
+  pf_utag_ = random_utag(4);
+  t.pf_req_utag_i = pf_utag_;
 }
 
 void Env::pf_sample() {
@@ -100,7 +102,7 @@ void Env::pf_sample() {
          static_cast<unsigned long long>(pf_line_));
     return;
   }
-  accept_request(pf_line_, Requester::kPrefetch, pf_msg_ == kUpgrade);
+  accept_request(pf_line_, Requester::kPrefetch, pf_msg_ == kUpgrade, pf_utag_);
   if (failed_) return;
   MshrEntry& entry = mshrs_[pf_line_];
   entry.read = pf_msg_ == kGetS;
@@ -230,6 +232,8 @@ void Env::lq_drive() {
     put_bits(t.lp_req_valid_i, pipe, 1, 1);
     put_bits(t.lp_req_line_i, pipe * kLineW, kLineW, entry.line);
     put_bits(t.lp_req_lq_i, pipe * 7, 7, (static_cast<uint64_t>(entry.wrap) << 6) | chosen);
+    load_utag_[pipe] = random_utag(static_cast<uint64_t>(pipe));
+    put_bits(t.lp_req_utag_i, pipe * 9, 9, load_utag_[pipe]);
     load_req_[pipe] = chosen;
   }
 }
@@ -287,6 +291,8 @@ void Env::sb_drive() {
   t.sb_req_line_i = line;
   t.sb_req_upgrade_i = upgrade;
   t.sb_req_head_i = head;
+  sb_req_utag_ = random_utag(2);
+  t.sb_req_utag_i = sb_req_utag_;
   sb_req_line_ = line;
   sb_req_upgrade_ = upgrade;
   sb_req_head_ = head;
@@ -368,6 +374,8 @@ void Env::atom_drive() {
       t.amo_req_line_i = atom_line_;
       t.amo_req_upgrade_i = state == kStateS;
       t.amo_req_head_i = 1;
+      amo_req_utag_ = random_utag(3);
+      t.amo_req_utag_i = amo_req_utag_;
       amo_req_driven_ = true;
       amo_req_upgrade_ = state == kStateS;
     }
@@ -385,7 +393,7 @@ void Env::atom_drive() {
 // Acceptance by the MSHR file
 // ----------------------------------------------------------------------------
 
-void Env::accept_request(uint64_t line, Requester who, bool upgrade) {
+void Env::accept_request(uint64_t line, Requester who, bool upgrade, uint64_t utag) {
   const Vlgh_coh_tb& t = *top_;
   auto found = mshrs_.find(line);
   if (found != mshrs_.end()) {
@@ -442,6 +450,7 @@ void Env::accept_request(uint64_t line, Requester who, bool upgrade) {
   entry.upgrade_req = upgrade;
   entry.sb_head = who == Requester::kHead;
   entry.amo = who == Requester::kAmo;
+  entry.utag = utag;
   entry.alloc_cycle = now_;
   mshrs_[line] = entry;
   if (who == Requester::kHead || who == Requester::kAmo) {
@@ -522,7 +531,7 @@ void Env::requesters_sample() {
              mshr);
         return;
       }
-      accept_request(load.line, Requester::kLoad, false);
+      accept_request(load.line, Requester::kLoad, false, load_utag_[pipe]);
       if (failed_) return;
       MshrEntry& entry = mshrs_[load.line];
       entry.index = mshr;
@@ -561,7 +570,8 @@ void Env::requesters_sample() {
     bool accepted = t.sb_req_ready_o;
     bool forced = sb_req_forced_;
     if (accepted) {
-      accept_request(sb_req_line_, sb_req_head_ ? Requester::kHead : Requester::kPrefetch, sb_req_upgrade_);
+      accept_request(sb_req_line_, sb_req_head_ ? Requester::kHead : Requester::kPrefetch, sb_req_upgrade_,
+                     sb_req_utag_);
       if (failed_) return;
       if (forced) {
         force_sb_request = false;
@@ -579,7 +589,7 @@ void Env::requesters_sample() {
   // Atomics
   if (amo_req_driven_ && t.amo_req_ready_o) {
     amo_accept_cycle[atom_line_] = now_;
-    accept_request(atom_line_, Requester::kAmo, amo_req_upgrade_);
+    accept_request(atom_line_, Requester::kAmo, amo_req_upgrade_, amo_req_utag_);
     atom_ = AtomState::kWait;
   }
 

@@ -48,6 +48,7 @@ module lgh_coh_tb
     input  logic [LP_N-1:0]                 lp_req_valid_i,
     input  logic [LP_N-1:0][    LINE_W-1:0] lp_req_line_i,
     input  logic [LP_N-1:0][    LQ_IDX_W:0] lp_req_lq_i,
+    input  logic [LP_N-1:0][             8:0] lp_req_utag_i,
     output logic [LP_N-1:0]                 lp_rsp_accepted_o,
     output logic [LP_N-1:0]                 lp_rsp_full_o,
     output logic [LP_N-1:0][MSHR_IDX_W-1:0] lp_rsp_mshr_o,
@@ -62,6 +63,7 @@ module lgh_coh_tb
     input  logic [LINE_W-1:0] sb_req_line_i,
     input  logic              sb_req_upgrade_i,
     input  logic              sb_req_head_i,
+    input  logic [       8:0] sb_req_utag_i,
     output logic              sb_req_ready_o,
     input  logic              sb_head_valid_i,
     input  logic [LINE_W-1:0] sb_head_line_i,
@@ -71,6 +73,7 @@ module lgh_coh_tb
     input  logic [LINE_W-1:0] amo_req_line_i,
     input  logic              amo_req_upgrade_i,
     input  logic              amo_req_head_i,
+    input  logic [       8:0] amo_req_utag_i,
     output logic              amo_req_ready_o,
     input  logic              hold_valid_i,
     input  logic [LINE_W-1:0] hold_line_i,
@@ -84,6 +87,7 @@ module lgh_coh_tb
     input  logic              pf_req_ask_i,
     input  logic [       2:0] pf_req_msg_i,
     input  logic [LINE_W-1:0] pf_req_line_i,
+    input  logic [       8:0] pf_req_utag_i,
     output logic              pf_req_ready_o,
 
     // Installs and update-pipe events for the MSHR file
@@ -96,6 +100,7 @@ module lgh_coh_tb
     output logic                               inst_sb_head_o,
     output logic                               inst_amo_o,
     output logic [LINE_DATA_W-1:0]             inst_data_o,
+    output logic [            8:0]             inst_utag_o,
     input  logic                               inst_ready_i,
     input  logic                               installed_valid_i,
     input  logic [ MSHR_IDX_W-1:0]             installed_mshr_i,
@@ -227,7 +232,8 @@ module lgh_coh_tb
     assign lp_mshr_req_lw[pipe] = '{
             valid: lp_req_valid_i[pipe],
             line: lp_req_line_i[pipe],
-            lq: lq_pos_t'(lp_req_lq_i[pipe])
+            lq: lq_pos_t'(lp_req_lq_i[pipe]),
+            utag: utag_t'(lp_req_utag_i[pipe])
         };
     assign lp_rsp_accepted_o[pipe] = mshr_lp_rsp_lw[pipe].accepted;
     assign lp_rsp_full_o[pipe] = mshr_lp_rsp_lw[pipe].full;
@@ -239,11 +245,17 @@ module lgh_coh_tb
         };
   end
 
-  assign sb_mshr_req = '{line: sb_req_line_i, upgrade: sb_req_upgrade_i, head: sb_req_head_i};
+  assign sb_mshr_req = '{
+          line: sb_req_line_i,
+          upgrade: sb_req_upgrade_i,
+          head: sb_req_head_i,
+          utag: utag_t'(sb_req_utag_i)
+      };
   assign amo_mshr_req = '{
           line: amo_req_line_i,
           upgrade: amo_req_upgrade_i,
-          head: amo_req_head_i
+          head: amo_req_head_i,
+          utag: utag_t'(amo_req_utag_i)
       };
   assign amo_coh_hold = '{valid: hold_valid_i, line: hold_line_i, lr: hold_lr_i};
   assign up_mshr_pf_req_u2 = '{
@@ -251,7 +263,8 @@ module lgh_coh_tb
           probe: pf_req_probe_i,
           ask: pf_req_ask_i,
           msg: req_msg_e'(pf_req_msg_i),
-          line: pf_req_line_i
+          line: pf_req_line_i,
+          utag: utag_t'(pf_req_utag_i)
       };
   assign snp_wait_valid_o = coh_amo_snp_wait.valid;
   assign snp_wait_line_o = coh_amo_snp_wait.line;
@@ -268,6 +281,7 @@ module lgh_coh_tb
   assign inst_sb_head_o = mshr_up_install.sb_head;
   assign inst_amo_o = mshr_up_install.amo;
   assign inst_data_o = mshr_up_install.data;
+  assign inst_utag_o = mshr_up_install.utag;
 
   assign up_installed_u4 = '{
           valid: installed_valid_i,

@@ -42,6 +42,19 @@ constexpr int kDrainW      = 4 + 50 + 64 + 512;
 constexpr uint64_t kAliasVa   = 0x2aaull;
 constexpr uint64_t kCanonVa   = 0x155ull;
 constexpr uint8_t  kWakeDrain = 6;
+constexpr int      kUtagW     = 9;
+constexpr uint64_t kUtagMask  = (1ull << kUtagW) - 1;
+constexpr uint64_t kLineMask  = (1ull << 50) - 1;
+
+// µtag hash of a virtual address: VA[47:12] folded by XOR into eight bits
+uint64_t UtagHash(uint64_t va) {
+  uint64_t hash = 0;
+  for (int bit = 0; bit < 36; bit++) hash ^= ((va >> (12 + bit)) & 1) << (bit % 8);
+  return hash;
+}
+
+// Valid µtag of the VA line that this bench gives every store of a PA line
+uint64_t LineUtag(uint64_t line) { return (1ull << 8) | UtagHash((line ^ kCanonVa) << 6); }
 
 // ----------------------------------------------------------------------------
 // Records
@@ -507,9 +520,11 @@ void Bench::Step() {
   while (!pipe_.empty() && pipe_.front().accept_cycle + 4 <= cycle_) pipe_.pop_front();
 
   if (dut_->sb_mshr_req_valid_o) {
+    // sb_mshr_req_t: line, upgrade, head, utag
     const uint64_t request = dut_->sb_mshr_req_o;
-    const uint64_t line = request >> 2;
-    const bool head = request & 1;
+    const uint64_t line = (request >> (kUtagW + 2)) & kLineMask;
+    const bool head = (request >> kUtagW) & 1;
+    if ((request & kUtagMask) != LineUtag(line)) Fail("ownership request without the µtag of its VA");
     if (!mshr_ready) {
       refusals_++;
       if (retire && wake_due_ == 0) {
@@ -530,7 +545,11 @@ void Bench::Step() {
   // and at most one for each of the eight entries behind the head
   if (dut_->sb_up_probe_valid_o) {
     if (dut_->sb_up_drain_valid_o) Fail("probe while a drain is presented");
-    const uint64_t line = dut_->sb_up_probe_o;
+    // pf_req_t: line, write, utag
+    const uint64_t probe = dut_->sb_up_probe_o;
+    const uint64_t line = (probe >> (kUtagW + 1)) & kLineMask;
+    if (!((probe >> kUtagW) & 1)) Fail("probe that does not ask for ownership");
+    if ((probe & kUtagMask) != LineUtag(line)) Fail("probe without the µtag of its VA");
     bool held = false;
     for (size_t index = performed_; index < stores_.size(); index++) {
       if (stores_[index].accept_cycle < cycle_ && stores_[index].line == line) held = true;

@@ -24,11 +24,15 @@ constexpr int      kStreams     = 16;
 constexpr int      kUsefulN     = 16;
 constexpr int      kPageLines   = 64;
 constexpr int      kLineW       = 50;
-constexpr int      kAccessW     = kLineW + 2;
+constexpr int      kUtagW       = 9;
+constexpr int      kAccessW     = kLineW + 2 + kUtagW;
+constexpr int      kU2ReqW      = kLineW + 6 + kUtagW;
 constexpr int      kSources     = 3;
 constexpr int      kWindow      = 40;
 constexpr int      kWindows     = 4000;
 constexpr uint64_t kLineMask    = (1ull << kLineW) - 1;
+constexpr uint64_t kUtagMask    = (1ull << kUtagW) - 1;
+constexpr uint64_t kUtagValid   = 1ull << (kUtagW - 1);
 constexpr int      kReqGetS     = 0;
 constexpr int      kReqGetM     = 1;
 constexpr int      kReqUpgrade  = 2;
@@ -48,12 +52,25 @@ struct Stream {
   int      next      = 0;
   int      lead      = 0;
   int      plan      = 0;
+  uint64_t utag      = 0;
 };
 
+// A prefetch carries the µtag of its stream's latest training access that
+// had a valid one, or the first access's when none had
 struct Request {
   uint64_t line  = 0;
   bool     write = false;
-  bool operator==(const Request& other) const { return line == other.line && write == other.write; }
+  uint64_t utag  = 0;
+  bool operator==(const Request& other) const {
+    return line == other.line && write == other.write && utag == other.utag;
+  }
+};
+
+// A demand access that trains the prefetcher
+struct Access {
+  uint64_t line  = 0;
+  bool     store = false;
+  uint64_t utag  = 0;
 };
 
 class Model {
@@ -63,7 +80,7 @@ class Model {
     degree_   = degree;
   }
 
-  void Train(uint64_t line, bool store) {
+  void Train(uint64_t line, bool store, uint64_t utag) {
     const uint64_t page  = line / kPageLines;
     const int      index = static_cast<int>(line % kPageLines);
     Stream*        found = nullptr;
@@ -76,6 +93,7 @@ class Model {
       fresh.page    = page;
       fresh.last    = index;
       fresh.write   = store;
+      fresh.utag    = utag;
       replace_      = (replace_ + 1) % kStreams;
       return;
     }
@@ -100,6 +118,7 @@ class Model {
       stream.last = index;
     }
     stream.write = stream.write || store;
+    if (utag & kUtagValid) stream.utag = utag;
   }
 
   // Every prefetch the streams offer before the next access, lowest stream first
@@ -116,7 +135,7 @@ class Model {
       }
       if (pick < 0) return out;
       Stream& stream = streams_[pick];
-      out.push_back({stream.page * kPageLines + static_cast<uint64_t>(stream.next), stream.write});
+      out.push_back({stream.page * kPageLines + static_cast<uint64_t>(stream.next), stream.write, stream.utag});
       stream.next += stream.stride;
       stream.next_ok = stream.next >= 0 && stream.next < kPageLines;
       stream.lead++;
@@ -201,9 +220,11 @@ class Bench {
   }
 
   void ClearInputs();
-  void SetAccess(int source, uint64_t line, bool store);
+  void SetAccess(int source, const Access& access);
+  void SetU2(bool valid, bool probe, bool ask, int msg, uint64_t line, uint64_t utag);
+  uint64_t RandomUtag() { return (Chance(0.85) ? kUtagValid : 0) | (rng_() & (kUtagValid - 1)); }
   void Step();
-  void Window(const std::vector<std::pair<uint64_t, bool>>& accesses, int source);
+  void Window(const std::vector<Access>& accesses, int source);
 
   std::mt19937_64 rng_;
   Vlgh_prefetch*  dut_;
@@ -227,18 +248,33 @@ class Bench {
 void Bench::ClearInputs() {
   for (int word = 0; word < (kSources * kAccessW + 31) / 32; word++) dut_->lsu_pf_access_i[word] = 0;
   dut_->up_pf_req_ready_i   = 0;
-  dut_->up_mshr_pf_req_u2_i = 0;
+  SetU2(false, false, false, 0, 0, 0);
   dut_->mshr_up_pf_ready_i  = 0;
   dut_->up_pf_inv_u4_i      = 0;
 }
 
-void Bench::SetAccess(int source, uint64_t line, bool store) {
-  const uint64_t value = (1ull << (kLineW + 1)) | (static_cast<uint64_t>(store) << kLineW) | (line & kLineMask);
+// pf_access_t: valid, store, line, utag
+void Bench::SetAccess(int source, const Access& access) {
+  const uint64_t value = (1ull << (kLineW + 1 + kUtagW)) |
+                         (static_cast<uint64_t>(access.store) << (kLineW + kUtagW)) |
+                         ((access.line & kLineMask) << kUtagW) | (access.utag & kUtagMask);
   for (int bit = 0; bit < kAccessW; bit++) {
     const int at = source * kAccessW + bit;
     if ((value >> bit) & 1) dut_->lsu_pf_access_i[at / 32] |= 1u << (at % 32);
   }
-  access_lines_.push_back(line & kLineMask);
+  access_lines_.push_back(access.line & kLineMask);
+}
+
+// pf_mshr_req_t: valid, probe, ask, msg, line, utag
+void Bench::SetU2(bool valid, bool probe, bool ask, int msg, uint64_t line, uint64_t utag) {
+  const uint64_t low = ((line & kLineMask) << kUtagW) | (utag & kUtagMask);
+  const uint64_t high = (static_cast<uint64_t>(valid) << 5) | (static_cast<uint64_t>(probe) << 4) |
+                        (static_cast<uint64_t>(ask) << 3) | static_cast<uint64_t>(msg & 7);
+  const uint64_t top = high >> (64 - kLineW - kUtagW);
+  const uint64_t words[3] = {low | (high << (kLineW + kUtagW)), top, 0};
+  for (int word = 0; word < (kU2ReqW + 31) / 32; word++) {
+    dut_->up_mshr_pf_req_u2_i[word] = static_cast<uint32_t>(words[word / 2] >> (32 * (word % 2)));
+  }
 }
 
 // One cycle: drive U2 outcomes, take the offered request, then clock
@@ -266,22 +302,22 @@ void Bench::Step() {
     const bool ask   = Chance(0.7);
     const bool ready = ask && Chance(0.6);
     const int  msg   = request.write ? (Chance(0.5) ? kReqGetM : kReqUpgrade) : kReqGetS;
-    dut_->up_mshr_pf_req_u2_i = (1ull << 55) | (static_cast<uint64_t>(ask) << 53) |
-                                (static_cast<uint64_t>(msg) << 50) | request.line;
+    SetU2(true, false, ask, msg, request.line, request.utag);
     dut_->mshr_up_pf_ready_i  = ready;
     u2_prefetch = true;
     u2_issue    = ready;
   } else if (Chance(0.1)) {
     const bool ready = Chance(0.5);
-    dut_->up_mshr_pf_req_u2_i = (1ull << 55) | (1ull << 54) | (1ull << 53) |
-                                (static_cast<uint64_t>(kReqGetM) << 50) | (rng_() & kLineMask);
+    SetU2(true, true, true, kReqGetM, rng_() & kLineMask, RandomUtag());
     dut_->mshr_up_pf_ready_i  = ready;
     probes_++;
   }
   if (u2_prefetch) {
     if (u2_issue) {
       model_issued_++;
-      useful_list_.Issue(dut_->up_mshr_pf_req_u2_i & kLineMask);
+      useful_list_.Issue((dut_->up_mshr_pf_req_u2_i[0] >> kUtagW |
+                          static_cast<uint64_t>(dut_->up_mshr_pf_req_u2_i[1]) << (32 - kUtagW)) &
+                         kLineMask);
     } else {
       model_dropped_++;
     }
@@ -296,8 +332,10 @@ void Bench::Step() {
 
   if (dut_->pf_up_req_valid_o && ready) {
     Request request;
-    request.line  = (dut_->pf_up_req_o >> 1) & kLineMask;
-    request.write = dut_->pf_up_req_o & 1;
+    // pf_req_t: line, write, utag
+    request.line  = (dut_->pf_up_req_o >> (kUtagW + 1)) & kLineMask;
+    request.write = (dut_->pf_up_req_o >> kUtagW) & 1;
+    request.utag  = dut_->pf_up_req_o & kUtagMask;
     pipe_.push_back({cycle_, request});
     seen_.push_back(request);
     requests_++;
@@ -317,13 +355,13 @@ void Bench::Step() {
 }
 
 // Accesses, one a cycle from the given source, then the prefetches they cause
-void Bench::Window(const std::vector<std::pair<uint64_t, bool>>& accesses, int source) {
+void Bench::Window(const std::vector<Access>& accesses, int source) {
   seen_.clear();
   std::vector<Request> expected;
-  for (const auto& [line, store] : accesses) {
-    SetAccess(source, line, store);
+  for (const Access& access : accesses) {
+    SetAccess(source, access);
     if (enabled_) {
-      model_.Train(line, store);
+      model_.Train(access.line, access.store, access.utag);
       auto more = model_.Drain();
       expected.insert(expected.end(), more.begin(), more.end());
     }
@@ -337,10 +375,13 @@ void Bench::Window(const std::vector<std::pair<uint64_t, bool>>& accesses, int s
   }
   for (size_t index = 0; index < seen_.size(); index++) {
     if (!(seen_[index] == expected[index])) {
-      char text[160];
-      std::snprintf(text, sizeof text, "prefetch %zu is line %llx write %d, expected line %llx write %d", index,
-                    static_cast<unsigned long long>(seen_[index].line), seen_[index].write,
-                    static_cast<unsigned long long>(expected[index].line), expected[index].write);
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "prefetch %zu is line %llx write %d utag %03llx, expected line %llx write %d utag %03llx",
+                    index, static_cast<unsigned long long>(seen_[index].line), seen_[index].write,
+                    static_cast<unsigned long long>(seen_[index].utag),
+                    static_cast<unsigned long long>(expected[index].line), expected[index].write,
+                    static_cast<unsigned long long>(expected[index].utag));
       Fail(text);
     }
   }
@@ -382,26 +423,29 @@ int Bench::Run() {
     }
     if (!enabled_) disabled_windows_++;
 
-    std::vector<std::pair<uint64_t, bool>> batch;
+    std::vector<Access> batch;
     Pattern& pattern = patterns[Range(0, static_cast<int>(patterns.size()) - 1)];
     const int length = Range(1, 4);
     for (int step = 0; step < length; step++) {
       if (Chance(0.08)) {
         // A line off the stride breaks the stream
-        batch.push_back({pattern.page * kPageLines + Range(0, 63), pattern.store});
+        batch.push_back({pattern.page * kPageLines + Range(0, 63), pattern.store, RandomUtag()});
       } else if (Chance(0.05)) {
-        batch.push_back({pattern.page * kPageLines + pattern.index, pattern.store});
+        batch.push_back({pattern.page * kPageLines + pattern.index, pattern.store, RandomUtag()});
       } else {
         pattern.index += pattern.stride;
         if (pattern.index < 0 || pattern.index >= kPageLines) {
           pattern.page  = (rng_() >> 20) & ((1ull << (kLineW - 6)) - 1);
           pattern.index = pattern.stride > 0 ? Range(0, 20) : Range(43, 63);
         }
-        batch.push_back({pattern.page * kPageLines + pattern.index, pattern.store || Chance(0.02)});
+        batch.push_back(
+            {pattern.page * kPageLines + pattern.index, pattern.store || Chance(0.02), RandomUtag()});
       }
     }
     // Demand accesses to recently prefetched lines
-    if (!seen_.empty() && Chance(0.3)) batch.push_back({seen_[rng_() % seen_.size()].line, false});
+    if (!seen_.empty() && Chance(0.3)) {
+      batch.push_back({seen_[rng_() % seen_.size()].line, false, RandomUtag()});
+    }
     accesses += batch.size();
     Window(batch, Range(0, kSources - 1));
   }

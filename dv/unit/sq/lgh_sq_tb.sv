@@ -143,6 +143,7 @@ module lgh_sq_tb
     output logic [    63:0] amo_data_o,
     output logic [     3:0] amo_amo_o,
     output logic [     2:0] amo_size_o,
+    output logic [     8:0] amo_utag_o,
     input  logic            amo_ready_i,
     output logic            opnd_valid_o,
     output logic [     1:0] opnd_slot_o,
@@ -361,6 +362,7 @@ module lgh_sq_tb
   assign amo_data_o          = amo.data;
   assign amo_amo_o           = amo.amo;
   assign amo_size_o          = amo.size;
+  assign amo_utag_o          = amo.utag;
   assign opnd_slot_o         = opnd.slot;
   assign opnd_data_o         = opnd.data;
 

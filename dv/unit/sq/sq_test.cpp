@@ -38,6 +38,13 @@ constexpr uint64_t kVaBase      = 0x0000'1234'5670'0000ull;
 constexpr uint64_t kPaBase      = 0x0000'0089'abc0'0000ull;
 constexpr uint64_t kPpnMask     = (1ull << 44) - 1;
 
+// Valid µtag of a VA: VA[47:12] folded by XOR into eight bits
+uint64_t AmoUtag(uint64_t va) {
+  uint64_t hash = 0;
+  for (int bit = 0; bit < 36; bit++) hash ^= ((va >> (12 + bit)) & 1) << (bit % 8);
+  return (1ull << 8) | hash;
+}
+
 enum Op : uint8_t { kLoad = 0, kStore = 1, kAmo = 2, kFence = 5, kSfence = 6, kCasOperand = 7 };
 constexpr unsigned kAmoCas  = 9;
 constexpr unsigned kSizeQ   = 4;
@@ -867,6 +874,7 @@ void Test::Cycle(unsigned cycle) {
     if (dut_->amo_data_o != head.data) Fail("amo data", dut_->amo_data_o, head.data);
     if (dut_->amo_amo_o != head.amo) Fail("amo opcode", dut_->amo_amo_o, head.amo);
     if (dut_->amo_size_o != head.size) Fail("amo size", dut_->amo_size_o, head.size);
+    if (dut_->amo_utag_o != AmoUtag(head.va)) Fail("amo utag", dut_->amo_utag_o, AmoUtag(head.va));
   }
 
   // Operand port, slot by slot after the hand-off

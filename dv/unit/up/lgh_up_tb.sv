@@ -31,6 +31,7 @@ module lgh_up_tb
     input  logic [PA_W-1:0] sq_pa_i,
     input  logic [XLEN-1:0] sq_data_i,
     input  logic [     6:0] sq_pos_i,
+    input  logic [     8:0] sq_utag_i,
     output logic            sq_ready_o,
     output logic            sq_done_valid_o,
     output logic [     6:0] sq_done_pos_o,
@@ -60,6 +61,7 @@ module lgh_up_tb
     output logic              amo_mshr_valid_o,
     output logic [LINE_W-1:0] amo_mshr_line_o,
     output logic              amo_mshr_upgrade_o,
+    output logic [       8:0] amo_mshr_utag_o,
     input  logic              amo_mshr_ready_i,
     output logic              hold_valid_o,
     output logic [LINE_W-1:0] hold_line_o,
@@ -76,6 +78,7 @@ module lgh_up_tb
     input  logic                   inst_sb_head_i,
     input  logic                   inst_amo_i,
     input  logic [LINE_DATA_W-1:0] inst_data_i,
+    input  logic [            8:0] inst_utag_i,
     output logic                   inst_ready_o,
     output logic                   installed_valid_o,
     output logic [ MSHR_IDX_W-1:0] installed_mshr_o,
@@ -106,16 +109,25 @@ module lgh_up_tb
     // Prefetches and probes
     input  logic                   probe_valid_i,
     input  logic [     LINE_W-1:0] probe_line_i,
+    input  logic [            8:0] probe_utag_i,
     output logic                   probe_ready_o,
     input  logic                   pf_valid_i,
     input  logic [     LINE_W-1:0] pf_line_i,
     input  logic                   pf_write_i,
+    input  logic [            8:0] pf_utag_i,
     output logic                   pf_ready_o,
     output logic                   pf_u2_valid_o,
     output logic                   pf_u2_probe_o,
     output logic                   pf_u2_ask_o,
     output logic [            2:0] pf_u2_msg_o,
     output logic [     LINE_W-1:0] pf_u2_line_o,
+    output logic [            8:0] pf_u2_utag_o,
+
+    // Way predictor install
+    output logic                   wp_valid_o,
+    output logic [      SET_W-1:0] wp_set_o,
+    output logic [      WAY_W-1:0] wp_way_o,
+    output logic [            8:0] wp_utag_o,
 
     // Coherence controller
     output logic                   reserve_wb_o,
@@ -157,6 +169,8 @@ module lgh_up_tb
     output logic [       1:0] ld_state1_o,
     output logic [  XLEN-1:0] ld_word0_o,
     output logic [  XLEN-1:0] ld_word1_o,
+    output logic [WAY_W-1:0] ld_way0_o,
+    output logic [WAY_W-1:0] ld_way1_o,
 
     // Error correction
     input  logic                  inst_poison_i,
@@ -215,6 +229,8 @@ module lgh_up_tb
   up_sb_done_t                   up_sb_done_u4;
   sb_drain_t                     sb_up_head;
   pf_req_t                       pf_up_req;
+  pf_req_t                       sb_up_probe;
+  wp_install_t                   up_wp_install_u4;
   pf_mshr_req_t                  up_mshr_pf_req_u2;
   up_reserve_t                   up_coh_reserve_u0;
   coh_reserve_t                  coh_up_reserve_u0;
@@ -240,6 +256,7 @@ module lgh_up_tb
   line_addr_t    [LP_N-1:0]      ld_line_q;
   logic          [LP_N-1:0][3:0] ld_matches;
   logic          [LP_N-1:0][1:0] ld_state;
+  way_idx_t      [LP_N-1:0]      ld_way;
   xlen_t         [LP_N-1:0]      ld_word;
   line_check_t                   dc_up_check_u2;
   ecc_inject_t                   inject;
@@ -265,6 +282,7 @@ module lgh_up_tb
     sq_amo.size               = size_e'(sq_size_i);
     sq_amo.pa                 = sq_pa_i;
     sq_amo.data               = sq_data_i;
+    sq_amo.utag               = utag_t'(sq_utag_i);
 
     sq_amo_opnd.slot          = opnd_slot_i;
     sq_amo_opnd.data          = opnd_data_i;
@@ -280,6 +298,7 @@ module lgh_up_tb
     mshr_up_install.sb_head   = inst_sb_head_i;
     mshr_up_install.amo       = inst_amo_i;
     mshr_up_install.data      = inst_data_i;
+    mshr_up_install.utag      = utag_t'(inst_utag_i);
 
     mshr_up_barred            = '0;
     mshr_up_barred.valid[1:0] = barred_valid_i;
@@ -298,6 +317,11 @@ module lgh_up_tb
 
     pf_up_req.line            = pf_line_i;
     pf_up_req.write           = pf_write_i;
+    pf_up_req.utag            = utag_t'(pf_utag_i);
+
+    sb_up_probe.line          = probe_line_i;
+    sb_up_probe.write         = 1'b1;
+    sb_up_probe.utag          = utag_t'(probe_utag_i);
 
     coh_up_reserve_u0.granted = reserve_granted_i;
     coh_up_reserve_u0.wb      = reserve_wb_i;
@@ -367,7 +391,7 @@ module lgh_up_tb
       .sb_up_head_valid_i     (head_valid_i),
       .sb_up_head_i           (sb_up_head),
       .sb_up_probe_valid_i    (probe_valid_i),
-      .sb_up_probe_i          (probe_line_i),
+      .sb_up_probe_i          (sb_up_probe),
       .up_sb_probe_ready_o    (probe_ready_o),
       .pf_up_req_valid_i      (pf_valid_i),
       .pf_up_req_i            (pf_up_req),
@@ -382,6 +406,7 @@ module lgh_up_tb
       .coh_up_wb_match_u3_i   (coh_up_wb_match_u3),
       .up_inv_u4_o            (up_inv_u4),
       .up_lost_u4_o           (up_lost_u4),
+      .up_wp_install_u4_o     (up_wp_install_u4),
       .up_dc_tag_rd_u0_o      (up_dc_tag_rd_u0),
       .dc_up_tag_u1_i         (dc_up_tag_u1),
       .up_dc_data_rd_u1_o     (up_dc_data_rd_u1),
@@ -468,6 +493,7 @@ module lgh_up_tb
     amo_req_cmp_hi_o      = amo_up_req.cmp_hi;
     amo_mshr_line_o       = amo_mshr_req.line;
     amo_mshr_upgrade_o    = amo_mshr_req.upgrade;
+    amo_mshr_utag_o       = amo_mshr_req.utag;
     hold_valid_o          = amo_up_hold.valid;
     hold_line_o           = amo_up_hold.line;
     hold_lr_o             = amo_up_hold.lr;
@@ -525,6 +551,12 @@ module lgh_up_tb
     pf_u2_ask_o           = up_mshr_pf_req_u2.ask;
     pf_u2_msg_o           = up_mshr_pf_req_u2.msg;
     pf_u2_line_o          = up_mshr_pf_req_u2.line;
+    pf_u2_utag_o          = up_mshr_pf_req_u2.utag;
+
+    wp_valid_o            = up_wp_install_u4.valid;
+    wp_set_o              = up_wp_install_u4.set;
+    wp_way_o              = up_wp_install_u4.way;
+    wp_utag_o             = up_wp_install_u4.utag;
   end
 
   // --------------------------------------------------------------------------
@@ -544,6 +576,7 @@ module lgh_up_tb
       ld_collide_o[pipe] = dc_lp_rd_lt[pipe].collide;
       ld_matches[pipe]   = '0;
       ld_state[pipe]     = '0;
+      ld_way[pipe]       = '0;
       ld_word[pipe]      = '0;
       ld_check[pipe]     = '0;
       ld_tag_check[pipe] = '0;
@@ -553,6 +586,7 @@ module lgh_up_tb
             {dc_lp_rd_lt[pipe].tag[way], ld_line_q[pipe][SET_W-1:0]} == ld_line_q[pipe]) begin
           ld_matches[pipe]   = ld_matches[pipe] + 1'b1;
           ld_state[pipe]     = dc_lp_rd_lt[pipe].state[way];
+          ld_way[pipe]       = way_idx_t'(way);
           ld_word[pipe]      = dc_lp_rd_lt[pipe].data[way];
           ld_check[pipe]     = dc_lp_rd_lt[pipe].data_check[way];
           ld_tag_check[pipe] = dc_lp_rd_lt[pipe].tag_check[way];
@@ -568,6 +602,8 @@ module lgh_up_tb
   assign ld_state1_o      = ld_state[1];
   assign ld_word0_o       = ld_word[0];
   assign ld_word1_o       = ld_word[1];
+  assign ld_way0_o        = ld_way[0];
+  assign ld_way1_o        = ld_way[1];
 
   // Pipe 0 read, for the error tests
   assign ld_check0_o      = ld_check[0];

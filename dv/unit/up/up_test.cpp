@@ -118,6 +118,7 @@ struct Op {
   Line fill{};
   bool pf_probe = false;
   bool pf_write = false;
+  uint64_t utag = 0;
   // Predictions
   int state = kStateI;
   Line old{};
@@ -275,6 +276,8 @@ class Test {
     std::printf("  drain writes    %8lu\n", count_drain_);
     std::printf("  drain fails     %8lu\n", count_fail_);
     std::printf("  drain cancels   %8lu\n", count_cancel_);
+    std::printf("  utag installs   %8lu\n", count_wp_);
+    std::printf("  utag ways seen  %8lu\n", count_wp_way_);
     std::printf("  head installs   %8lu\n", count_head_);
     std::printf("  atomics done    %8lu\n", count_atom_);
     std::printf("  upgrades        %8lu\n", count_upgrade_);
@@ -303,7 +306,7 @@ class Test {
                                     count_expire_, count_sc_[0], count_sc_[1],
                                     count_pf_gets_, count_pf_getm_, count_pf_held_,
                                     count_probe_getm_, count_probe_upgrade_, count_probe_held_,
-                                    count_opnd_gap_};
+                                    count_opnd_gap_, count_wp_, count_wp_way_};
     for (int size = kSizeB; size <= kSizeD; size++) counts.push_back(count_amo_[size]);
     for (int size = kSizeB; size <= kSizeQ; size++) {
       counts.push_back(count_cas_[size][0]);
@@ -325,6 +328,12 @@ class Test {
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   int pick(int n) { return static_cast<int>(rng_() % static_cast<uint32_t>(n)); }
   uint64_t random64() { return (static_cast<uint64_t>(rng_()) << 32) | rng_(); }
+
+  // µtag of a request, mixed from the cycle and the source so that the random
+  // stream of the stimulus stays as it was
+  uint64_t utag_for(uint64_t source) const {
+    return (((cycle_ << 3 | source) * 0x9e3779b97f4a7c15ull) >> 40) & 0x1ff;
+  }
 
   void error(const char* what) {
     errors_++;
@@ -436,6 +445,7 @@ class Test {
       sq_cmp_ = random64();
       sq_cmp_hi_ = random64();
       sq_pos_ = (sq_pos_ + 1) & 0x7f;
+      sq_utag_ = utag_for(0);
       last_lr_ = false;
 
       // The compare value often matches the line as it is now, in part or in
@@ -477,6 +487,7 @@ class Test {
     dut_.sq_pa_i = sq_pa_;
     dut_.sq_data_i = sq_data_;
     dut_.sq_pos_i = sq_pos_;
+    dut_.sq_utag_i = sq_utag_;
 
     // Operand entries after the hand-over, one a cycle with gaps
     dut_.opnd_valid_i = 0;
@@ -498,10 +509,12 @@ class Test {
 
     // Ownership request of the atomics unit, refused while the line is busy
     dut_.amo_mshr_ready_i = 0;
+    if (dut_.amo_mshr_valid_o) check(dut_.amo_mshr_utag_o == sq_utag_, "atomic ownership request utag");
     if (dut_.amo_mshr_valid_o && !inst_valid_ && !line_busy(dut_.amo_mshr_line_o) && chance(0.7)) {
       dut_.amo_mshr_ready_i = 1;
       Op next;
       next.mshr = pick(16);
+      next.utag = utag_for(1);
       for (auto& word : next.fill) word = random64();
       next.line = dut_.amo_mshr_line_o;
       next.amo_flag = true;
@@ -522,6 +535,7 @@ class Test {
     dut_.inst_upgrade_i = inst_.upgrade;
     dut_.inst_sb_head_i = inst_.sb_head;
     dut_.inst_amo_i = inst_.amo_flag;
+    dut_.inst_utag_i = inst_.utag;
     put_line(dut_.inst_data_i, inst_.fill);
 
     // Lines with an Upgrade outstanding
@@ -570,6 +584,7 @@ class Test {
     if (!probe_valid_ && !quiet_ && chance(0.05)) {
       probe_valid_ = true;
       probe_line_ = chance(0.7) ? present_line() : pool_line();
+      probe_utag_ = utag_for(2);
     } else if (probe_valid_ && chance(0.02)) {
       probe_valid_ = false;
     }
@@ -577,14 +592,17 @@ class Test {
       pf_valid_ = true;
       pf_line_ = chance(0.7) ? present_line() : pool_line();
       pf_write_ = chance(0.5);
+      pf_utag_ = utag_for(3);
     } else if (pf_valid_ && chance(0.02)) {
       pf_valid_ = false;
     }
     dut_.probe_valid_i = probe_valid_;
     dut_.probe_line_i = probe_line_;
+    dut_.probe_utag_i = probe_utag_;
     dut_.pf_valid_i = pf_valid_;
     dut_.pf_line_i = pf_line_;
     dut_.pf_write_i = pf_write_;
+    dut_.pf_utag_i = pf_utag_;
 
     // Writeback entries retire after their PutAck
     for (auto& entry : wb_) {
@@ -624,6 +642,7 @@ class Test {
 
     Op next;
     next.mshr = pick(16);
+    next.utag = utag_for(1);
     for (auto& word : next.fill) word = random64();
     if (sb_owning_ && !sb_request_sent_ && !sb_.empty() && !line_busy(sb_.front().line)) {
       next.line = sb_.front().line;
@@ -737,6 +756,7 @@ class Test {
       op.line = probe_line_;
       op.pf_probe = true;
       op.pf_write = true;
+      op.utag = probe_utag_;
       probe_valid_ = false;
     }
     if (dut_.pf_ready_o) {
@@ -747,6 +767,7 @@ class Test {
       op.kind = kKindPrefetch;
       op.line = pf_line_;
       op.pf_write = pf_write_;
+      op.utag = pf_utag_;
       pf_valid_ = false;
     }
     check(accepted <= 1, "two sources accepted in one cycle");
@@ -924,6 +945,7 @@ class Test {
     if (prefetch && dut_.pf_u2_valid_o) {
       check(dut_.pf_u2_probe_o == op->pf_probe, "prefetch request probe flag");
       check(dut_.pf_u2_line_o == op->line, "prefetch request line");
+      check(dut_.pf_u2_utag_o == op->utag, "prefetch request utag");
       check(dut_.pf_u2_ask_o == op->pf_ask, "prefetch request asked for a line held");
       if (op->pf_ask) check(dut_.pf_u2_msg_o == op->pf_msg, "prefetch request message");
       if (op->pf_probe) {
@@ -954,6 +976,17 @@ class Test {
     bool install = live && op->kind == kKindInstall;
     check(dut_.installed_valid_o == install, "installed at U4");
     if (install) check(dut_.installed_mshr_o == op->mshr, "installed MSHR");
+
+    // An install that brings data writes the µtag of the way it fills, and an
+    // UpgradeAck that keeps its line in place writes none
+    bool wp = install && !op->upgrade;
+    check(dut_.wp_valid_o == wp, "µtag install at U4");
+    if (wp && dut_.wp_valid_o) {
+      count_wp_++;
+      check(dut_.wp_set_o == (op->line & kSetMask), "µtag install set");
+      check(dut_.wp_utag_o == op->utag, "µtag install value");
+      wp_way_[op->line] = dut_.wp_way_o;
+    }
 
     // Victim
     check(dut_.evict_valid_o == (install && op->evict), "eviction at U4");
@@ -1114,6 +1147,12 @@ class Test {
           if (matches == 1 && last_load_[pipe].state != kStateI) {
             check(state == last_load_[pipe].state, "load state");
             check(word == last_load_[pipe].word, "load data");
+            // The line sits in the way that its install named to the predictor
+            auto named = wp_way_.find(last_load_[pipe].line);
+            if (named != wp_way_.end()) {
+              count_wp_way_++;
+              check((pipe == 0 ? dut_.ld_way0_o : dut_.ld_way1_o) == named->second, "µtag install way");
+            }
           }
         }
       }
@@ -1284,6 +1323,12 @@ class Test {
   uint64_t count_amo_[4] = {0, 0, 0, 0};
   uint64_t count_cas_[5][2] = {};
   uint64_t count_opnd_gap_ = 0;
+  uint64_t count_wp_ = 0;
+  uint64_t count_wp_way_ = 0;
+  uint64_t sq_utag_ = 0;
+  uint64_t probe_utag_ = 0;
+  uint64_t pf_utag_ = 0;
+  std::map<uint64_t, int> wp_way_;
 };
 
 }  // namespace
