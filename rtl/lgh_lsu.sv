@@ -180,6 +180,7 @@ module lgh_lsu
   mshr_install_t mshr_up_install;
   logic          up_mshr_install_ready;
   mshr_event_t   up_installed_u4;
+  wp_install_t   up_wp_install_u4;
   logic          sb_up_probe_valid;
   pf_req_t       sb_up_probe;
   logic          up_sb_probe_ready;
@@ -237,9 +238,6 @@ module lgh_lsu
   ecc_inject_t                  regs_ecc_inject;
   ssp_cfg_t                     regs_ssp_cfg;
   pf_cfg_t                      regs_pf_cfg;
-  // MERGE(h-fill): no reader until the way predictor is instanced. Drop the
-  // next line from this list and declare it with the update pipe signals.
-  wp_install_t                  up_wp_install_u4;
   /* verilator lint_on UNUSEDSIGNAL */
   ecc_event_t  [ECC_SRC_N-1:0]  ecc_regs_event;
   logic                         ecc_regs_inject_used;
@@ -490,10 +488,6 @@ module lgh_lsu
   // --------------------------------------------------------------------------
   // Way predictor
   // --------------------------------------------------------------------------
-
-  // Install write, from the update pipe
-  wp_install_t up_wp_install_u4;
-  assign up_wp_install_u4 = '0;
 
   lgh_way_pred u_wp (
       .clk_i             (clk_i),
