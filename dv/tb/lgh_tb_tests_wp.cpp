@@ -54,7 +54,7 @@ void PipeSchedule(std::vector<PipeLoad>* loads, bool fast_off) {
     if (fast_off || load.path == Path::SlowUnpredicted) continue;
     for (size_t ahead = 0; ahead < i; ahead++) {
       const PipeLoad& other = (*loads)[ahead];
-      if (other.issue + 2 == load.issue && other.path != Path::Fast) skipped.insert(load.issue + 1);
+      if (other.issue + 1 == load.issue && other.path != Path::Fast) skipped.insert(load.issue + 2);
     }
   }
 }
