@@ -2235,7 +2235,8 @@ it can commit, exactly as on the slow path.
 To end such a run of held results, the pipe skips one issue slot. In the
 cycle after a load leaves LM on the slow path, the pipe accepts neither an
 issue nor a replay if CONTROL bit 4 is clear and the load then in LT has a
-prediction. A load leaves LM on the slow path when it does not take the fast
+prediction and can still take the fast path: it is not split, does not read
+the fill buffer, and was neither parked nor faulted in LA. A load leaves LM on the slow path when it does not take the fast
 path and can report in LW: it faults, it reads the fill buffer, or it is
 neither parked in LM nor told to replay by the SQ or SB confirm. The issue
 ready of the pipe is low in the skipped slot. The LQ picks its replays a cycle

@@ -328,13 +328,16 @@ result register of LW drives the port when it is valid, and it takes the
 fast result of the load in LW when both were valid, which is the held result
 of the specification (section 19.2). The skipped slot is the issue-ready flop
 cleared at the end of a cycle in which the LM load leaves for the slow path
-and the LT load has a prediction, with the fast path on. A replay that
+and the LT load has a prediction and can still take the fast path, with the
+fast path on. A replay that
 arrives in that slot is parked as a denied load.
 
 Every request that can cause a fill carries a ``utag_t``: the load pass's
 ``lp_mshr_req_lw``, the SB head's ``sb_mshr_req``, the atomic's
-``amo_mshr_req`` (from the VA of the SQ head), and the prefetch or probe in
-``pf_up_req`` and ``up_mshr_pf_req_u2``. The prefetcher keeps the µtag of
+``amo_mshr_req`` (from the VA of the SQ head), the SB's ownership probe in
+``sb_up_probe``, and the prefetch in ``pf_up_req``, both of which reach the
+MSHR file in ``up_mshr_pf_req_u2``. The SB keeps the hash of each entry's VA
+line from its allocation. The prefetcher keeps the µtag of
 the training access of each stream from ``lsu_pf_access``. The MSHR keeps the
 µtag of the request that allocated it and hands it over with the install in
 ``mshr_up_install``, and the update pipe carries it to U4.

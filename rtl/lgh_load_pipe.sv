@@ -132,6 +132,7 @@ module lgh_load_pipe
   logic                   issue_ready_q;
   logic                   skip_q;
   logic                   skip_next;
+  logic                   lt_fast_able;
   logic                   issue_fire;
   logic                   la_valid;
   logic                   la_replay;
@@ -551,7 +552,11 @@ module lgh_load_pipe
   assign lm_slow_leave = lm_live && !lm_fast && (lm_q.exc.valid || lm_q.fill ||
       (!lm_ctl.park && !sq_lp_fwd_lm_i.replay && !sb_lp_fwd_lm_i.replay));
 
-  assign skip_next = !regs_lp_wp_off_i && lm_slow_leave && lt_valid_q && lt_pred_valid;
+  // Only an LT load that can still take the fast path needs the slot
+  assign lt_fast_able = lt_valid_q && lt_pred_valid && !lt_q.split && !lt_q.fill &&
+      !lt_q.park && !lt_q.exc.valid;
+
+  assign skip_next = !regs_lp_wp_off_i && lm_slow_leave && lt_fast_able;
 
   // LM to LW register
   logic                lw_valid_q;
