@@ -607,8 +607,8 @@ bool TestEvictRefill(TestRun* run) {
 // µtag write port
 // ----------------------------------------------------------------------------
 
-// A slow hit reaching LW across the cycles of a fill's install. The dropped
-// correction shows as one more slow hit of the same address.
+// A slow hit reaching LW across the cycles of a fill's install into its own
+// set. The dropped correction shows as one more slow hit of the same address.
 bool TestInstallAndFix(TestRun* run) {
   Report     report;
   TestConfig config       = TimedConfig(run);
@@ -645,10 +645,14 @@ bool TestInstallAndFix(TestRun* run) {
     for (bool paired : {false, true}) {
       plan.Hits(Bare(), {LoadOp(alias, 8)}, &model, "alias load");
 
-      // A fresh line of another set misses; the slow hit follows it
-      uint64_t miss = kData + 0x80'0000 + 64 * (fresh % kSets) + 0x1000 * (fresh / kSets);
-      if (SetOf(miss) == set) miss += 64;
-      fresh++;
+      // A fresh line of the same set misses and the slow hit follows it. An
+      // install reads its victim's banks in U1, and a load of another set is
+      // denied those banks, so only a load of the installed set can reach LW
+      // in the install's U4.
+      // Its µtag must not clear that of the slow hit's way or of the alias
+      uint64_t miss = kData + 0x80'0000 + 64 * set + 0x1000 * fresh++ + 8 * word;
+      while (Hash(miss) == Hash(fixed) || Hash(miss) == Hash(alias))
+        miss = kData + 0x80'0000 + 64 * set + 0x1000 * fresh++ + 8 * word;
       FillLines(&harness, &random, miss & ~63ull, 1);
       std::vector<ProgOp> race = {LoadOp(miss, 8), LoadOp(fixed, 8)};
       race[0].issue_delay      = 1;
