@@ -980,6 +980,12 @@ sq_sp_info_sa               Store pipe      Crossing, 1,179 / 1,174 ps. The
 sq_lp_fwd_lm                Load pipes      Crossing, 1,596 / 757 ps. PA
                                             confirm and data select of the
                                             forwarding search (section 4).
+                                            The confirm also feeds the fast
+                                            result's valid flop in LM, which
+                                            the pipe accepts up to 2,096 ps
+                                            (+1,390.6 ps at its port budget),
+                                            and the data feeds the fast result
+                                            flops, accepted up to 1,925 ps.
 Store buffer (``lgh_sb``)
 ----------------------------------------------------------------------------------
 sb_sq_ready                 SQ              Crossing, not measured, accepted up
@@ -989,7 +995,10 @@ sb_sq_ready                 SQ              Crossing, not measured, accepted up
 sb_sq_empty                 SQ              Decode. Pointer compare
 sb_lp_fwd_lm                Load pipes      Crossing, not measured. PA confirm
                                             and data select of the forwarding
-                                            search (section 4).
+                                            search (section 4). As
+                                            sq_lp_fwd_lm, the pipe accepts it
+                                            up to 2,058 ps into the fast valid
+                                            and 1,923 ps into the fast result.
 sb_up_drain_valid           Update pipe     Decode. Ownership state and pointer
                                             compares
 sb_up_drain                 Update pipe     Not yet registered, not measured,
@@ -1013,10 +1022,11 @@ sb_mshr_req                 MSHR file       Not yet registered, not measured,
 sb_up_probe_valid           Update pipe     Decode. OR over the eight entries
                                             behind the head
 sb_up_probe                 Update pipe     Not yet registered, not measured,
-                                            accepted up to 1,135 ps. Line of the
-                                            oldest unprobed entry, picked among
-                                            eight and read. Whole-block slack
-                                            +411 ps.
+                                            accepted up to 1,135 ps. Line and
+                                            µtag of the oldest unprobed entry,
+                                            picked among eight and read.
+                                            Whole-block slack +411 ps before
+                                            the µtag was added.
 Atomics (``lgh_amo``)
 ----------------------------------------------------------------------------------
 amo_sq_ready                SQ              Decode. State flop
@@ -1062,6 +1072,14 @@ lp_up_scrub                 Update pipe     Not yet registered, not measured. It
                                             the LW word. The update pipe
                                             registers it at its port.
                                             Whole-block slack +1,134 ps.
+lp_wp_set_la                Way predictor   Crossing, 1,451 / 902 ps. The early
+                                            set index of the AGU, as
+                                            lp_dc_req_la, so that the µtags of
+                                            the set are registered in LA.
+lp_wp_fix_lw                Way predictor   Decode. LW registers, the flush
+                                            compare and the one-hot prediction
+                                            against the hit way, about 1,117 ps
+lp_regs_slow_hit            Registers       Flop. LE register
 Store pipe (``lgh_store_pipe`` and ``lgh_agu``), section 5
 ----------------------------------------------------------------------------------
 sp_sq_info_idx_sa           SQ              Decode. SQ replay flop or the core's
@@ -1193,11 +1211,21 @@ up_mshr_fill_upd_u4         MSHR file       Flop. U4 register
 up_coh_evict_u4             Coherence       Flop. U4 register
 up_dc_touch_u4              Cache           Flop. U4 register
 up_lq_scrub_done_u4         LQ              Flop. U4 register
+up_wp_install_u4            Way predictor   Decode. U4 registers of an install
+                                            that writes its tag, with the µtag
+                                            carried from the MSHR
 ecc_regs_event              Registers       Flop. U4 error event of the update
                                             pipe, and zero for the other sources
 up_amo_rsp_u5               Atomics         Flop. U5 register
 up_coh_snp_rsp_u5           Coherence       Flop. U5 register
 up_coh_compack_u5           Coherence       Flop. U5 register
+Way predictor (``lgh_way_pred``), section 3.6
+----------------------------------------------------------------------------------
+wp_lp_utags_la              Load pipes      Crossing. A 64-to-1 read of the µtag
+                                            flops by lp_wp_set_la, 545 ps through
+                                            the unit, into the LT register of
+                                            the pipe. The architecture keeps the
+                                            µtag compare in LT for this reason.
 Cache arrays (``lgh_dcache``)
 ----------------------------------------------------------------------------------
 dc_lp_gnt_la                Load pipes      Crossing, not measured. The bank
@@ -1267,6 +1295,7 @@ regs_ctrl                   SSP,            Flop
 regs_ecc_inject             Cache           Flop
 regs_ssp_cfg                SSP             Flop
 regs_pf_cfg                 Prefetcher      Flop
+regs_ctrl.wp_off            Load pipes      Flop. CONTROL bit 4
 Top level (``lgh_lsu``)
 ----------------------------------------------------------------------------------
 lsu_core_disp_ready_o       SSP, core       Decode. AND of lq_disp_ready and
