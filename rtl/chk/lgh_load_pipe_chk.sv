@@ -454,11 +454,19 @@ module lgh_load_pipe_chk
     end
   end
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_fast_way
-    c_wp_fast_way :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-        lm_fast && lm_pred[way] && lm_way_hit[way] && !lm_covered);
-  end
+  // One cover a way, so that the coverage report names each way
+  logic [WAYS-1:0] fast_way;
+
+  assign fast_way = {WAYS{lm_fast && !lm_covered}} & lm_pred & lm_way_hit;
+
+  c_wp_fast_way_0 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[0]);
+  c_wp_fast_way_1 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[1]);
+  c_wp_fast_way_2 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[2]);
+  c_wp_fast_way_3 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[3]);
+  c_wp_fast_way_4 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[4]);
+  c_wp_fast_way_5 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[5]);
+  c_wp_fast_way_6 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[6]);
+  c_wp_fast_way_7 : cover property (@(posedge clk_i) disable iff (!rst_ni) fast_way[7]);
 
   c_wp_fast_forwarded :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lm_fast && lm_covered);
