@@ -502,12 +502,81 @@ answer in the cycle a new miss joins its slot is ``unit-dtlb``. A load or a
 held store that parks in the cycle its store's address is written is
 ``sp2_park_race``, ``sp2_set_hold_other_pipe`` and ``unit-lq``.
 
+3.4 Way Prediction
+------------------
+
+The core model commits a load no earlier than the second cycle after its
+result, and a check of its own fails a run that commits earlier (specification
+section 2.5). The random tests ``tso_random_2``, ``tso_random_4`` and
+``wmo_random_4`` map every physical page through two virtual pages under each
+of three ASIDs, with the ASID moving each virtual page to another physical
+page, and switch the context between phases while nothing is uncommitted.
+``misalign_tso`` reaches its pages through a second virtual window. Wrong and
+missing predictions therefore occur in random runs. Every random test reads
+WP_SLOW of each hart at the end and reports ``slow_hits`` with the number of
+load results. The directed tests below cover specification section 19 and the
+review rows V1 to V4. The timed tests derive the expected cycle of each load
+from the µtag hash and write rules and the result-port rule of the
+specification, and read WP_SLOW around their measured phases.
+
+=========================  ====================================================
+Test                       Cases and checks
+=========================  ====================================================
+measure_load_to_use        Best cycle of a predicted hit (3), of a load
+                           forwarded entirely from the SQ (3), from the SB
+                           (3), of a mix of forwarded and cache bytes (3), of
+                           a hit after a correction (3), of a hit in another
+                           way (4), of a hit with no prediction (4), and of a
+                           split load (10)
+measure_throughput         Loads per cycle (1.6 at least) and the share of L1
+                           hits returned in cycle 3 (95 % at least), from
+                           WP_SLOW and from the latency of every load
+measure_throughput_wp_off  The same with CONTROL bit 4 set: 1.6 loads a cycle
+                           at least, no result in cycle 3, and WP_SLOW equal
+                           to the hits (V3)
+wp_slow_then_fast          A slow hit and two predicted hits behind it: both
+                           held to cycle 4, the skipped slot seen as a late
+                           issue, and the next predicted load in cycle 3
+wp_slow_run                A run of slow hits takes no skipped slot until a
+                           load with a prediction follows it (V3)
+wp_ctrl_toggle             CONTROL bit 4 set and cleared between loads, each
+                           load following the value of section 19.4
+wp_registers               FEATURE bit 8, CONTROL bit 4 and WP_SLOW
+wp_synonym                 A synonym pair accessed alternately: alternate slow
+                           hits, counted in WP_SLOW
+wp_hash_alias              Two lines of one set whose virtual tags fold to one
+                           hash, accessed alternately
+wp_asid_switch             One virtual address mapped to two lines under two
+                           ASIDs: a slow hit after the switch, then 3 cycles
+wp_snoop_between           Inv or FwdGetM arriving 13 cycles before to 13
+                           after a predicted load, with and without an older
+                           miss: a miss, a fast result or a squash as the
+                           arrival gives, never a stale value committed
+wp_evict_refill            The predicted way evicted and its set refilled
+                           between LA and LM, swept over 41 issue cycles
+wp_install_and_fix         A slow hit reaching LW in the U4 cycle of an
+                           install into its own set, swept over 45 offsets: a
+                           dropped correction costs one more slow hit
+wp_two_fixes               Slow hits of both pipes in LW in one cycle: the
+                           older load's correction is written
+wp_forward_wrong_pred      Every byte forwarded from the SQ, the SB or both,
+                           with a wrong prediction or none: cycle 3 (V4)
+wp_split_fault             A page-crossing load whose first pass hits its
+                           predicted way and whose second page faults: one
+                           report, the fault (V1, default build)
+wp_ecc_pred                A correctable and an uncorrectable data error, a
+                           poisoned word and a one-bit tag error in the
+                           predicted way: the slow path with the replay, scrub
+                           or fault of section 10 (default build)
+=========================  ====================================================
+
 4. Cover Points
 ===============
 
-The bound checkers carry the 64 cover points below. Of the last 17, which
-belong to the second store-address pipe, all but ``c_store_in_sm`` and
-``c_same_page_misses`` are built only with two store pipes.
+The bound checkers carry the 84 cover points below. Of the 17 that belong to
+the second store-address pipe, all but ``c_store_in_sm`` and
+``c_same_page_misses`` are built only with two store pipes. The last 20
+belong to way prediction and are built in both builds.
 
 ==========================  ===================================================
 Cover point                 Event
@@ -616,6 +685,25 @@ c_same_page_misses          Two DTLB misses of one cycle to one page share a
                             slot (``sp2_tlb_miss_pair``, ``unit-dtlb``)
 c_replay_beside_issue       An SQ replay enters pipe 0 while pipe 1 takes an
                             issue (``sp2_replay_beside_pipe1``)
+c_wp_fast_way_0 to _7       A fast result from way 0 to 7 (eight points)
+c_wp_fast_forwarded         A fast result with every byte forwarded
+                            (``wp_forward_wrong_pred``)
+c_wp_held                   A fast result held behind a slow one
+c_wp_handover               A held result followed by an unheld fast result,
+                            the return to 3-cycle mode (``wp_slow_then_fast``)
+c_wp_skip                   The skipped issue slot
+c_wp_skip_replay            A replay turned away in the skipped slot
+c_wp_fix_dropped            A correction dropped for an install or for the
+                            other pipe's older load
+c_wp_duplicate_cleared      A µtag write clears an equal hash in its set
+                            (``wp_hash_alias``)
+c_wp_fix_both_pipes         Corrections from both pipes in one cycle
+                            (``wp_two_fixes``)
+c_wp_fix_pipe_1_older       The same with pipe 1's load older
+c_wp_install_and_fix        An install and a correction in one cycle
+                            (``wp_install_and_fix``)
+c_wp_install_invalid        An install that writes its µtag invalid
+c_wp_read_written_set       A read of the set written in the same cycle
 ==========================  ===================================================
 
 5. Option Cases
@@ -757,6 +845,8 @@ Job                  Unit                    Proof engine      Depth   Cover  Pr
 ``lgh_update_pipe``  Update pipe             smtbmc yices      8       8      27       21
 ``lgh_lq_wmo``       RVWMO decision, 8 LQ    smtbmc yices      4       5      2        1
                      and 6 SQ entries
+``lgh_way_pred``     µtag uniqueness, 4      smtbmc yices      4       12     6        2
+                     sets
 ===================  ======================  ================  ======  =====  =======  =======
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
