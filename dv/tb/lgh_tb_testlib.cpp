@@ -223,6 +223,20 @@ void ReportSlowHits(TestRun* run, Harness* harness) {
               harts.c_str());
   run->measures.push_back("slow_hits " + std::to_string(slow));
   run->measures.push_back("load_results " + std::to_string(results));
+
+  // Loads whose last issue returned in cycle 3 or 4, which are the hits that
+  // needed no replay
+  uint64_t in_three = 0;
+  uint64_t in_four  = 0;
+  for (unsigned hart = 0; hart < harness->SlowHits().size(); hart++) {
+    for (const auto& [key, timing] : harness->CoreOf(hart).LoadTimings()) {
+      if (timing.result == 0) continue;
+      in_three += timing.result - timing.issue == 3;
+      in_four += timing.result - timing.issue == 4;
+    }
+  }
+  run->measures.push_back("results_cycle3 " + std::to_string(in_three));
+  run->measures.push_back("results_cycle4 " + std::to_string(in_four));
 }
 
 TestConfig BaseConfig(TestRun* run, unsigned harts) {
