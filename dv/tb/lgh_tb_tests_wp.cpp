@@ -502,7 +502,7 @@ bool RunThroughput(TestRun* run, bool fast_off) {
   const uint64_t flushes = after.flushes - before.flushes;
   slow &= kCounterMask;
   const double slow_rate = results ? static_cast<double>(slow) / results : 1.0;
-  const double fast      = 1.0 - slow_rate;
+  const double fast      = std::max(0.0, 1.0 - slow_rate);
 
   const std::string suffix = fast_off ? "_wp_off" : "";
   char              text[96];
