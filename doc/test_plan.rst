@@ -573,10 +573,15 @@ wp_ecc_pred                A correctable and an uncorrectable data error, a
 4. Cover Points
 ===============
 
-The bound checkers carry the 84 cover points below. Of the 17 that belong to
+The bound checkers carry the 83 cover points below. Of the 17 that belong to
 the second store-address pipe, all but ``c_store_in_sm`` and
-``c_same_page_misses`` are built only with two store pipes. The last 20
-belong to way prediction and are built in both builds.
+``c_same_page_misses`` are built only with two store pipes. The last 19
+belong to way prediction and are built in both builds. An install that writes
+its µtag invalid has no cover point, because no request of the block reaches
+it: the only fill request without a virtual address would be a prefetch of a
+stream trained by the second pass of a split load alone, and a stream takes
+the µtag of every later access with one. The proof of the way predictor
+writes invalid µtags from its free inputs.
 
 ==========================  ===================================================
 Cover point                 Event
@@ -702,7 +707,6 @@ c_wp_fix_both_pipes         Corrections from both pipes in one cycle
 c_wp_fix_pipe_1_older       The same with pipe 1's load older
 c_wp_install_and_fix        An install and a correction in one cycle
                             (``wp_install_and_fix``)
-c_wp_install_invalid        An install that writes its µtag invalid
 c_wp_read_written_set       A read of the set written in the same cycle
 ==========================  ===================================================
 

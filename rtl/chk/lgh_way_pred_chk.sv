@@ -192,9 +192,6 @@ module lgh_way_pred_chk
   c_wp_install_and_fix :
   cover property (@(posedge clk_i) disable iff (!rst_ni) install && any_fix);
 
-  c_wp_install_invalid :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) install && !up_wp_install_u4_i.utag.valid);
-
   c_wp_read_written_set :
   cover property (@(posedge clk_i) disable iff (!rst_ni) read_written_set != '0);
 
