@@ -29,7 +29,8 @@ verified with a C++ Verilator testbench.
 ## Features
 
 - Two load pipes and two store-address pipes (one in the minimal build),
-  4-cycle load-to-use on a hit.
+  3-cycle load-to-use on a hit in the predicted way and 4 cycles on any other
+  hit, forwarding included.
 - 64-entry load queue with snoop and eviction squash of early loads and the
   store-to-load ordering check.
 - 48-entry store queue with byte-granular forwarding, two address and two
@@ -48,6 +49,13 @@ verified with a C++ Verilator testbench.
 - Zabha and Zacas in every build: the nine AMOs on bytes and halfwords, and
   AMOCAS on 1, 2, 4, 8 and 16 bytes, dispatched as a group of SQ entries that
   carry the compare and swap values.
+- Way prediction in every build. A micro-tag of each set and way (a valid
+  bit and an 8-bit hash of the virtual tag) names the predicted way in LT,
+  and the predicted word is checked, merged with forwarded bytes and aligned
+  in LM, so its result leaves in cycle 3. Every other hit takes the 4-cycle
+  path. A result port carries one result a cycle, and an issue slot is
+  skipped after a slow result to return to 3-cycle mode. CONTROL bit 4 turns
+  the fast path off, and WP_SLOW counts the hits that took the slow path.
 - A per-hart RVWMO mode, chosen with the translation context, in which a load
   keeps its value past an invalidation of its line wherever RVWMO allows it.
   TSO is the default, and the mode is present in every build.
@@ -87,7 +95,7 @@ make -j N --output-sync=target lint test elab formal mutants
 | `lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default and minimal builds, at the full and the reduced sizes |
 | `test` | Reference-model self-test, the unit tests (`unit-dtlb`, `unit-up`, `unit-sq`, `unit-lq`, `unit-coh`, `unit-wmo`, `unit-ssp`, `unit-prefetch`) and the top-level tests (`test-top`) on both builds, every test a make job of its own |
 | `elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `formal` | SymbiYosys proofs of store-buffer order, the coherence credit counters, the MSHR file, the load queue's squash marks, the update pipe's set interlock and snoop wait, and the LQ's RVWMO decision |
+| `formal` | SymbiYosys proofs of store-buffer order, the coherence credit counters, the MSHR file, the load queue's squash marks, the update pipe's set interlock and snoop wait, the LQ's RVWMO decision and the uniqueness of the way predictor's micro-tags |
 | `mutants` | The enabled rows of the mutant table `dv/mutants/mutants.tsv` |
 | `regress` | Every random top-level test on both builds over 200 seeds, one make job per run (outside CI) |
 | `coverage` | Line, branch and cover-point coverage of the top-level and unit tests on both builds (outside CI) |
@@ -104,30 +112,26 @@ OpenROAD-flow-scripts with the ASAP7 platform. `.ci/run` installs ccache from De
 
 Measured results are listed below with the make target that measured them.
 Top-level figures are from the default build unless the row says otherwise.
-This release adds the second store-address pipe. Its figures were measured
-on the RTL of 62c330f. The RTL of this release differs from it only in
-1cd7bdf, which moves the commit flag of the entry behind the SQ head from the
-pair module into the SQ with the same logic. On both builds the SQ unit test
-and 18 top-level tests pass on it, and the logs of tso_random_2,
-misalign_tso, sp2_park_race and sp2_set_hold_other_pipe (seed 1) are the
-same as on 62c330f. A row that names
-285c225 or an earlier revision gives a figure of the release before, which
-was not measured again. Every target of the
-requirements is listed, and the misses are repeated in the known issues.
+This release adds way prediction. Its figures were measured on the RTL of
+86a4508, whose checkers later changed only in their cover points. A row that
+names 62c330f or an earlier revision gives a figure of a release before,
+which was not measured again. Every target of the requirements is listed,
+and the misses are repeated in the known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L1 hit load-to-use | 4 cycles | 4 cycles, also with SQ forwarding, on both builds | `make test-top` (measure_load_to_use) |
+| L1 hit load-to-use | 4 cycles, and 3 cycles on a hit in the predicted way (specification section 19) | 3 cycles on a predicted hit, on a load forwarded entirely from the SQ or from the SB, on a mix of forwarded and cache bytes and after a correction; 4 cycles on a hit in another way and on a hit with no prediction; on both builds | `make test-top` (measure_load_to_use) |
+| 3-cycle share of the L1 hits of the sustained loads | 95 % at least | 100 % on both builds: 2,812 loads returned in 3 cycles, 1 in 4 and 187 later, after replays, and WP_SLOW read 0 (2,810, 0, 190 and 0 in the minimal build) | `make test-top` (measure_throughput) |
 | Split load hitting in both lines | 10 cycles (specification section 13.6) | 10 cycles. It was 9 before the LQ took a load's outcome from the LW register: the second half is now picked from its LQ entry one cycle later | `make test-top` (measure_load_to_use) |
-| Sustained loads per cycle | 1.6 | 1.80 (1.78 in the minimal build) on 62c330f | `make test-top` (measure_throughput) |
-| Sustained stores per cycle (specification section 12) | 1.8 in the default build, measured in the minimal build | 1.975 on 2,048 stores from the first issue to the last drain, with 1,058 cycles of two issues (older store on port 0 in 527, on port 1 in 531). 0.972 in the minimal build, whose SQ hands one store a cycle to the SB. Both on 62c330f | `make test-top` (measure_store_throughput) |
-| Snoops during the paired store stream (review row S2) | 48 cycles at most | 11 cycles worst for snoops to the stream's lines and to other lines, and 40 cycles (43 in the minimal build) with an LR reservation holding a line, on 62c330f | `make test-top` (stream_snoops, stream_snoops_lr) |
+| Sustained loads per cycle | 1.6 | 1.77 (1.78 in the minimal build). With the fast path off (CONTROL bit 4, review row V3) 1.78 (1.74), every hit in 4 cycles and counted in WP_SLOW | `make test-top` (measure_throughput, measure_throughput_wp_off) |
+| Sustained stores per cycle (specification section 12) | 1.8 in the default build, measured in the minimal build | 1.975 on 2,048 stores from the first issue to the last drain, with 1,058 cycles of two issues. 0.972 in the minimal build, whose SQ hands one store a cycle to the SB | `make test-top` (measure_store_throughput) |
+| Snoops during the paired store stream (review row S2) | 48 cycles at most | 11 cycles worst for snoops to the stream's lines and to other lines, and 40 cycles (43 in the minimal build) with an LR reservation holding a line | `make test-top` (stream_snoops, stream_snoops_lr) |
 | Snoop arrival to first answer beat | 48 cycles at most | On 62c330f, 40 cycles worst in the top-level tests of the default build and 43 in the minimal build (stream_snoops_lr). Before, 39 cycles worst in the top-level tests on each build (lr_hold_limit). In the 2,894 runs of the seed sweep 43 cycles worst in the default build (tso_atomics seed 78) and 40 in the minimal build | `make test-top`, `make regress` |
 | LR hold-off of a snoop from its arrival | 32 cycles at most | 32 cycles in lr_hold_limit, where the hold ends at the limit and the SC fails, on both builds | `make test-top` (lr_hold_limit) |
 | Inv during an AMO's Upgrade from S | answered within 48 cycles | 7 cycles | `make test-top` (amo_upgrade_inv) |
 | Inv during an AMOCAS.Q's Upgrade from S, and a snoop to its line | answered within 48 cycles | 7 cycles for the Inv, 12 cycles worst for FwdGetM and FwdGetS, on both builds | `make test-top` (zacas_upgrade_inv, zacas_snoop) |
 | AMOCAS latency, commit to the last completion of its group | measured | On a line in M: 11 cycles for B to D and 15 for Q (an AMO of any size 9). On a miss with the home answering in 10 cycles: 42 to 43 cycles for B to D and 46 for Q (an AMO 40). Both builds, seed 1 | `make test-top` (measure_amocas) |
-| Top-level tests | all pass | 144 of 144 in the default build and 133 of 133 in the minimal build on 62c330f, none marked as a known failure. 29 tests are new: the store stream, its snoops and port tests, and the directed tests of specification section 18 (`sp2_*`, `std_*`, `pair_*`) | `make test-top` |
+| Top-level tests | all pass | 166 of 166 in the default build and 153 of 153 in the minimal build on 86a4508, none marked as a known failure. 22 tests are new, for way prediction (`measure_throughput_wp_off` and `wp_*`), and `measure_load_to_use` and `measure_throughput` measure the 3-cycle results. The core model now commits a load no earlier than the second cycle after its result (specification section 2.5), and the random tests `tso_random_2`, `tso_random_4`, `wmo_random_4` and `misalign_tso` run through synonyms and reused ASIDs | `make test-top` |
 | Seed sweep of the random top-level tests | 200 seeds of each, on both builds | On the RTL of 62c330f, with the core model issuing on both store pipes: seeds 1 to 40 of all 18 random tests on both builds, 1,440 runs, every run passed, worst snoop latency 41 cycles in the default build (tso_atomics seed 34) and 40 in the minimal build (wmo_atomics seed 35). It took 73 minutes with three and then six jobs, beside a whole-block synthesis and test runs. The release before passed seeds 1 to 80 (2,894 runs) on its own RTL | `make regress REGRESS_SEEDS=40` |
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
@@ -139,12 +143,12 @@ requirements is listed, and the misses are repeated in the known issues.
 | Formal proofs | every proof passes | 7 of 7: store-buffer order with pairs of stores written as one entry (224 s), snoop and response credits, MSHR file, LQ squash marks with both store pipes' search ports and the RVWMO marks (532 s in a clean CI run of 62c330f's tree beside the seed sweep; 255 s in the clean CI run of the release before, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 85 rows: 81 killed, m018 and m074 waived with their reasons in the table, m026 and m088 proved equivalent by eqy. m012 and m021 left the table because their lines are gone, and two predictor rows follow their moved lines. Twelve rows were drawn from the lines added for the second store-address pipe (`make mutants-draw MUTANT_COUNT=12 MUTANT_SINCE=cd9e09e`). Eleven were killed at once, m088 (the default of a candidate's fault flag in the SQ head copy) is proved equivalent at 8 LQ and 6 SQ entries because partitioning the full-size module did not finish in ten minutes, and m042 and m091, which survived the rewritten predictor bench, are killed by its two new cases. m010 (no park in LT) is now killed by `inv_race` instead of `forward`, because the LM replay of a load that met a store in SM during LT, added for synonyms, also catches the store of `forward`, while a load reading a row that U4 writes still needs the LT park. Every run of this release is again part of CI | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | `make model` ran again on 62c330f and passed: every model without error and every broken variant with its own error (message model 703,244 states in 168 s, pipeline model 493,721 states in 516 s of wall time at a load average of about 11, squash model 1,271,500 states in 150 s). Paired departure model 107,552 states, about 10 s of processor time (71 s of wall time at a load average of about 25), no error, every cover hit, and a counterexample from each broken variant (a store coalescing into an entry that starts to drain in the same cycle, and the older store of a pair written over the younger), on 62c330f. AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 62c330f, each unit mapped on its own: worst setup -775.4 ps as synthesized and +57.3 ps after buffering (1,196,243 and 1,340,368 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before (285c225) had +19.5 ps after buffering | `make synth` |
-| Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 62c330f, ideal clocks | `make synth` |
+| Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 86a4508, each unit mapped on its own: worst setup -775.4 ps as synthesized and +56.1 ps after buffering (1,264,687 and 1,419,025 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before (62c330f) had +57.3 ps after buffering | `make synth` |
+| Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 86a4508, ideal clocks | `make synth` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 in the default build and 103 of 105 in the minimal build, before wmo_lost_set was added (not run at these sizes). measure_throughput (1.30 loads per cycle), pf_streams and pf_fence_probes measure targets of the full sizes | `make test-top SIZES=reduced` |
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
-| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of the RTL of 285c225, the release before: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second store-address pipe and were not laid out again, and neither was the second store pipe instance, which is the same module. Missed by the data cache, whose third run reached global routing without overflow and met timing there (+10.3 ps WC setup, +0.06 ps BC hold) but ran out of memory in detailed routing, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
+| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of the RTL of 285c225, the release before: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second store-address pipe and were not laid out again, and neither was the second store pipe instance, which is the same module. Way prediction changed the load pipe, the MSHR file, the SB, the SQ head, the prefetcher, the atomics unit, the registers and the update pipe and added the way predictor, and none of them was laid out again. Missed by the data cache, whose third run reached global routing without overflow and met timing there (+10.3 ps WC setup, +0.06 ps BC hold) but ran out of memory in detailed routing, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
 | Clean CI run | 30 minutes on the machine's cores | 19.8 minutes on eight cores for a clean clone of f495fbe with an empty HOME and an empty compiler cache, beside a coverage run for its first minutes, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 7 proofs with their cover tasks, 277 top-level test jobs, the m026 and m088 equivalence proofs and 85 mutant rows (81 killed, 2 waived, 2 equivalent). Later commits change only documents and the coverage report. The release before took 16.4 minutes | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
 ### Synthesis by unit
@@ -164,145 +168,143 @@ The units are listed in the following table.
 | `lgh_agu` | 1,761 | 1,815 | 0 | 178.8 | +213.0 | +74.8 | +39.0 | df50bd9 |
 | `lgh_dtlb` | 65,466 | 76,460 | 0 | 10,042.3 | +110.0 | +129.5 | +18.5 | 62c330f |
 | `lgh_dtlb_walk` | 8,426 | 9,378 | 0 | 1,112.4 | +165.2 | +46.4 | +23.6 | 443a906 |
-| `lgh_load_pipe` | 26,931 | 28,683 | 0 | 3,801.6 | +211.4 | +152.9 | +18.5 | 62c330f |
+| `lgh_load_pipe` | 31,823 | 33,989 | 0 | 4,377.8 | +208.1 | +168.3 | +18.5 | 86a4508 |
 | `lgh_store_pipe` | 6,243 | 6,764 | 0 | 808.9 | +518.0 | +460.4 | +20.3 | df50bd9 |
 | `lgh_lq` | 247,078 | 277,611 | 0 | 34,899.2 | -1,284.4 | +22.0 | +18.5 | 62c330f |
 | `lgh_lq_wmo` | 4,996 | 5,264 | 0 | 534.0 | +434.4 | +384.8 | +43.4 | 039c1ca |
-| `lgh_sq` | 297,192 | 325,879 | 0 | 38,573.1 | +23.5 | +6.9 | +18.5 | 62c330f |
-| `lgh_sb` | 114,036 | 132,498 | 0 | 16,003.9 | +402.1 | +413.8 | +33.3 | 62c330f |
+| `lgh_sq` | 300,228 | 329,749 | 0 | 38,836.7 | +75.1 | +25.2 | +18.5 | 86a4508 |
+| `lgh_sb` | 116,420 | 132,129 | 0 | 16,046.2 | +382.0 | +406.4 | +33.3 | b17baf6 |
 | `lgh_ssp` | 54,665 | 62,478 | 8 | 9,379.1 | +138.4 | +308.1 | +18.5 | 62c330f |
 | `lgh_dcache` | 58,274 | 70,746 | 93 | 29,165.1 | +593.9 | +555.2 | 0.0 | 8d13c2d |
-| `lgh_update_pipe` | 88,654 | 93,821 | 0 | 11,562.2 | +315.0 | +291.5 | +18.5 | 053a9e9 |
-| `lgh_mshr` | 120,674 | 136,750 | 0 | 16,431.8 | +208.7 | +173.8 | +31.2 | b9f2917 |
+| `lgh_update_pipe` | 87,193 | 92,317 | 0 | 11,439.9 | +362.6 | +294.6 | +18.5 | b17baf6 |
+| `lgh_mshr` | 123,882 | 143,812 | 0 | 17,230.7 | +287.6 | +256.4 | +32.3 | b17baf6 |
 | `lgh_coh` | 54,113 | 59,064 | 0 | 7,778.2 | +415.8 | +360.0 | +18.5 | 435446b |
-| `lgh_amo` | 3,482 | 3,721 | 0 | 482.5 | +608.6 | +612.4 | +19.4 | 053a9e9 |
-| `lgh_prefetch` | 21,668 | 24,410 | 0 | 3,133.2 | +691.4 | +751.0 | +18.5 | 443a906 |
-| `lgh_regs` | 4,658 | 4,953 | 0 | 622.0 | +919.6 | +919.6 | +18.5 | 443a906 |
+| `lgh_amo` | 3,502 | 3,749 | 0 | 487.5 | +616.5 | +597.4 | +19.4 | b17baf6 |
+| `lgh_prefetch` | 22,885 | 25,821 | 0 | 3,324.8 | +682.8 | +763.6 | +18.5 | b17baf6 |
+| `lgh_regs` | 4,997 | 5,318 | 0 | 665.6 | +919.6 | +919.6 | +18.5 | 86a4508 |
+| `lgh_way_pred` | 49,649 | 56,772 | 0 | 6,630.0 | +453.6 | +395.5 | +45.9 | bc0665c |
 
-Every unit meets the clock alone after buffering. With the second
-store-address pipe, `lgh_sq` fell from +79.2 to +6.9 ps and grew from
-198,282 to 297,192 cells, for the copy of the entry behind the head, its
-candidates and the second write ports. Its worst path is still the LM PA
-confirm. `lgh_lq` keeps +22.0 ps with its second search port, `lgh_dtlb`
-gained (+129.5 ps) with its slots ranked from registered state, and the load
-pipe lost 20 ps to the LM replay of a synonym that met a store in SM. The
-figures of the units changed for the second pipe were taken on the RTL of
-each unit before its last merge, whose logic is that of 62c330f, and the
-load pipe's on 62c330f itself. `lgh_lq` went from
--365.6 to +22.0 ps when its squash pick was taken from the marks less the
-commits, with the flush applied to the picked result, and its worst path is
-now the flush test of the replay pick. `lgh_sq` went from +113.0 to +79.2 ps
-with the 16-byte compare of AMOCAS.Q entries in the LM confirm, its worst
-path. `lgh_update_pipe` keeps its worst path in U1, and its U3 path with the
-128-bit compare has +331.6 ps. `lgh_lq_wmo` is the RVWMO decision alone,
-with the ports at the LQ's budget.
+Every unit meets the clock alone after buffering. With way prediction the
+load pipe has +168.3 ps (+152.9 before). Its fast path adds the µtag compare
+in LT and the check, merge, rotate and sign extension of the predicted word in
+LM, and at the port budget the forwarding answers reach the fast result flops
+with +1,219.0 ps (SQ) and +1,216.8 ps (SB), the fast valid with +1,390.6 and
++1,352.1 ps, and the µtags the LT register with +1,590.6 ps. The way
+predictor's worst path is its read from the set index to the µtag outputs,
+545 ps through the unit. `lgh_sq` keeps its worst path in the LM PA confirm.
+`lgh_lq` keeps +22.0 ps from 62c330f, and its worst path is the flush test of
+the replay pick. `lgh_update_pipe` keeps its worst path in U1. `lgh_lq_wmo`
+is the RVWMO decision alone, with the ports at the LQ's budget.
 
 ### Whole block
 
 `make synth` maps every unit instance with the stock flow in its own make
 job (`SYN_CORES` jobs at once), synthesizes the top with the units as black
 boxes, joins the netlists and times the whole block with `syn/sta.tcl`. On
-62c330f, with both store pipes, the whole run took 34 minutes with three jobs
-beside test runs, and the block has 1,196,243 cells as synthesized and
-1,340,368 after buffering, with 101 macros. Worst setup is -775.4 ps as
-synthesized and +57.3 ps after buffering, and hold +18.5 and +2.9 ps. The
-release before (285c225) had +19.5 ps after buffering on the same path. The
+86a4508, with way prediction, the run took about 40 minutes with three jobs
+beside test runs, and the block has 1,264,687 cells as synthesized
+and 1,419,025 after buffering, with 101 macros. Worst setup is -775.4 ps as
+synthesized and +56.1 ps after buffering, and hold +18.5 and +2.9 ps. The
+release before (62c330f) had +57.3 ps after buffering on the same path. The
 ten worst endpoints after buffering are listed below, in ps.
 
 | Slack (ps) | Startpoint | Endpoint |
 |---|---|---|
-| +57.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
-| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[10]$_DFFE_PN0P_/D` |
-| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[9]$_DFFE_PN0P_/D` |
-| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[11]$_DFFE_PN0P_/D` |
-| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[12]$_DFFE_PN0P_/D` |
-| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[13]$_DFFE_PN0P_/D` |
-| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[7]$_DFFE_PN0P_/D` |
-| +57.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[8]$_DFFE_PN0P_/D` |
-| +63.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[1]$_DFFE_PN0P_/D` |
-| +70.9 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[5]$_DFFE_PN0P_/D` |
+| +56.1 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| +56.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[10]$_DFFE_PN0P_/D` |
+| +56.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[9]$_DFFE_PN0P_/D` |
+| +56.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[11]$_DFFE_PN0P_/D` |
+| +56.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[12]$_DFFE_PN0P_/D` |
+| +56.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[13]$_DFFE_PN0P_/D` |
+| +56.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[7]$_DFFE_PN0P_/D` |
+| +56.3 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[8]$_DFFE_PN0P_/D` |
+| +57.9 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[1]$_DFFE_PN0P_/D` |
+| +65.5 | `core_lsu_flush_i[10]` | `u_lq/u_squash/lq_core_squash_o[5]$_DFFE_PN0P_/D` |
 
 The worst path across each unit boundary is listed below, in ps. A row with
 (port) starts at an input port or ends at an output port, and (top) names
 logic of `lgh_lsu` itself. A dash marks a pair that has no path before
-buffering.
+buffering. The way predictor's read crossing (`u_wp` to the load pipes) and
+the set index into it are not among the near-critical paths that the script
+follows, so they have no row.
 
 | Source | Destination | Synthesized | Buffered | Worst path after buffering |
 |---|---|---|---|---|
-| (port) | `g_prefetch.u_prefetch` | +573.3 | +528.8 | `core_lsu_flush_i[10]` to `g_prefetch.u_prefetch/useful_line_q[439]$_DFFE_PP_/D` |
-| (port) | `g_ssp.u_ssp` | +341.3 | +418.9 | `core_lsu_flush_i[2]` to `g_ssp.u_ssp/wait_sq_q[203]$_DFFE_PP_/D` |
-| (port) | `u_amo` | +709.7 | +701.1 | `core_lsu_flush_i[10]` to `u_amo/state_q[3]$_DFF_PN0_/D` |
+| (port) | `g_prefetch.u_prefetch` | +538.5 | +457.9 | `core_lsu_flush_i[8]` to `g_prefetch.u_prefetch/useful_valid_q[3]$_DFFE_PN0P_/D` |
+| (port) | `g_ssp.u_ssp` | +341.2 | +419.8 | `core_lsu_flush_i[2]` to `g_ssp.u_ssp/wait_sq_q[203]$_DFFE_PP_/D` |
+| (port) | `u_amo` | +687.1 | +676.3 | `core_lsu_flush_i[8]` to `u_amo/state_q[3]$_DFF_PN0_/D` |
 | (port) | `u_coh` | +1,291.3 | +1,296.2 | `home_lsu_rspo_credit_i[0]` to `u_coh/u_snoop/owed_q[1]$_DFF_PN1_/D` |
-| (port) | `u_dc` | +203.7 | +519.6 | `core_lsu_ld_i[105]` to `u_dc/g_bank[5].g_check.u_check/g_macro.g_tile[0].u_macro/raddr_in[1]` |
-| (port) | `u_lq` | +808.9 | +457.1 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_valid_o$_DFF_PN0_/D` |
-| (port) | `u_mshr` | +601.1 | +553.5 | `core_lsu_flush_i[10]` to `u_mshr/u_alloc/free_three_q$_DFF_PN1_/D` |
-| (port) | `u_regs` | +1,020.6 | +947.9 | `rst_ni` to `u_regs/count_q[100]$_DFFE_PN0P_/D` |
-| (port) | `u_sq` | +133.8 | +237.8 | `core_lsu_flush_i[10]` to `u_sq/replay_pend_q[44]$_DFFE_PN0P_/D` |
-| (port) | `u_tlb` | +578.8 | +509.3 | `core_lsu_flush_i[10]` to `u_tlb/u_walk/key_q[126]$_DFFE_PP_/D` |
-| (port) | `u_up` | +1,104.6 | +1,088.0 | `core_lsu_flush_i[10]` to `u_up/u_arb/lp_scrub_q[33]$_DFF_PN0_/D` |
-| (port) | `g_lp[0].u_lp` | +538.1 | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
-| (port) | `g_lp[1].u_lp` | +575.3 | +57.3 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| (port) | `u_dc` | +178.2 | +538.2 | `core_lsu_ld_i[104]` to `u_dc/g_bank[5].g_check.u_check/g_macro.g_tile[0].u_macro/raddr_in[1]` |
+| (port) | `u_lq` | +816.1 | +451.8 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_valid_o$_DFF_PN0_/D` |
+| (port) | `u_mshr` | +305.5 | +261.0 | `core_lsu_flush_i[8]` to `u_mshr/acked_q[15]$_DFFE_PN0P_/D` |
+| (port) | `u_regs` | +1,015.0 | +942.2 | `rst_ni` to `u_regs/count_q[34]$_DFFE_PN0P_/D` |
+| (port) | `u_sb` | +696.2 | +674.0 | `core_lsu_flush_i[8]` to `u_sb/own_state_q[0]$_DFFE_PN0P_/D` |
+| (port) | `u_sq` | +151.1 | +249.1 | `core_lsu_flush_i[9]` to `u_sq/replay_pend_q[37]$_DFFE_PN0P_/D` |
+| (port) | `u_tlb` | +597.3 | +530.5 | `core_lsu_flush_i[9]` to `u_tlb/u_walk/key_q[126]$_DFFE_PP_/D` |
+| (port) | `u_up` | +1,079.6 | +1,070.2 | `core_lsu_flush_i[8]` to `u_up/u_arb/lp_scrub_q[21]$_DFF_PN0_/D` |
+| (port) | `u_wp` | +367.2 | +311.0 | `core_lsu_flush_i[8]` to `u_wp/valid_q[457]$_DFFE_PN0P_/D` |
+| (port) | `g_lp[0].u_lp` | +551.9 | +91.3 | `core_lsu_flush_i[9]` to `u_sq/xlat_q[348]$_DFFE_PN0P_/D` |
+| (port) | `g_lp[1].u_lp` | +586.1 | +56.1 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
 | (port) | `g_sp[0].u_sp` | +768.4 | +685.8 | `core_lsu_st_i[14]` to `g_sp[0].u_sp/st_q[135]$_DFFE_PP_/D` |
-| (port) | `g_sp[1].u_sp` | +842.9 | +790.6 | `core_lsu_st_i[100]` to `g_sp[1].u_sp/st_q[135]$_DFFE_PP_/D` |
-| (top) | `u_coh` | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
-| (top) | `u_lq` | - | +57.3 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
-| (top) | `u_mshr` | - | +214.8 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[36]$_DFFE_PN0P_/D` |
-| (top) | `u_up` | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
-| `u_amo` | (top) | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
-| `u_amo` | `u_coh` | +640.8 | +543.3 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_coh/u_rspo/credit_q[4]$_DFFE_PN0P_/D` |
-| `u_amo` | `u_dc` | +731.5 | +737.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_dc/g_tag[2].u_tag/g_macro.g_tile[0].u_macro/raddr_in[0]` |
-| `u_amo` | `u_mshr` | +460.2 | +239.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[0]$_DFFE_PN0P_/D` |
-| `u_amo` | `u_sb` | +795.5 | +663.9 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_sb/sent_q[2]$_DFFE_PN0P_/D` |
-| `u_amo` | `u_up` | +329.2 | +245.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[83]$_DFFE_PN0P_/D` |
+| (port) | `g_sp[1].u_sp` | +826.1 | +790.6 | `core_lsu_st_i[100]` to `g_sp[1].u_sp/st_q[135]$_DFFE_PP_/D` |
+| (top) | `u_coh` | - | +209.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[41]$_DFFE_PN0P_/D` |
+| (top) | `u_lq` | - | +56.1 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| (top) | `u_mshr` | - | +209.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[41]$_DFFE_PN0P_/D` |
+| (top) | `u_up` | - | +209.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[41]$_DFFE_PN0P_/D` |
+| `u_amo` | (top) | - | +209.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[41]$_DFFE_PN0P_/D` |
+| `u_amo` | `u_coh` | +621.1 | +503.1 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_coh/u_rspo/credit_q[4]$_DFFE_PN0P_/D` |
+| `u_amo` | `u_dc` | +737.2 | +750.7 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_dc/g_tag[2].u_tag/g_macro.g_tile[0].u_macro/raddr_in[5]` |
+| `u_amo` | `u_mshr` | +314.9 | +246.6 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[15]$_DFFE_PN0P_/D` |
+| `u_amo` | `u_sb` | +777.5 | +652.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_sb/send_q[4]$_DFFE_PN0P_/D` |
+| `u_amo` | `u_up` | +385.6 | +241.3 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[77]$_DFFE_PN0P_/D` |
 | `u_coh` | (port) | +1,550.2 | +1,550.2 | `u_coh/u_rspo/coh_home_rspo_o[259]$_DFFE_PN0P_/QN` to `lsu_home_rspo_o[259]` |
-| `u_coh` | `u_mshr` | +1,484.2 | +1,411.4 | `u_coh/u_wb/state_q[23]$_DFFE_PN0P_/QN` to `u_mshr/get_credit_q[3]$_DFFE_PN0P_/D` |
-| `u_coh` | `u_up` | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
-| `u_dc` | `u_up` | +1,172.2 | +1,104.6 | `u_dc/up_tag_set_q[0]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[122]$_DFFE_PN0P_/D` |
-| `u_dc` | `g_lp[0].u_lp` | +1,799.8 | +1,750.6 | `u_dc/lp_set_q[1]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/lm_state_q[6]$_DFFE_PN0P_/D` |
-| `u_dc` | `g_lp[1].u_lp` | +1,813.0 | +1,764.0 | `u_dc/lp_set_q[6]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/lm_state_q[3]$_DFFE_PN0P_/D` |
+| `u_coh` | `u_mshr` | +1,465.5 | +1,386.3 | `u_coh/u_wb/state_q[23]$_DFFE_PN0P_/QN` to `u_mshr/get_credit_q[4]$_DFFE_PN0P_/D` |
+| `u_coh` | `u_up` | - | +209.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[41]$_DFFE_PN0P_/D` |
+| `u_dc` | `u_up` | +1,141.7 | +1,102.2 | `u_dc/up_tag_set_q[0]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[175]$_DFFE_PN0P_/D` |
+| `u_dc` | `g_lp[0].u_lp` | +1,799.8 | +1,749.8 | `u_dc/lp_set_q[1]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/u_ecc/lm_poison_q[2]$_DFFE_PN0P_/D` |
+| `u_dc` | `g_lp[1].u_lp` | +1,806.3 | +1,752.9 | `u_dc/lp_set_q[7]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/u_ecc/lm_poison_q[6]$_DFFE_PN0P_/D` |
 | `u_lq` | (port) | +1,373.9 | +1,380.2 | `u_lq/tail_q[3]$_DFF_PN0_/QN` to `lsu_core_disp_lq_o[3]` |
-| `u_mshr` | `u_coh` | +1,486.6 | +1,429.5 | `u_mshr/state_q[2]$_DFFE_PN0P_/QN` to `u_coh/u_wb/line_q[350]$_DFF_PN0_/D` |
-| `u_mshr` | `u_lq` | +1,682.6 | +1,716.3 | `u_mshr/lq_mask_q[416]$_DFF_PN0_/QN` to `u_lq/u_wake/recent_q[35]$_DFF_PN0_/D` |
-| `u_mshr` | `g_lp[0].u_lp` | - | +870.3 | `u_mshr/state_q[2]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/u_lw/lp_lq_wb_le_o[264]$_DFFE_PN0P_/D` |
-| `u_regs` | (port) | +1,495.9 | +1,495.9 | `u_regs/status_q[2]$_DFFE_PN0P_/QN` to `lsu_irq_error_o` |
-| `u_sb` | `g_prefetch.u_prefetch` | +339.6 | +370.0 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `g_prefetch.u_prefetch/stream_q[304]$_DFF_PN0_/D` |
-| `u_sb` | `u_amo` | +756.7 | +1,296.9 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_amo/result_q[14]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_dc` | +527.1 | +720.9 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `u_dc/up_tag_set_q[2]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_lq` | +1,540.3 | +1,510.4 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_lq/u_wake/walk_last_xlat_q[55]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_mshr` | +267.9 | +269.8 | `u_sb/head_q[0]$_DFFE_PN0P_/QN` to `u_mshr/lq_mask_q[100]$_DFF_PN0_/D` |
-| `u_sb` | `u_sq` | +799.0 | +708.4 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `u_sq/u_head_copy/head_entry_o[312]$_DFFE_PN0P_/D` |
-| `u_sb` | `u_tlb` | +1,222.1 | +1,169.0 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_tlb/entry_q[2938]$_DFFE_PP_/D` |
-| `u_sb` | `u_up` | +214.9 | +272.8 | `u_sb/head_q[0]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[86]$_DFFE_PN0P_/D` |
-| `u_sb` | `g_lp[0].u_lp` | +1,726.1 | +1,618.1 | `u_sb/lt_word_q[0]$_DFFE_PP_/Q` to `g_lp[0].u_lp/lw_sb_q[17]$_DFFE_PN0P_/D` |
-| `u_sb` | `g_lp[1].u_lp` | +1,700.7 | +1,587.0 | `u_sb/lt_word_q[3]$_DFFE_PP_/Q` to `g_lp[1].u_lp/lw_sb_q[14]$_DFFE_PN0P_/D` |
-| `u_sq` | (port) | +1,376.9 | +1,410.3 | `u_sq/tail_pos_q[14]$_DFF_PN0_/QN` to `lsu_core_disp_sq_o[0]` |
-| `u_sq` | `u_sb` | +1,214.1 | +1,258.7 | `u_sq/u_head_copy/head_entry_o[250]$_DFFE_PN0P_/QN` to `u_sb/data_q[4111]$_DFFE_PP_/D` |
-| `u_sq` | `g_lp[0].u_lp` | +1,644.0 | +1,627.9 | `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[6]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/lw_sq_q[23]$_DFFE_PN0P_/D` |
-| `u_sq` | `g_lp[1].u_lp` | +1,665.8 | +1,626.0 | `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[24]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/lw_sq_q[49]$_DFFE_PN0P_/D` |
+| `u_mshr` | `u_coh` | +1,399.6 | +1,420.3 | `u_mshr/get_credit_q[1]$_DFFE_PN0P_/QN` to `u_coh/coh_home_req_o[27]$_DFFE_PN0P_/D` |
+| `u_mshr` | `u_lq` | +1,727.6 | +1,701.5 | `u_mshr/state_q[17]$_DFFE_PN0P_/QN` to `u_lq/u_wake/recent_q[35]$_DFF_PN0_/D` |
+| `u_mshr` | `g_lp[0].u_lp` | +889.8 | +857.2 | `u_mshr/state_q[2]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/u_lw/lp_lq_wb_le_o[264]$_DFFE_PN0P_/D` |
+| `u_regs` | (port) | +1,502.3 | +1,502.4 | `u_regs/regs_ctrl_o[3]$_DFFE_PN1P_/QN` to `lsu_irq_error_o` |
+| `u_sb` | `g_prefetch.u_prefetch` | +266.1 | +329.5 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `g_prefetch.u_prefetch/stream_q[764]$_DFF_PN0_/D` |
+| `u_sb` | `u_amo` | +1,319.3 | +1,295.0 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_amo/result_q[10]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_dc` | +579.1 | +756.9 | `u_sb/tail_q[2]$_DFFE_PN0P_/QN` to `u_dc/up_tag_set_q[1]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_lq` | +1,496.8 | +1,499.8 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_lq/u_wake/walk_last_xlat_q[55]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_sq` | +793.1 | +692.5 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_sq/u_head_copy/head_entry_o[255]$_DFFE_PN0P_/D` |
+| `u_sb` | `u_tlb` | +1,178.6 | +1,153.3 | `u_sb/tail_q[1]$_DFFE_PN0P_/QN` to `u_tlb/entry_q[2842]$_DFFE_PP_/D` |
+| `u_sb` | `u_up` | +527.8 | +452.7 | `u_sb/head_q[1]$_DFFE_PN0P_/QN` to `u_up/u2_look_q[114]$_DFFE_PN0P_/D` |
+| `u_sb` | `g_lp[0].u_lp` | +1,710.5 | +1,470.1 | `u_sb/lt_word_q[0]$_DFFE_PP_/Q` to `g_lp[0].u_lp/u_fast/fast_result_o[73]$_DFFE_PN0P_/D` |
+| `u_sb` | `g_lp[1].u_lp` | +1,419.1 | +1,299.5 | `u_sb/lt_word_q[3]$_DFFE_PP_/Q` to `g_lp[1].u_lp/u_fast/fast_result_o[128]$_DFFE_PN0P_/D` |
+| `u_sq` | (port) | +1,385.7 | +1,423.1 | `u_sq/sq_disp_pos_o[5]$_DFF_PN0_/QN` to `lsu_core_disp_sq_o[5]` |
+| `u_sq` | `u_sb` | +1,275.7 | +1,293.4 | `u_sq/u_head_copy/head_entry_o[216]$_DFFE_PN0P_/QN` to `u_sb/data_q[7440]$_DFFE_PP_/D` |
+| `u_sq` | `g_lp[0].u_lp` | +1,393.5 | +1,335.1 | `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[6]$_DFFE_PN0P_/QN` to `g_lp[0].u_lp/u_fast/fast_result_o[128]$_DFFE_PN0P_/D` |
+| `u_sq` | `g_lp[1].u_lp` | +1,418.9 | +1,596.2 | `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[42]$_DFFE_PN0P_/QN` to `g_lp[1].u_lp/lw_sq_q[74]$_DFFE_PN0P_/D` |
 | `u_tlb` | (port) | +702.8 | +739.1 | `u_tlb/u_walk/next_q[1]$_DFFE_PN0P_/QN` to `lsu_ptw_req_o[10]` |
-| `u_tlb` | `u_lq` | +1,905.9 | +1,851.7 | `u_tlb/u_walk/wake_valid_q$_DFF_PN0_/QN` to `u_lq/u_wake/walk_last_xlat_q[53]$_DFFE_PN0P_/D` |
-| `u_tlb` | `g_lp[0].u_lp` | +1,836.5 | +1,779.8 | `u_tlb/ctx_q[20]$_DFF_PN0_/QN` to `g_lp[0].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
-| `u_tlb` | `g_lp[1].u_lp` | +1,836.5 | +1,779.8 | `u_tlb/ctx_q[20]$_DFF_PN0_/QN` to `g_lp[1].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
-| `u_tlb` | `g_sp[1].u_sp` | - | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
-| `u_up` | (top) | - | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
-| `u_up` | `u_coh` | +1,397.7 | +179.5 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_up/u_arb/g_scrub.u_scrub/entry_q[11]$_DFFE_PN0P_/D` |
-| `u_up` | `u_dc` | +569.9 | +557.8 | `u_up/u_check/u3_o[923]$_DFFE_PN0P_/QN` to `u_dc/bank_wr_q[600]$_DFFE_PN0P_/D` |
-| `u_up` | `u_mshr` | +1,553.5 | +1,530.0 | `u_up/u_resp/up_mshr_fill_upd_u4_o[578]$_DFF_PN0_/QN` to `u_mshr/fill_q[8057]$_DFFE_PP_/D` |
-| `u_up` | `u_regs` | +1,785.0 | +1,770.3 | `u_up/u_resp/up_regs_event_u4_o[71]$_DFF_PN0_/QN` to `u_regs/err_addr_q[28]$_DFFE_PN0P_/D` |
-| `u_up` | `u_sb` | +1,798.1 | +1,783.1 | `u_up/stage_busy[1]$_DFF_PN0_/QN` to `u_sb/upgrade_q$_DFFE_PN0P_/D` |
-| `g_lp[0].u_lp` | (port) | +1,543.5 | +1,543.5 | `g_lp[0].u_lp/u_lw/lp_core_result_o[74]$_DFFE_PN0P_/QN` to `lsu_core_ld_result_o[74]` |
-| `g_lp[0].u_lp` | `u_dc` | +830.5 | +819.4 | `g_lp[0].u_lp/lm_pa_q[32]$_DFFE_PN0P_/QN` to `u_dc/plru_q[130]$_DFFE_PN0P_/D` |
-| `g_lp[0].u_lp` | `u_sb` | +1,311.3 | +1,337.3 | `g_lp[0].u_lp/lp_fwd_lt_o[18]$_DFFE_PN0P_/QN` to `u_sb/lt_select_q[34]$_DFFE_PP_/D` |
-| `g_lp[0].u_lp` | `u_sq` | +1,049.5 | +976.7 | `g_lp[0].u_lp/lp_fwd_lt_o[24]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[19]$_DFFE_PN0P_/D` |
-| `g_lp[0].u_lp` | `u_tlb` | - | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
-| `g_lp[1].u_lp` | (port) | +1,543.5 | +1,543.5 | `g_lp[1].u_lp/u_lw/lp_core_result_o[74]$_DFFE_PN0P_/QN` to `lsu_core_ld_result_o[222]` |
-| `g_lp[1].u_lp` | (top) | - | +57.3 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
-| `g_lp[1].u_lp` | `u_dc` | +816.9 | +728.7 | `g_lp[1].u_lp/lm_pa_q[32]$_DFFE_PN0P_/QN` to `u_dc/plru_q[236]$_DFFE_PN0P_/D` |
-| `g_lp[1].u_lp` | `u_sb` | +1,332.3 | +1,460.4 | `g_lp[1].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sb/lt_hit_q[14]$_DFFE_PP_/D` |
-| `g_lp[1].u_lp` | `u_sq` | +1,029.4 | +941.9 | `g_lp[1].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[44]$_DFFE_PN0P_/D` |
+| `u_tlb` | `u_lq` | +1,893.2 | +1,853.0 | `u_tlb/u_walk/wake_valid_q$_DFF_PN0_/QN` to `u_lq/u_wake/walk_last_xlat_q[53]$_DFFE_PN0P_/D` |
+| `u_tlb` | `g_lp[0].u_lp` | +1,851.9 | +1,768.0 | `u_tlb/ctx_q[20]$_DFF_PN0_/QN` to `g_lp[0].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
+| `u_tlb` | `g_lp[1].u_lp` | +1,851.9 | +1,768.0 | `u_tlb/ctx_q[20]$_DFF_PN0_/QN` to `g_lp[1].u_lp/lm_ctl[214]$_DFFE_PN0P_/D` |
+| `u_tlb` | `g_sp[1].u_sp` | - | +91.3 | `core_lsu_flush_i[9]` to `u_sq/xlat_q[348]$_DFFE_PN0P_/D` |
+| `u_up` | (top) | - | +209.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[41]$_DFFE_PN0P_/D` |
+| `u_up` | `u_coh` | +1,449.9 | +209.2 | `u_amo/resv_valid_q$_DFFE_PN0P_/QN` to `u_mshr/state_q[41]$_DFFE_PN0P_/D` |
+| `u_up` | `u_dc` | +613.1 | +574.4 | `u_up/u_check/u3_o[923]$_DFFE_PN0P_/QN` to `u_dc/bank_wr_q[600]$_DFFE_PN0P_/D` |
+| `u_up` | `u_mshr` | +1,524.7 | +1,523.4 | `u_up/u_resp/up_mshr_fill_upd_u4_o[617]$_DFF_PN0_/QN` to `u_mshr/fill_q[1776]$_DFFE_PP_/D` |
+| `u_up` | `u_regs` | +1,765.9 | +1,748.3 | `u_up/u_resp/up_regs_event_u4_o[72]$_DFF_PN0_/QN` to `u_regs/err_addr_q[51]$_DFFE_PN0P_/D` |
+| `u_up` | `u_sb` | +1,726.0 | +1,693.2 | `u_up/stage_busy[1]$_DFF_PN0_/QN` to `u_sb/upgrade_q$_DFFE_PN0P_/D` |
+| `g_lp[0].u_lp` | (port) | +1,357.7 | +1,322.9 | `g_lp[0].u_lp/u_lw/result_valid_q$_DFF_PN0_/QN` to `lsu_core_ld_result_o[64]` |
+| `g_lp[0].u_lp` | `u_dc` | +792.2 | +736.9 | `g_lp[0].u_lp/lm_pa_q[32]$_DFFE_PN0P_/QN` to `u_dc/plru_q[130]$_DFFE_PN0P_/D` |
+| `g_lp[0].u_lp` | `u_sb` | +1,319.1 | +1,355.5 | `g_lp[0].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sb/lt_select_q[37]$_DFFE_PP_/D` |
+| `g_lp[0].u_lp` | `u_sq` | +1,012.5 | +965.8 | `g_lp[0].u_lp/lp_fwd_lt_o[23]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[0].u_fwd/sel_idx_lm_q[19]$_DFFE_PN0P_/D` |
+| `g_lp[0].u_lp` | `u_tlb` | - | +91.3 | `core_lsu_flush_i[9]` to `u_sq/xlat_q[348]$_DFFE_PN0P_/D` |
+| `g_lp[1].u_lp` | (port) | +1,357.7 | +1,322.9 | `g_lp[1].u_lp/u_lw/result_valid_q$_DFF_PN0_/QN` to `lsu_core_ld_result_o[212]` |
+| `g_lp[1].u_lp` | (top) | - | +56.1 | `core_lsu_flush_i[10]` to `u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D` |
+| `g_lp[1].u_lp` | `u_dc` | +761.3 | +718.6 | `g_lp[1].u_lp/lm_pa_q[32]$_DFFE_PN0P_/QN` to `u_dc/plru_q[220]$_DFFE_PN0P_/D` |
+| `g_lp[1].u_lp` | `u_sb` | +1,344.4 | +1,370.4 | `g_lp[1].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sb/lt_select_q[244]$_DFFE_PP_/D` |
+| `g_lp[1].u_lp` | `u_sq` | +1,005.2 | +989.3 | `g_lp[1].u_lp/lp_fwd_lt_o[8]$_DFFE_PN0P_/QN` to `u_sq/g_fwd[1].u_fwd/sel_idx_lm_q[46]$_DFFE_PN0P_/D` |
 | `g_sp[0].u_sp` | (port) | +1,541.2 | +1,544.9 | `g_sp[0].u_sp/sp_core_done_o[69]$_DFFE_PP_/Q` to `lsu_core_st_done_o[69]` |
 | `g_sp[1].u_sp` | (port) | +1,541.2 | +1,544.9 | `g_sp[1].u_sp/sp_core_done_o[69]$_DFFE_PP_/Q` to `lsu_core_st_done_o[153]` |
-| `g_sp[1].u_sp` | `u_sq` | - | +71.5 | `core_lsu_flush_i[10]` to `u_sq/xlat_q[1754]$_DFFE_PN0P_/D` |
+| `g_sp[1].u_sp` | `u_sq` | - | +91.3 | `core_lsu_flush_i[9]` to `u_sq/xlat_q[348]$_DFFE_PN0P_/D` |
 
 ### Layout by unit
 
@@ -327,18 +329,19 @@ routed and no DRC violation after routing.
 | Unit | Sizes | Cells | Macros | Core area (um2) | Utilization | Setup WC | Hold BC | Revision |
 |---|---|---|---|---|---|---|---|---|
 | `lgh_agu` | full | 2,041 | 0 | 459.6 | 47.1% | +112.9 ps | +30.0 ps | 75eb053 |
-| `lgh_amo` | full | 4,918 | 0 | 1,161.0 | 51.2% | +439.6 ps | +21.3 ps | 75eb053 |
-| `lgh_regs` | full | 5,569 | 0 | 1,414.6 | 46.2% | +734.7 ps | +20.2 ps | 75eb053+ |
+| `lgh_amo` | 3,502 | 3,749 | 0 | 487.5 | +616.5 | +597.4 | +19.4 | b17baf6 |
+| `lgh_regs` | 4,997 | 5,318 | 0 | 665.6 | +919.6 | +919.6 | +18.5 | 86a4508 |
+| `lgh_way_pred` | 49,649 | 56,772 | 0 | 6,630.0 | +453.6 | +395.5 | +45.9 | bc0665c |
 | `lgh_lq_wmo` | full | 6,051 | 0 | 1,243.4 | 48.6% | +248.1 ps | +102.2 ps | 75eb053+ |
 | `lgh_store_pipe` | full | 6,585 | 0 | 1,970.3 | 43.6% | +417.0 ps | +30.0 ps | 75eb053+ |
 | `lgh_dtlb_walk` | full | 8,751 | 0 | 2,476.2 | 42.8% | +130.5 ps | +29.2 ps | 75eb053+ |
-| `lgh_prefetch` | full | 23,610 | 0 | 6,974.1 | 43.3% | +764.6 ps | +30.3 ps | 75eb053+ |
-| `lgh_load_pipe` | full | 30,733 | 0 | 7,427.7 | 50.4% | +234.3 ps | +25.2 ps | 285c225 |
-| `lgh_sb` | SB 4 | 29,883 | 0 | 9,207.9 | 42.6% | +267.5 ps | +34.3 ps | 285c225 |
+| `lgh_prefetch` | 22,885 | 25,821 | 0 | 3,324.8 | +682.8 | +763.6 | +18.5 | b17baf6 |
+| `lgh_load_pipe` | 31,823 | 33,989 | 0 | 4,377.8 | +208.1 | +168.3 | +18.5 | 86a4508 |
+| `lgh_sb` | 116,420 | 132,129 | 0 | 16,046.2 | +382.0 | +406.4 | +33.3 | b17baf6 |
 | `lgh_dtlb` | TLB 16 | 28,079 | 0 | 8,742.4 | 42.5% | +174.5 ps | +42.1 ps | 285c225 |
 | `lgh_lq` | LQ 8 | 32,469 | 0 | 9,265.0 | 44.3% | +150.5 ps | +30.4 ps | 285c225 |
-| `lgh_sq` | SQ 6, LQ 8 | 38,232 | 0 | 10,158.8 | 45.0% | +164.4 ps | +36.8 ps | 285c225 |
-| `lgh_mshr` | MSHR 4 | 36,935 | 0 | 9,463.6 | 45.3% | +306.6 ps | +27.0 ps | 285c225 |
+| `lgh_sq` | 300,228 | 329,749 | 0 | 38,836.7 | +75.1 | +25.2 | +18.5 | 86a4508 |
+| `lgh_mshr` | 123,882 | 143,812 | 0 | 17,230.7 | +287.6 | +256.4 | +32.3 | b17baf6 |
 | `lgh_coh` | WB 2 | 36,204 | 0 | 9,680.2 | 49.1% | +199.2 ps | +30.0 ps | 285c225 |
 | `lgh_ssp` | LQ 16, SQ 12 | 22,080 | 8 | 10,560.0 | 42.7% | +315.5 ps | +16.4 ps | 285c225 |
 | `lgh_update_pipe_arb` | reduced | 14,825 | 0 | 2,924.7 | 56.5% | +213.4 ps | +22.0 ps | 285c225 |
