@@ -374,10 +374,14 @@ Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Whole-block timing is met only before placement, by +57.3 ps after buffering | Measured on 62c330f (`make synth`) with ideal clocks and no wire delay. The worst paths run from `core_lsu_flush_i` into the LQ squash request. The whole block is too large to place and route on these machines |
+| Whole-block timing is met only before placement, by +56.1 ps after buffering | Measured on 86a4508 (`make synth`) with ideal clocks and no wire delay. The worst paths run from `core_lsu_flush_i` into the LQ squash request. The whole block is too large to place and route on these machines |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run on 285c225 every path between two units met the clock, the worst at +179.5 ps, from the atomics unit's reservation flag into the update pipe's scrub entry |
 | The data cache has no finished layout | Three runs in this release: the macros were clocked up to 525 ps after the flops because the stock flow builds them a tree of their own that stops after three levels, with leaf nets up to 100 um long. Clustering the macro clock pins into the flop tree brought the skew to 166 ps, and global routing ended without overflow with +10.3 ps WC setup and +0.06 ps BC hold. Detailed routing needed more than the 23 GB of the machine (21.3 GB at 10% of its first pass) and was stopped. Input-to-RAM read-enable paths across the 304 um die keep only a few ps of setup margin (`make pnr DESIGN=lgh_dcache`) |
-| Units changed for the second store-address pipe have no layout of this release | The SQ, LQ, SB, DTLB, predictor and load pipe were synthesized alone and meet the clock after buffering, but their layouts in the table are of 285c225. The SQ grew by half (297,192 cells at the full size) and keeps +6.9 ps after buffering, the thinnest margin of any unit |
+| Units changed for the second store-address pipe and for way prediction have no layout of this release | The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second pipe, and the load pipe, MSHR file, SB, SQ head, prefetcher, atomics unit, registers and update pipe for way prediction, which also adds the way predictor (56,772 cells after buffering). All were synthesized alone and meet the clock after buffering, but their layouts in the table are of 285c225 or missing. The SQ keeps +25.2 ps after buffering, the thinnest margin of any unit |
+| A synonym pair, or two lines of one set whose virtual tags fold to one hash, take the slow path alternately | Each has a µtag of its own hash, and each correction moves the one valid µtag of that hash, so loads that alternate between the two addresses hit in 4 cycles every time (specification section 19.3, `wp_synonym`, `wp_hash_alias`). The random tests that run through synonyms show slow hits for about a third of their load results |
+| A replay that the LQ presents in a skipped slot is turned away | The LQ picks its replays a cycle ahead of the slot, so such a replay is parked as a load denied its bank and presented again about four cycles later |
+| The way predictor's read crossing has no whole-block figure | The set index leaves the load pipe at about 1,451 ps, the read takes 545 ps through the way predictor alone, and the pipe accepts the µtags up to about 2,296 ps, so about 300 ps remain by the unit figures. The whole-block script follows near-critical paths only, and none of them crosses into or out of the way predictor |
+| An install of an invalid µtag is not reached by any test | No fill request of the block lacks a virtual address in practice: a prefetch stream trained by the second pass of a split load takes the µtag of the next access with one before it can issue. The proof of the way predictor writes invalid µtags from its free inputs |
 | Store accesses of pipe 1 do not train the prefetcher | The prefetcher has one store access port, which takes the rule-5 search of store pipe 0. A write stream issued on both pipes is seen through the stores of pipe 0 alone, which still step through the stream's lines |
 | SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
