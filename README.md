@@ -142,7 +142,7 @@ and the misses are repeated in the known issues.
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
 | Formal proofs | every proof passes | 7 of 7: store-buffer order with pairs of stores written as one entry (224 s), snoop and response credits, MSHR file, LQ squash marks with both store pipes' search ports and the RVWMO marks (532 s in a clean CI run of 62c330f's tree beside the seed sweep; 255 s in the clean CI run of the release before, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 85 rows: 81 killed, m018 and m074 waived with their reasons in the table, m026 and m088 proved equivalent by eqy. m012 and m021 left the table because their lines are gone, and two predictor rows follow their moved lines. Twelve rows were drawn from the lines added for the second store-address pipe (`make mutants-draw MUTANT_COUNT=12 MUTANT_SINCE=cd9e09e`). Eleven were killed at once, m088 (the default of a candidate's fault flag in the SQ head copy) is proved equivalent at 8 LQ and 6 SQ entries because partitioning the full-size module did not finish in ten minutes, and m042 and m091, which survived the rewritten predictor bench, are killed by its two new cases. m010 (no park in LT) is now killed by `inv_race` instead of `forward`, because the LM replay of a load that met a store in SM during LT, added for synonyms, also catches the store of `forward`, while a load reading a row that U4 writes still needs the LT park. Every run of this release is again part of CI | `make mutants`, `make mutants-prove` |
-| Protocol models | under 5 minutes each | `make model` ran again on 62c330f and passed: every model without error and every broken variant with its own error (message model 703,244 states in 168 s, pipeline model 493,721 states in 516 s of wall time at a load average of about 11, squash model 1,271,500 states in 150 s). Paired departure model 107,552 states, about 10 s of processor time (71 s of wall time at a load average of about 25), no error, every cover hit, and a counterexample from each broken variant (a store coalescing into an entry that starts to drain in the same cycle, and the older store of a pair written over the younger), on 62c330f. AMOCAS group model 63,882 states, 2 s, no error, and a counterexample from each broken variant (the group leaving the SQ at the head, a Q matched on its low doubleword, a hand-off before the operand data). Squash model of RVWMO mode 1,271,500 states, 72 s of processor time, no error, and a counterexample from each of the broken first rules W2 and W3 (W1 shows no relaxation). Pipeline model 493,721 states, 357 s of processor time at a load average of about 14 (207 s on an idle machine on c75a893), and its scrub run 624,349 states, 141 s, no error. Message model 703,244 states, 106 s, and lost-way run 52,330 states, 6 s, on c75a893, where the message model is unchanged | `make model` |
+| Protocol models | under 5 minutes each | `make model` passed on the tree of 86a4508 in 6.9 minutes with two jobs beside other runs: every model without error and every broken variant with its own error. Message model 703,244 states in 109 s, its lost-way run 52,330 states in 6 s, pipeline model 493,721 states in 317 s (past five minutes at a load average of about 12, see the known issues), its scrub run 624,349 states in 106 s, squash model of RVWMO mode 1,271,500 states in 60 s, AMOCAS group model 63,882 states in 1 s, paired departure model 107,552 states in 12 s. The new fast-path model (`lgh_fast`, the commit window of a 3-cycle result) has 6,583 states, below 1 s, no error and every cover hit, and its broken variant (a commit one cycle after the result and a marked load on the fast path) fails on the broadcast rule in 834 states | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 86a4508, each unit mapped on its own: worst setup -775.4 ps as synthesized and +56.1 ps after buffering (1,264,687 and 1,419,025 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before (62c330f) had +57.3 ps after buffering | `make synth` |
 | Hold | no negative hold slack at the fast corner | +18.5 ps as synthesized and +2.9 ps after buffering, whole block on 86a4508, ideal clocks | `make synth` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 in the default build and 103 of 105 in the minimal build, before wmo_lost_set was added (not run at these sizes). measure_throughput (1.30 loads per cycle), pf_streams and pf_fence_probes measure targets of the full sizes | `make test-top SIZES=reduced` |
