@@ -388,7 +388,7 @@ Every failing test, missed target and open weakness is listed below.
 | The seed sweep reached 40 of its 200 seeds on this RTL | Seeds 1 to 40 of every random test passed on both builds on 62c330f (1,440 runs). Seeds 41 to 200 were not run on it, and the release before reached seed 80 on its own RTL. The remaining seeds need about 7 hours of a machine with three free cores (`make regress REGRESS_START=41 REGRESS_SEEDS=160`) |
 | A test that stops on an assertion cannot be listed as a known failure | A known failure counts only when its log ends in the test's own FAIL line, which a stop on an assertion never prints, so such a test fails CI even when listed. No test is listed as a known failure today |
 | The LQ proof is close to its time limit under load | With both search ports it took 532 s in a clean CI run beside the seed sweep. Before, it took 255 s in a clean CI run, but 1,125 s of its 1,800 s limit in an earlier run beside other work, and it reached the limit once beside a whole-block synthesis and mutant runs |
-| The pipeline model takes past five minutes under load | Without scrubs it took 357 s of processor time at a load average of about 14, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
+| The pipeline model takes past five minutes under load | Without scrubs it took 317 s of processor time at a load average of about 12 on the tree of 86a4508, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line, and lost lines in M, whose data is lost by design, are not modelled |
 | Message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
 | An injection register write in the cycle that an armed injection is decided can be lost | The arrays decide an injection one cycle before the array write, and the clear of the armed flag in the next cycle also removes an arming written in the deciding cycle. The following write is then not injected (review finding L8) |
