@@ -1049,16 +1049,26 @@ store pipes, which no unit bench holds, in the minimal build) is marked
 data. The per-file figures of a build are written to
 ``build/cov/report-<build>/report.txt``.
 
-The figures measured by ``make coverage`` on revision 62c330f, with the
-second store-address pipe, are listed below. Every run passed, and no line or
-branch was excluded. The run took 12 minutes at ``-j 6`` beside a CI run.
+The figures measured by ``make coverage`` on revision ee91960, with way
+prediction, are listed below. Every run passed, and no line or branch was
+excluded. The run took 47 minutes at ``-j 2`` beside a seed sweep, mutant
+runs and syntheses. The new and changed files of way prediction are all at
+100 % of lines and branches (``lgh_way_pred.sv``, ``lgh_load_pipe_fast.sv``,
+``lgh_load_pipe_ecc.sv``, ``lgh_load_pipe_lw.sv``, ``lgh_mshr.sv``,
+``lgh_update_pipe_resp.sv``), except the lines of ``lgh_load_pipe.sv``,
+``lgh_regs.sv`` and ``lgh_sb.sv`` that the table of missed items below
+names.
 
 =========  ========  =========  ============  ================
 Build      Lines     Branches   Cover points  Top-level tests
 =========  ========  =========  ============  ================
-default    98.6 %    98.9 %     64 of 64      144 passed
-minimal    97.7 %    98.4 %     61 of 61      133 passed
+default    98.7 %    99.0 %     83 of 83      166 passed
+minimal    97.8 %    98.4 %     80 of 80      153 passed
 =========  ========  =========  ============  ================
+
+On 62c330f, with the second store-address pipe, the figures were 98.6 % and
+98.9 % in the default build and 97.7 % and 98.4 % in the minimal build, with
+64 and 61 cover points.
 
 The release before measured 99.1 % and 98.9 % in the default build and
 98.6 % and 98.3 % in the minimal build, with 47 cover points, on 93c60db.

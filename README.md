@@ -136,8 +136,8 @@ and the misses are repeated in the known issues.
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 220 cycles mean, 225 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
-| Line and branch coverage | 90% lines and 90% branches on each build | 98.6% lines and 98.9% branches in the default build, 97.7% and 98.4% in the minimal build, with no exclusion of a line or branch, on the RTL of 62c330f. The package now has points of its own (functions called from procedural code), 75.3% and 50.6% of its lines, and is counted. The full run took 12 minutes with six jobs beside a CI run | `make coverage` |
-| Cover points of the test plan | every point hit | 64 of 64 in the default build and 61 of 61 in the minimal build on 62c330f. The other three (two stores in SM in one cycle, and a pipe-0 replay beside a pipe-1 issue) are not built with one store pipe and are marked unbuilt for that build in `dv/cov/exclusions.txt`, which fails the report if they appear | `make coverage` |
+| Line and branch coverage | 90% lines and 90% branches on each build | 98.7% lines and 99.0% branches in the default build, 97.8% and 98.4% in the minimal build, with no exclusion of a line or branch, on ee91960 (the RTL of 86a4508 with its final checkers). The new way predictor and fast-path files are at 100%. The run took 47 minutes with two jobs beside the seed sweep and other runs | `make coverage` |
+| Cover points of the test plan | every point hit | 83 of 83 in the default build and 80 of 80 in the minimal build on ee91960, 19 of them new for way prediction: a fast result from each of the eight ways, every byte forwarded, a held result, the return to 3-cycle mode, the skipped slot and a replay turned away in it, a dropped correction, a cleared duplicate, corrections of both pipes, an install beside a correction and a read of a set written in the same cycle. The three points of two store pipes are marked unbuilt for the minimal build in `dv/cov/exclusions.txt` | `make coverage` |
 | RVWMO relaxation in message passing | r2=0 appears with the reader in RVWMO mode, never with FENCE r,r and FENCE w,w | Appears (wmo_mp); never with fences or with an acquire (wmo_mp_fences, wmo_mp_acquire), on both builds | `make test-top` |
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
 | Formal proofs | every proof passes | 7 of 7: store-buffer order with pairs of stores written as one entry (224 s), snoop and response credits, MSHR file, LQ squash marks with both store pipes' search ports and the RVWMO marks (532 s in a clean CI run of 62c330f's tree beside the seed sweep; 255 s in the clean CI run of the release before, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
