@@ -849,9 +849,12 @@ Job                  Unit                    Proof engine      Depth   Cover  Pr
 ``lgh_update_pipe``  Update pipe             smtbmc yices      8       8      27       21
 ``lgh_lq_wmo``       RVWMO decision, 8 LQ    smtbmc yices      4       5      2        1
                      and 6 SQ entries
-``lgh_way_pred``     µtag uniqueness, 4      smtbmc yices      4       12     6        2
+``lgh_way_pred``     µtag uniqueness, 4      smtbmc yices      4       12     6        1
                      sets
 ===================  ======================  ================  ======  =====  =======  =======
+
+The times of ``lgh_way_pred`` were taken in the clean CI run of 5599034
+(``.ci/run``), with the eight other jobs of that run on the machine's cores.
 
 The MSHR and load-queue proofs close at depth 1 because their harnesses
 assert induction invariants (``i_*``) that tie the port-side models to the
