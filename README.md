@@ -140,7 +140,7 @@ and the misses are repeated in the known issues.
 | Cover points of the test plan | every point hit | 83 of 83 in the default build and 80 of 80 in the minimal build on ee91960, 19 of them new for way prediction: a fast result from each of the eight ways, every byte forwarded, a held result, the return to 3-cycle mode, the skipped slot and a replay turned away in it, a dropped correction, a cleared duplicate, corrections of both pipes, an install beside a correction and a read of a set written in the same cycle. The three points of two store pipes are marked unbuilt for the minimal build in `dv/cov/exclusions.txt` | `make coverage` |
 | RVWMO relaxation in message passing | r2=0 appears with the reader in RVWMO mode, never with FENCE r,r and FENCE w,w | Appears (wmo_mp); never with fences or with an acquire (wmo_mp_fences, wmo_mp_acquire), on both builds | `make test-top` |
 | Squashes of a contended 4-hart run in each mode | reported | 4,996 in TSO mode and 4,802 in RVWMO mode in the default build, 6,126 and 5,616 in the minimal build (seed 1) | `make test-top` (wmo_squash_count) |
-| Formal proofs | every proof passes | 7 of 7: store-buffer order with pairs of stores written as one entry (224 s), snoop and response credits, MSHR file, LQ squash marks with both store pipes' search ports and the RVWMO marks (532 s in a clean CI run of 62c330f's tree beside the seed sweep; 255 s in the clean CI run of the release before, 1,125 s in an earlier run beside other work), update-pipe interlock and snoop wait, and the RVWMO decision at 8 LQ and 6 SQ entries, six by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. The 14 tasks took 269 s with two jobs beside other work | `make formal` |
+| Formal proofs | every proof passes | 8 of 8 in the clean CI run of 5599034: store-buffer order with pairs of stores written as one entry, snoop and response credits, MSHR file, LQ squash marks with both store pipes' search ports and the RVWMO marks (551 s of clock time beside the seed sweep), update-pipe interlock and snoop wait, the RVWMO decision at 8 LQ and 6 SQ entries, and the uniqueness of the way predictor's µtags at 4 sets with free installs and corrections (10 s), seven by k-induction and the snoop-buffer credits by PDR. Each job also has a cover task that must reach every cover statement of its harness (the activity the proof is about), so that an assumption that rules the activity out fails the job. With the clearing of equal hashes removed from a copy of the way predictor, its proof fails | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 97 rows: 93 killed, m018 and m074 waived with their reasons in the table, m026 and m088 proved equivalent by eqy. Twelve rows (m092 to m103) were drawn from the lines added or changed for way prediction (`make mutants-draw MUTANT_COUNT=12 MUTANT_SINCE=5384d84`), five in the load pipe, four in the way predictor and one each in the registers, the SB and the update pipe, and every one is killed. m095 (the fast path's sign bit) survived `measure_load_to_use`, whose loads are 8 bytes wide, and is killed by `basic`. m026 follows its moved line in the update pipe, and the way predictor's rows run in CI | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | `make model` passed on the tree of 86a4508 in 6.9 minutes with two jobs beside other runs: every model without error and every broken variant with its own error. Message model 703,244 states in 109 s, its lost-way run 52,330 states in 6 s, pipeline model 493,721 states in 317 s (past five minutes at a load average of about 12, see the known issues), its scrub run 624,349 states in 106 s, squash model of RVWMO mode 1,271,500 states in 60 s, AMOCAS group model 63,882 states in 1 s, paired departure model 107,552 states in 12 s. The new fast-path model (`lgh_fast`, the commit window of a 3-cycle result) has 6,583 states, below 1 s, no error and every cover hit, and its broken variant (a commit one cycle after the result and a marked load on the fast path) fails on the broadcast rule in 834 states | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | Met before placement. Whole block on the RTL of 86a4508, each unit mapped on its own: worst setup -775.4 ps as synthesized and +56.1 ps after buffering (1,264,687 and 1,419,025 cells, 101 macros), from `core_lsu_flush_i` into the LQ squash request. Ideal clocks and no wire delay, so placement and routing may still lose it. The release before (62c330f) had +57.3 ps after buffering | `make synth` |
