@@ -149,7 +149,7 @@ and the misses are repeated in the known issues.
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of the RTL of 285c225, the release before: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second store-address pipe and were not laid out again, and neither was the second store pipe instance, which is the same module. Way prediction changed the load pipe, the MSHR file, the SB, the SQ head, the prefetcher, the atomics unit, the registers and the update pipe and added the way predictor, and none of them was laid out again. Missed by the data cache, whose third run reached global routing without overflow and met timing there (+10.3 ps WC setup, +0.06 ps BC hold) but ran out of memory in detailed routing, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
-| Clean CI run | 30 minutes on the machine's cores | 19.8 minutes on eight cores for a clean clone of f495fbe with an empty HOME and an empty compiler cache, beside a coverage run for its first minutes, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 7 proofs with their cover tasks, 277 top-level test jobs, the m026 and m088 equivalence proofs and 85 mutant rows (81 killed, 2 waived, 2 equivalent). Later commits change only documents and the coverage report. The release before took 16.4 minutes | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
+| Clean CI run | 30 minutes on the machine's cores | 37.7 minutes on eight cores for a clean clone of 5599034 with an empty HOME and an empty compiler cache, beside the seed sweep on three cores, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 8 proofs with their cover tasks, 319 top-level test jobs (166 and 153), the m026 and m088 equivalence proofs and 97 mutant rows (93 killed, 2 waived, 2 equivalent). It used 232 minutes of processor time. Later commits change only documents. The release before took 19.8 minutes beside a coverage run | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
 ### Synthesis by unit
 
