@@ -382,7 +382,7 @@ Every failing test, missed target and open weakness is listed below.
 | A replay that the LQ presents in a skipped slot is turned away | The LQ picks its replays a cycle ahead of the slot, so such a replay is parked as a load denied its bank and presented again about four cycles later |
 | The way predictor's read crossing has no whole-block figure | The set index leaves the load pipe at about 1,451 ps, the read takes 545 ps through the way predictor alone, and the pipe accepts the µtags up to about 2,296 ps, so about 300 ps remain by the unit figures. The whole-block script follows near-critical paths only, and none of them crosses into or out of the way predictor |
 | An install of an invalid µtag is not reached by any test | No fill request of the block lacks a virtual address in practice: a prefetch stream trained by the second pass of a split load takes the µtag of the next access with one before it can issue. The proof of the way predictor writes invalid µtags from its free inputs |
-| The clean CI run took 37.7 minutes, past the aim of 30 | It ran beside the seed sweep on three of the eight cores, and used 232 minutes of processor time. Ten of the twelve new mutant rows build a whole top-level model, 7 to 9 minutes each in the mutant runs of this release. A run on two cores was not measured, and by that processor time it could come near the 120-minute limit |
+| The clean CI run took 37.7 minutes, past the aim of 30 | It ran beside the seed sweep on three of the eight cores, and used 232 minutes of processor time. Ten of the twelve new mutant rows build a whole top-level model, which took from 49 s to 8.6 minutes each in the mutant runs of this release, depending on the compiler cache. A run on two cores was not measured, and by that processor time it could come near the 120-minute limit |
 | Store accesses of pipe 1 do not train the prefetcher | The prefetcher has one store access port, which takes the rule-5 search of store pipe 0. A write stream issued on both pipes is seen through the stores of pipe 0 alone, which still step through the stream's lines |
 | SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
