@@ -126,13 +126,13 @@ and the misses are repeated in the known issues.
 | Sustained loads per cycle | 1.6 | 1.77 (1.78 in the minimal build). With the fast path off (CONTROL bit 4, review row V3) 1.78 (1.74), every hit in 4 cycles and counted in WP_SLOW | `make test-top` (measure_throughput, measure_throughput_wp_off) |
 | Sustained stores per cycle (specification section 12) | 1.8 in the default build, measured in the minimal build | 1.975 on 2,048 stores from the first issue to the last drain, with 1,058 cycles of two issues. 0.972 in the minimal build, whose SQ hands one store a cycle to the SB | `make test-top` (measure_store_throughput) |
 | Snoops during the paired store stream (review row S2) | 48 cycles at most | 11 cycles worst for snoops to the stream's lines and to other lines, and 40 cycles (43 in the minimal build) with an LR reservation holding a line | `make test-top` (stream_snoops, stream_snoops_lr) |
-| Snoop arrival to first answer beat | 48 cycles at most | On 62c330f, 40 cycles worst in the top-level tests of the default build and 43 in the minimal build (stream_snoops_lr). Before, 39 cycles worst in the top-level tests on each build (lr_hold_limit). In the 2,894 runs of the seed sweep 43 cycles worst in the default build (tso_atomics seed 78) and 40 in the minimal build | `make test-top`, `make regress` |
+| Snoop arrival to first answer beat | 48 cycles at most | 40 cycles worst in the top-level tests of the default build and 43 in the minimal build (stream_snoops_lr), and 41 cycles worst on each build in the 1,440 runs of the seed sweep (tso_atomics) | `make test-top`, `make regress` |
 | LR hold-off of a snoop from its arrival | 32 cycles at most | 32 cycles in lr_hold_limit, where the hold ends at the limit and the SC fails, on both builds | `make test-top` (lr_hold_limit) |
 | Inv during an AMO's Upgrade from S | answered within 48 cycles | 7 cycles | `make test-top` (amo_upgrade_inv) |
 | Inv during an AMOCAS.Q's Upgrade from S, and a snoop to its line | answered within 48 cycles | 7 cycles for the Inv, 12 cycles worst for FwdGetM and FwdGetS, on both builds | `make test-top` (zacas_upgrade_inv, zacas_snoop) |
 | AMOCAS latency, commit to the last completion of its group | measured | On a line in M: 11 cycles for B to D and 15 for Q (an AMO of any size 9). On a miss with the home answering in 10 cycles: 42 to 43 cycles for B to D and 46 for Q (an AMO 40). Both builds, seed 1 | `make test-top` (measure_amocas) |
 | Top-level tests | all pass | 166 of 166 in the default build and 153 of 153 in the minimal build on 86a4508, none marked as a known failure. 22 tests are new, for way prediction (`measure_throughput_wp_off` and `wp_*`), and `measure_load_to_use` and `measure_throughput` measure the 3-cycle results. The core model now commits a load no earlier than the second cycle after its result (specification section 2.5), and the random tests `tso_random_2`, `tso_random_4`, `wmo_random_4` and `misalign_tso` run through synonyms and reused ASIDs | `make test-top` |
-| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | On the RTL of 62c330f, with the core model issuing on both store pipes: seeds 1 to 40 of all 18 random tests on both builds, 1,440 runs, every run passed, worst snoop latency 41 cycles in the default build (tso_atomics seed 34) and 40 in the minimal build (wmo_atomics seed 35). It took 73 minutes with three and then six jobs, beside a whole-block synthesis and test runs. The release before passed seeds 1 to 80 (2,894 runs) on its own RTL | `make regress REGRESS_SEEDS=40` |
+| Seed sweep of the random top-level tests | 200 seeds of each, on both builds | On the tree of d10a263 (the RTL of 86a4508): seeds 1 to 40 of all 18 random tests on both builds, 1,440 runs, every run passed, worst snoop latency 41 cycles on each build (tso_atomics seeds 29 and 31). Of the loads whose last issue returned in 3 or 4 cycles, 89.6% returned in 3 in the default build and 79.7% in the minimal build (215,308 and 208,448 loads), and WP_SLOW counted slow hits for 8.4% and 8.1% of the load results; the random tests run through synonyms, reused ASIDs and contended lines by design. It took 128 minutes with three jobs beside CI, coverage, mutant and synthesis runs | `make regress REGRESS_SEEDS=40` |
 | Trained store-set loop (section 14.6) | at most 2 squashes in 32 iterations | 1 squash with one iteration in flight (32 with the predictor off), 1 with four iterations in flight and store addresses out of order (47 off) | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 640 demand misses and 7,679 cycles off, 448 and 7,621 on (390 before the MSHR file answered from registered offers) | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 220 cycles mean, 225 worst, up to 8 GetM outstanding | `make test-top` (pf_fence_probes) |
@@ -386,7 +386,7 @@ Every failing test, missed target and open weakness is listed below.
 | Store accesses of pipe 1 do not train the prefetcher | The prefetcher has one store access port, which takes the rule-5 search of store pipe 0. A write stream issued on both pipes is seen through the stores of pipe 0 alone, which still step through the stream's lines |
 | SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
-| The seed sweep reached 40 of its 200 seeds on this RTL | Seeds 1 to 40 of every random test passed on both builds on 62c330f (1,440 runs). Seeds 41 to 200 were not run on it, and the release before reached seed 80 on its own RTL. The remaining seeds need about 7 hours of a machine with three free cores (`make regress REGRESS_START=41 REGRESS_SEEDS=160`) |
+| The seed sweep reached 40 of its 200 seeds on this RTL | Seeds 1 to 40 of every random test passed on both builds on the tree of d10a263 (1,440 runs). Seeds 41 to 200 were not run on it, and the release before reached seed 80 on its own RTL. The remaining seeds need about 8 hours of a machine with three free cores (`make regress REGRESS_START=41 REGRESS_SEEDS=160`) |
 | A test that stops on an assertion cannot be listed as a known failure | A known failure counts only when its log ends in the test's own FAIL line, which a stop on an assertion never prints, so such a test fails CI even when listed. No test is listed as a known failure today |
 | The LQ proof is close to its time limit under load | With both search ports it took 532 s in a clean CI run beside the seed sweep. Before, it took 255 s in a clean CI run, but 1,125 s of its 1,800 s limit in an earlier run beside other work, and it reached the limit once beside a whole-block synthesis and mutant runs |
 | The pipeline model takes past five minutes under load | Without scrubs it took 317 s of processor time at a load average of about 12 on the tree of 86a4508, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
