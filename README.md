@@ -378,7 +378,7 @@ Every failing test, missed target and open weakness is listed below.
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them: reads of the SB line storage by pointer, the MSHR file's first-entry picks with the fill-buffer read, the snoop-buffer searches against the atomic hold, the load pipe's scrub request from the LW ECC decode, the LQ's violation search to the predictor and the atomic request gated by the snoop wait. In the whole-block run on 285c225 every path between two units met the clock, the worst at +179.5 ps, from the atomics unit's reservation flag into the update pipe's scrub entry |
 | The data cache has no finished layout | Three runs in this release: the macros were clocked up to 525 ps after the flops because the stock flow builds them a tree of their own that stops after three levels, with leaf nets up to 100 um long. Clustering the macro clock pins into the flop tree brought the skew to 166 ps, and global routing ended without overflow with +10.3 ps WC setup and +0.06 ps BC hold. Detailed routing needed more than the 23 GB of the machine (21.3 GB at 10% of its first pass) and was stopped. Input-to-RAM read-enable paths across the 304 um die keep only a few ps of setup margin (`make pnr DESIGN=lgh_dcache`) |
 | Units changed for the second store-address pipe and for way prediction have no layout of this release | The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second pipe, and the load pipe, MSHR file, SB, SQ head, prefetcher, atomics unit, registers and update pipe for way prediction, which also adds the way predictor (56,772 cells after buffering). All were synthesized alone and meet the clock after buffering, but their layouts in the table are of 285c225 or missing. The SQ keeps +25.2 ps after buffering, the thinnest margin of any unit |
-| A synonym pair, or two lines of one set whose virtual tags fold to one hash, take the slow path alternately | Each has a µtag of its own hash, and each correction moves the one valid µtag of that hash, so loads that alternate between the two addresses hit in 4 cycles every time (specification section 19.3, `wp_synonym`, `wp_hash_alias`). The random tests that run through synonyms show slow hits for about a third of their load results |
+| A synonym pair, or two lines of one set whose virtual tags fold to one hash, take the slow path alternately | Each has a µtag of its own hash, and each correction moves the one valid µtag of that hash, so loads that alternate between the two addresses hit in 4 cycles every time (specification section 19.3, `wp_synonym`, `wp_hash_alias`). In the seed sweep WP_SLOW counted slow hits for 8.4% of all load results of the random tests, and up to about a third in those that run through synonyms (tso_random_2 seed 1: 4,768 of 16,042) |
 | A replay that the LQ presents in a skipped slot is turned away | The LQ picks its replays a cycle ahead of the slot, so such a replay is parked as a load denied its bank and presented again about four cycles later |
 | The way predictor's read crossing has no whole-block figure | The set index leaves the load pipe at about 1,451 ps, the read takes 545 ps through the way predictor alone, and the pipe accepts the µtags up to about 2,296 ps, so about 300 ps remain by the unit figures. The whole-block script follows near-critical paths only, and none of them crosses into or out of the way predictor |
 | An install of an invalid µtag is not reached by any test | No fill request of the block lacks a virtual address in practice: a prefetch stream trained by the second pass of a split load takes the µtag of the next access with one before it can issue. The proof of the way predictor writes invalid µtags from its free inputs |
