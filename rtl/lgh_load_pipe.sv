@@ -569,7 +569,6 @@ module lgh_load_pipe
   fwd_rsp_t            lw_sb_q;
   logic                lw_inv_hit_q;
   logic                lw_viol_hit_q;
-  logic                lw_fast_q;
   logic     [WAYS-1:0] lw_pred_q;
   way_idx_t            lw_way_q;
 
@@ -592,7 +591,6 @@ module lgh_load_pipe
       lw_sb_q       <= '0;
       lw_inv_hit_q  <= 1'b0;
       lw_viol_hit_q <= 1'b0;
-      lw_fast_q     <= 1'b0;
       lw_pred_q     <= '0;
       lw_way_q      <= '0;
     end else if (lm_valid_q) begin
@@ -605,7 +603,6 @@ module lgh_load_pipe
       lw_sb_q       <= sb_lp_fwd_lm_i;
       lw_inv_hit_q  <= lm_inv_hit;
       lw_viol_hit_q <= lm_viol_hit;
-      lw_fast_q     <= lm_fast;
       lw_pred_q     <= lm_pred;
       lw_way_q      <= lm_way;
     end
@@ -657,7 +654,6 @@ module lgh_load_pipe
       .lw_viol_hit_i         (lw_viol_hit),
       .ecc_lw_park_i         (ecc_lw_park),
       .ecc_lw_fault_i        (ecc_lw_fault),
-      .lw_fast_i             (lw_fast_q),
       .lw_pred_i             (lw_pred_q),
       .lw_way_i              (lw_way_q),
       .fast_valid_i          (fast_valid),

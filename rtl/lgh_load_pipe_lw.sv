@@ -29,7 +29,6 @@ module lgh_load_pipe_lw
     input logic       ecc_lw_fault_i,
 
     // Way prediction
-    input  logic                  lw_fast_i,
     input  logic       [WAYS-1:0] lw_pred_i,
     input  way_idx_t              lw_way_i,
     input  logic                  fast_valid_i,
@@ -204,7 +203,7 @@ module lgh_load_pipe_lw
   logic       held;
 
   assign lw_final      = lw_wb.valid && (lw_wb.outcome != LDO_PARK);
-  assign lw_slow_final = lw_final && !lw_fast_i;
+  assign lw_slow_final = lw_final && !fast_valid_i;
   assign held          = fast_valid_i && result_valid_q && lw_live_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,7 +255,7 @@ module lgh_load_pipe_lw
       slow_hit_q <= 1'b0;
     end else begin
       slow_hit_q <= lw_wb.valid && (lw_wb.outcome == LDO_DONE) && lw_hit_i && !lw_ctl_i.fill &&
-          !lw_fast_i;
+          !fast_valid_i;
     end
   end
 

@@ -62,7 +62,6 @@ module lgh_load_pipe_chk
     input logic       [WAYS-1:0][ ECC_TAG_CHK_W-1:0] lm_tag_check,
     input logic       [WAYS-1:0][ECC_DATA_CHK_W-1:0] lm_data_check,
     input logic       [WAYS-1:0]                     lm_poison,
-    input logic                                      lw_fast_q,
     input logic                                      lw_hit_q,
     input ld_ctl_t                                   lw_q,
     input xlen_t                                     lw_value,
@@ -266,7 +265,7 @@ module lgh_load_pipe_chk
 
   a_final_gives_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_final && !lw_fast_q |=> result_valid_q);
+      wb_final && !fast_valid |=> result_valid_q);
 
   a_park_gives_no_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_park |=> !result_valid_q &&
@@ -366,12 +365,12 @@ module lgh_load_pipe_chk
 
   // The fast result register follows the load into LW
   a_wp_fast_in_lw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fast_valid == (lw_valid_q && lw_fast_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fast_valid |-> lw_valid_q);
 
   // The fast value is the value that the slow path computes in LW
   a_wp_fast_value :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lw_valid_q && lw_fast_q && !flushed |-> (lw_wb.outcome == LDO_DONE) &&
+      fast_valid && !flushed |-> (lw_wb.outcome == LDO_DONE) &&
       (fast_result.data == lw_value) && (fast_result.lq == lw_lq) &&
       (fast_result.rob_id == lw_q.rob_id) && !fast_result.exc.valid);
 
@@ -379,7 +378,7 @@ module lgh_load_pipe_chk
   // unless it faults and ends the load
   a_wp_split_slow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lm_fast |-> !lm_ctl.split) and (lw_valid_q && lw_q.split |-> !lw_fast_q));
+      (lm_fast |-> !lm_ctl.split) and (lw_valid_q && lw_q.split |-> !fast_valid));
 
   a_wp_first_half_silent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -399,12 +398,12 @@ module lgh_load_pipe_chk
 
   a_wp_hit_fast_now :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lw_done_hit && lw_fast_q && !result_valid_q |->
+      lw_done_hit && fast_valid && !result_valid_q |->
       lp_core_result_valid_o && (lp_core_result_o.lq == lw_lq));
 
   a_wp_hit_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lw_done_hit && (!lw_fast_q || result_valid_q) |=>
+      lw_done_hit && (!fast_valid || result_valid_q) |=>
       lp_core_result_valid_o && (lp_core_result_o.lq == $past(
       lw_lq
   )));
@@ -579,7 +578,6 @@ bind lgh_load_pipe lgh_load_pipe_chk #(
     .lm_tag_check          (u_ecc.lm_tag_check_q),
     .lm_data_check         (u_ecc.lm_data_check_q),
     .lm_poison             (u_ecc.lm_poison_q),
-    .lw_fast_q             (lw_fast_q),
     .lw_hit_q              (lw_hit_q),
     .lw_q                  (lw_q),
     .lw_value              (u_lw.lw_value),
