@@ -47,13 +47,14 @@ module lgh_load_pipe_lw
     output ld_result_t lp_core_result_o
 );
 
-  xlen_t     lw_merged;
-  xlen_t     lw_shifted;
-  xlen_t     lw_value;
-  logic      lw_fwd_replay;
-  logic      lw_miss;
-  logic      lw_first_half;
-  lp_lq_wb_t lw_wb;
+  xlen_t      lw_merged;
+  xlen_t      lw_shifted;
+  xlen_t      lw_value;
+  logic       lw_fwd_replay;
+  logic       lw_miss;
+  logic       lw_first_half;
+  lp_lq_wb_t  lw_wb;
+  utag_hash_t lw_hash;
 
   // --------------------------------------------------------------------------
   // Merge and align
@@ -94,11 +95,14 @@ module lgh_load_pipe_lw
   assign lw_miss = !lw_ctl_i.fill && !lw_hit_i && (|lw_uncovered_i);
   assign lw_first_half = lw_ctl_i.split && !lw_ctl_i.second;
 
+  // Hash of the pass's VA, for the fill's µtag and for a correction
+  assign lw_hash = utag_hash(lw_ctl_i.va);
+
   assign lp_mshr_req_lw_o = '{
           valid: lw_live_i && !lw_ctl_i.exc.valid && !lw_ctl_i.park && !lw_fwd_replay && lw_miss,
           line: lw_pa_i[PA_W-1:LINE_OFF_W],
           lq: lw_ctl_i.lq,
-          utag: '{valid: 1'b1, hash: utag_hash(lw_ctl_i.va)}
+          utag: '{valid: 1'b1, hash: lw_hash}
       };
 
   always_comb begin
@@ -247,7 +251,7 @@ module lgh_load_pipe_lw
           lq: lw_ctl_i.lq,
           set: lw_pa_i[LINE_OFF_W+:SET_W],
           way: lw_way_i,
-          hash: utag_hash(lw_ctl_i.va)
+          hash: lw_hash
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
