@@ -1270,6 +1270,7 @@ package lgh_pkg;
     line_data_t  data;
     bank_mask_t  rd_banks;
     scrub_req_t  scrub;
+    utag_t       utag;
   } up_op_t;
 
   // U1 decision carried to U3

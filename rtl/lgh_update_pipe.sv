@@ -84,7 +84,6 @@ module lgh_update_pipe
 
   // U1
   up_op_t                u1_q;
-  utag_t                 u1_utag_q;
   logic                  look_hit;
   way_idx_t              look_hit_way;
   coh_state_e            look_hit_state;
@@ -106,7 +105,6 @@ module lgh_update_pipe
 
   // U2
   up_op_t                u2_q;
-  utag_t                 u2_utag_q;
   way_idx_t              u2_data_way_q;
   up_look_t              u2_look_q;
   logic                  drain_fail_u2;
@@ -118,7 +116,6 @@ module lgh_update_pipe
 
   // U3 and U4
   up_op_t                u3_q;
-  utag_t                 u3_utag_q;
   up_look_t              u3_look_q;
   up_check_t             u3_check_q;
   up_u4_t                u4_d;
@@ -181,8 +178,7 @@ module lgh_update_pipe
       .stage_busy_i           (stage_busy),
       .stage_set_i            (stage_set),
       .drain_fail_u2_i        (drain_fail_u2),
-      .u1_o                   (u1_q),
-      .u1_utag_o              (u1_utag_q)
+      .u1_o                   (u1_q)
   );
 
   // --------------------------------------------------------------------------
@@ -310,14 +306,12 @@ module lgh_update_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       u2_q      <= '0;
-      u2_utag_q <= '0;
       u2_look_q <= '0;
     end else begin
       u2_q.valid <= u1_q.valid && !u1_cancel;
       if (u1_q.valid) begin
         u2_q       <= u1_q;
         u2_q.valid <= !u1_cancel;
-        u2_utag_q  <= u1_utag_q;
         u2_look_q  <= u1_look;
         if (u1_q.kind == KIND_SCRUB) begin
           u2_q.line <= {u1_look.tag, u1_q.line[SET_W-1:0]};
@@ -337,7 +331,6 @@ module lgh_update_pipe
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .u2_i                 (u2_q),
-      .u2_utag_i            (u2_utag_q),
       .u2_look_i            (u2_look_q),
       .dc_up_data_u2_i      (dc_up_data_u2_i),
       .dc_up_check_u2_i     (dc_up_check_u2_i),
@@ -348,7 +341,6 @@ module lgh_update_pipe
       .up_coh_victim_u2_o   (up_coh_victim_u2_o),
       .up_mshr_pf_req_u2_o  (up_mshr_pf_req_u2_o),
       .u3_o                 (u3_q),
-      .u3_utag_o            (u3_utag_q),
       .u3_look_o            (u3_look_q),
       .u3_check_o           (u3_check_q)
   );
@@ -378,7 +370,7 @@ module lgh_update_pipe
       .rst_ni               (rst_ni),
       .u4_i                 (u4_d),
       .u3_valid_i           (u3_q.valid),
-      .u3_utag_i            (u3_utag_q),
+      .u3_utag_i            (u3_q.utag),
       .u3_rdata_i           (u3_check_q.rdata),
       .u4_busy_o            (u4_busy_q),
       .u4_set_o             (u4_set_q),

@@ -53,8 +53,7 @@ module lgh_update_pipe_arb
     input  logic     [3:0] stage_busy_i,
     input  set_idx_t [3:0] stage_set_i,
     input  logic           drain_fail_u2_i,
-    output up_op_t         u1_o,
-    output utag_t          u1_utag_o
+    output up_op_t         u1_o
 );
 
   // verilog_format: off
@@ -82,8 +81,6 @@ module lgh_update_pipe_arb
   logic        [STARVE_W-1:0] starve_q;
   up_op_t                     u1_d;
   up_op_t                     u1_q;
-  utag_t                      u1_utag_d;
-  utag_t                      u1_utag_q;
   logic                       scrub_valid;
   scrub_req_t                 scrub_head;
   scrub_req_t  [      LP_N:0] scrub_req;
@@ -306,6 +303,7 @@ module lgh_update_pipe_arb
       src_accept[SRC_INSTALL]: begin
         u1_d.kind        = KIND_INSTALL;
         u1_d.line        = mshr_up_install_i.line;
+        u1_d.utag        = mshr_up_install_i.utag;
         u1_d.mshr        = mshr_up_install_i.mshr;
         u1_d.grant       = mshr_up_install_i.grant;
         u1_d.upgrade     = mshr_up_install_i.upgrade;
@@ -348,36 +346,23 @@ module lgh_update_pipe_arb
         u1_d.line     = pf_line;
         u1_d.pf_probe = pf_probe_pick;
         u1_d.pf_write = pf_probe_pick || pf_up_req_i.write;
+        u1_d.utag     = pf_probe_pick ? sb_up_probe_i.utag : pf_up_req_i.utag;
       end
       default: ;
     endcase
   end
 
-  // µtag of an install, prefetch or probe, which the pipe carries beside the
-  // operation: to U4 for the install's way and to U2 for the MSHR request
-  always_comb begin
-    u1_utag_d = '0;
-    if (src_accept[SRC_INSTALL]) begin
-      u1_utag_d = mshr_up_install_i.utag;
-    end else if (src_accept[SRC_PREFETCH]) begin
-      u1_utag_d = pf_probe_pick ? sb_up_probe_i.utag : pf_up_req_i.utag;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      u1_q      <= '0;
-      u1_utag_q <= '0;
+      u1_q <= '0;
     end else begin
       u1_q.valid <= u1_d.valid;
       if (u1_d.valid) begin
-        u1_q      <= u1_d;
-        u1_utag_q <= u1_utag_d;
+        u1_q <= u1_d;
       end
     end
   end
 
-  assign u1_o      = u1_q;
-  assign u1_utag_o = u1_utag_q;
+  assign u1_o = u1_q;
 
 endmodule

@@ -14,7 +14,6 @@ module lgh_update_pipe_check
     // Operation in U2
     input up_op_t   u2_i,
     input up_look_t u2_look_i,
-    input utag_t    u2_utag_i,
 
     // Data read and barred lines
     input line_data_t   dc_up_data_u2_i,
@@ -30,7 +29,6 @@ module lgh_update_pipe_check
 
     // U3 registers
     output up_op_t    u3_o,
-    output utag_t     u3_utag_o,
     output up_look_t  u3_look_o,
     output up_check_t u3_check_o
 );
@@ -48,7 +46,6 @@ module lgh_update_pipe_check
   xlen_t                  atom_word;
   xlen_t                  atom_word_hi;
   up_op_t                 u3_q;
-  utag_t                  u3_utag_q;
   up_look_t               u3_look_q;
   up_check_t              u3_check_q;
 
@@ -166,7 +163,7 @@ module lgh_update_pipe_check
     up_mshr_pf_req_u2_o.valid = u2_i.valid && (u2_i.kind == KIND_PREFETCH);
     up_mshr_pf_req_u2_o.probe = u2_i.pf_probe;
     up_mshr_pf_req_u2_o.line  = u2_i.line;
-    up_mshr_pf_req_u2_o.utag  = u2_utag_i;
+    up_mshr_pf_req_u2_o.utag  = u2_i.utag;
     if (!u2_i.pf_write) begin
       up_mshr_pf_req_u2_o.ask = !u2_look_i.hit;
       up_mshr_pf_req_u2_o.msg = REQ_GETS;
@@ -188,14 +185,12 @@ module lgh_update_pipe_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       u3_q       <= '0;
-      u3_utag_q  <= '0;
       u3_look_q  <= '0;
       u3_check_q <= '0;
     end else begin
       u3_q.valid <= u2_i.valid;
       if (u2_i.valid) begin
         u3_q                <= u2_i;
-        u3_utag_q           <= u2_utag_i;
         u3_look_q           <= u2_look_next;
         u3_check_q.rdata    <= fixed_line;
         u3_check_q.word     <= atom_word;
@@ -208,7 +203,6 @@ module lgh_update_pipe_check
   end
 
   assign u3_o       = u3_q;
-  assign u3_utag_o  = u3_utag_q;
   assign u3_look_o  = u3_look_q;
   assign u3_check_o = u3_check_q;
 
