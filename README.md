@@ -113,7 +113,18 @@ OpenROAD-flow-scripts with the ASAP7 platform. `.ci/run` installs ccache from De
 Measured results are listed below with the make target that measured them.
 Top-level figures are from the default build unless the row says otherwise.
 This release adds way prediction. Its figures were measured on the RTL of
-86a4508, whose checkers later changed only in their cover points. A row that
+86a4508, whose checkers later changed only in their cover points. The RTL of
+this release differs from it in three commits with the same logic: the load
+pipe reads the fast result's valid instead of a second copy of the fast flag
+(5b8c18e), the LW stage folds the VA hash once (16eecff), and the update pipe
+carries the µtag in its operation record instead of a register chain beside
+it (a58a30a). On that RTL lint and elaboration pass, `make test-top` passes
+166 of 166 and 153 of 153, `unit-up`, `unit-coh` and `unit-lq` and the update
+pipe's proof pass, mutants m010, m056, m092 and m099 are killed and m026 is
+proved equivalent again, and the logs of tso_random_2, misalign_tso,
+wp_install_and_fix, wp_two_fixes and pf_streams (seed 1, both builds) are the
+same as on 86a4508. The syntheses, coverage, seed sweep and clean CI run were
+not repeated on it. A row that
 names 62c330f or an earlier revision gives a figure of a release before,
 which was not measured again. Every target of the requirements is listed,
 and the misses are repeated in the known issues.
@@ -149,7 +160,7 @@ and the misses are repeated in the known issues.
 | Netlist runs | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole block synthesized as one netlist at the reduced sizes (466,503 cells and 101 macros) on the RTL of 285c225, each unit verilated on its own, with the same cycle counts as the RTL at those sizes. The checkers bind to RTL internals and do not run on the netlist, so the verdict is the testbench's own, with the reference model | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | The same netlist in Icarus: all 26,953 reset flops and every output known while reset is held, and no control output of `lgh_lsu` unknown in the 16 cycles after it. After reset about 199 payload flops load unknown data from RAM rows or flops without reset, while their valid bits stay known | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by 20 layouts of the RTL of 285c225, the release before: `lgh_agu`, `lgh_amo`, `lgh_regs`, `lgh_lq_wmo`, `lgh_store_pipe`, `lgh_dtlb_walk`, `lgh_prefetch` and `lgh_load_pipe` at the full sizes, `lgh_sb`, `lgh_dtlb`, `lgh_mshr`, `lgh_coh` and `lgh_ssp` at the reduced sizes, `lgh_lq` and `lgh_sq` at 8 and 6 entries, and the update pipe's five stage modules. The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second store-address pipe and were not laid out again, and neither was the second store pipe instance, which is the same module. Way prediction changed the load pipe, the MSHR file, the SB, the SQ head, the prefetcher, the atomics unit, the registers and the update pipe and added the way predictor, and none of them was laid out again. Missed by the data cache, whose third run reached global routing without overflow and met timing there (+10.3 ps WC setup, +0.06 ps BC hold) but ran out of memory in detailed routing, and the update pipe's logic between its modules (7,448 cells) was not laid out | `make pnr DESIGN=<unit>` |
-| Clean CI run | 30 minutes on the machine's cores | 37.7 minutes on eight cores for a clean clone of 5599034 with an empty HOME and an empty compiler cache, beside the seed sweep on three cores, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 8 proofs with their cover tasks, 319 top-level test jobs (166 and 153), the m026 and m088 equivalence proofs and 97 mutant rows (93 killed, 2 waived, 2 equivalent). It used 232 minutes of processor time. Later commits change only documents. The release before took 19.8 minutes beside a coverage run | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
+| Clean CI run | 30 minutes on the machine's cores | 37.7 minutes on eight cores for a clean clone of 5599034 with an empty HOME and an empty compiler cache, beside the seed sweep on three cores, all stages passing: lint, elaboration, the reference-model self-test, every unit test, 8 proofs with their cover tasks, 319 top-level test jobs (166 and 153), the m026 and m088 equivalence proofs and 97 mutant rows (93 killed, 2 waived, 2 equivalent). It used 232 minutes of processor time. Later commits change the RTL only as the paragraph above the table says. The release before took 19.8 minutes beside a coverage run | `.ci/run` (`make -j N --output-sync=target lint test elab formal mutants`) |
 
 ### Synthesis by unit
 
