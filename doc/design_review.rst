@@ -265,7 +265,7 @@ the form of section 2.
      - A scrub leaves a line barred by an Upgrade or GetM entry to its
        install, whose data replaces the word.
      - ``make model`` (message model, the counterexample of the protocol
-       models section 4.7). No directed RTL test yet
+       models section 4.7); ``unit-up`` scrub_barred_kept
    * - L5
      - A way lost while its Upgrade is outstanding leaves the entry in SM_A
        with no copy of the line, and an UpgradeAck cannot be installed.
@@ -522,7 +522,8 @@ path. The reader worked cases through the fast path and the shared result
 port. The first plan selected the predicted word at the end of LT, compared
 the µtags with the full address sum in LA, sent only the second pass of a
 split load to the slow path and made the issue bubble optional. Four faults
-were confirmed and the plan was changed.
+were confirmed and the plan was changed. The rows are listed below in the
+form of section 2.
 
 .. list-table::
    :header-rows: 1
@@ -567,7 +568,8 @@ were confirmed and the plan was changed.
      - Medium
      - The bubble is mandatory and is taken only when a load leaves LM on the
        slow path while the fast path is on and the load in LT has a
-       prediction (specification section 19.2).
+       prediction and can still take the fast path (specification section
+       19.2).
      - ``test-top`` measure_throughput (3-cycle fraction on both builds),
        measure_throughput_wp_off (1.6 loads a cycle with the fast path off),
        wp_slow_run, and the skipped-slot cover point
