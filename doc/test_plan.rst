@@ -34,9 +34,10 @@ unit-wmo        RVWMO squash decision of the LQ, against a pairwise model
 test-top        Top-level tests of section 3 on the default and minimal builds
 test-soak       Longer random runs of the top-level tests (outside CI)
 regress         Seed sweep of the random top-level tests on both builds
-                (outside CI, section 8)
-model           Murphi models of the message protocol and the update pipe
-                (outside CI)
+                (outside CI, section 11)
+model           Murphi models of the message protocol, the update pipe, the
+                RVWMO squash rule, AMOCAS groups, paired departures and the
+                fast-path commit (outside CI)
 ==============  ===============================================================
 
 2. Unit Tests
@@ -48,10 +49,10 @@ few of its listed cases.
 =============  ===============================================================
 Target         Cases
 =============  ===============================================================
-unit-dtlb      Lookups on three ports, walker responses of every size, page and
-               access faults, joins, refused misses, overlapping installs of all
-               nine size pairs, every SFENCE.VMA form including a response in the
-               same cycle
+unit-dtlb      Lookups on four ports and on three with one store pipe, walker
+               responses of every size, page and access faults, joins, refused
+               misses, overlapping installs of all nine size pairs, every
+               SFENCE.VMA form including a response in the same cycle
 unit-up        Snoops of every kind, installs with and without victims, drains
                with fail, cancel and rewind, head installs, Upgrades, writeback
                hits, LR hold expiry, SC success and failure, the collide flag.
@@ -163,6 +164,9 @@ ecc_tag_tso             Random uncorrectable tag injections on one hart under
 cover_sc_younger_load   Store, FENCE, LR, SC held at commit and a load of one
                         line. Every operation must complete (L6)
 ======================  =======================================================
+
+The tests ``lost_tag_*`` run in the default build alone, because the
+minimal build has no ECC.
 
 Every top-level run also checks that every snoop is answered within 48
 cycles, that every issued load returns exactly one result and every store
@@ -540,7 +544,8 @@ wp_slow_then_fast          A slow hit and two predicted hits behind it: both
 wp_slow_run                A run of slow hits takes no skipped slot until a
                            load with a prediction follows it (V3)
 wp_ctrl_toggle             CONTROL bit 4 set and cleared between loads, each
-                           load following the value of section 19.4
+                           load following the value of specification section
+                           19.4
 wp_registers               FEATURE bit 8, CONTROL bit 4 and WP_SLOW
 wp_synonym                 A synonym pair accessed alternately: alternate slow
                            hits, counted in WP_SLOW
@@ -567,21 +572,22 @@ wp_split_fault             A page-crossing load whose first pass hits its
 wp_ecc_pred                A correctable and an uncorrectable data error, a
                            poisoned word and a one-bit tag error in the
                            predicted way: the slow path with the replay, scrub
-                           or fault of section 10 (default build)
+                           or fault of specification section 10 (default
+                           build)
 =========================  ====================================================
 
 4. Cover Points
 ===============
 
 The bound checkers carry the 83 cover points below. Of the 17 that belong to
-the second store-address pipe, all but ``c_store_in_sm`` and
-``c_same_page_misses`` are built only with two store pipes. The last 19
-belong to way prediction and are built in both builds. An install that writes
-its µtag invalid has no cover point, because no request of the block reaches
-it: the only fill request without a virtual address would be a prefetch of a
-stream trained by the second pass of a split load alone, and a stream takes
-the µtag of every later access with one. The proof of the way predictor
-writes invalid µtags from its free inputs.
+the second store-address pipe, all but ``c_store_in_sm``,
+``c_same_page_misses`` and ``c_violation_both_pipes`` are built only with two
+store pipes. The last 19 belong to way prediction and are built in both
+builds. An install that writes its µtag invalid has no cover point, because no
+request of the block reaches it: the only fill request without a virtual
+address would be a prefetch of a stream trained by the second pass of a split
+load alone, and a stream takes the µtag of every later access with one. The
+proof of the way predictor writes invalid µtags from its free inputs.
 
 ==========================  ===================================================
 Cover point                 Event
