@@ -822,7 +822,7 @@ shares the job slots of one make. The following rules keep the run short:
 
 ``make formal`` runs one SymbiYosys job for each harness in ``dv/formal``. A
 harness instantiates one unit at its full size (the RVWMO decision at 8 LQ and
-6 SQ entries), resets it in the first cycle
+6 SQ entries, the way predictor at 4 sets), resets it in the first cycle
 and leaves every other input free, except where it assumes an obligation of a
 neighbor (section 8.3). A job passes only when every property holds in every
 reachable state, proven by k-induction at the stated depth or by PDR, and
@@ -833,7 +833,7 @@ rules it out fails the job instead of leaving a vacuous proof. A failed or
 undecided task, a cover not reached, or a task that runs past its limit
 (``FORMAL_LIMIT``, 1,800 s, for a proof and ``FORMAL_COVER_LIMIT``, 600 s,
 for a cover task) fails the target. A job runs again when any file of its
-script changes. The properties of the MSHR file, the load queue and the update pipe
+script changes. The properties that section 8.2 pairs with a checker assertion
 are also asserted in every top-level build by bound checkers in ``rtl/chk``.
 
 8.1 Jobs
@@ -841,7 +841,8 @@ are also asserted in every top-level build by bound checkers in ``rtl/chk``.
 
 The jobs are listed below with the processor time of each task under
 ``make formal -j2`` at a load average of 7 to 9. The cover task runs with
-yices, except for ``lgh_coh_snoop``, which uses boolector.
+yices, except for ``lgh_coh_snoop``, which uses boolector, and ``lgh_lq``,
+which uses bitwuzla.
 
 ===================  ======================  ================  ======  =====  =======  =======
 Job                  Unit                    Proof engine      Depth   Cover  Proof    Cover
@@ -869,8 +870,9 @@ entry state. These invariants are proven together with the properties.
 8.2 Properties
 --------------
 
-The properties of the MSHR file, the load queue and the update pipe are listed
-below with the assertion that checks each one in simulation.
+The properties of the MSHR file, the load queue, the update pipe and the way
+predictor are listed below with the assertion that checks each one in
+simulation.
 
 ======================  ======================  ==============================================
 Proof property          Checker assertion       Statement
@@ -917,6 +919,7 @@ none                    ``a_credit_spent``      No Get is accepted without a cre
                                                 the rule of every entry pair marks.
 ``p_subset``            ``a_subset``            ``lgh_lq_wmo`` marks no load that rules 1 and
                                                 2 with the same ordering operation keep.
+``p_tso_mode``          none                    ``lgh_lq_wmo`` marks no load in TSO mode.
 ``p_oldest``            ``a_oldest``            ``lgh_sq_rd_order`` names the oldest live
                                                 entry of the previous cycle, by every pair.
 ``p_set_interlock``     ``a_set_interlock``     No operation is admitted to U1 while an
@@ -926,6 +929,17 @@ none                    ``a_credit_spent``      No Get is accepted without a cre
 ``p_snoop_wait``        ``a_snoop_wait``        A snoop that stays at the head of the snoop
                                                 source waits at most 4 cycles before it is
                                                 accepted.
+``p_wp_install``        none                    The way predictor is sent an install exactly
+                                                when U4 holds the install of a fill, so an
+                                                UpgradeAck writes no µtag.
+``p_wp_install_set``    none                    The install names the set of that operation.
+``p_wp_install_utag``   none                    The install carries the µtag that the
+                                                operation took in U0 from its MSHR entry.
+``p_pf_utag``           none                    A prefetch or probe request to the MSHR file
+                                                in U2 comes from a prefetch or probe and
+                                                carries its own µtag.
+``p_no_equal_utags``    ``a_no_equal_utags``    No set holds two valid µtags with the same
+                                                hash.
 ======================  ======================  ==============================================
 
 The install and retirement properties cover the life of an entry after its
@@ -955,6 +969,18 @@ Every other input is free in every cycle.
 ===================  ==========================================================
 Job                  Assumption
 ===================  ==========================================================
+``lgh_sb``           Stores are to one of 4 lines (PA[55:8] zero), and the
+                     younger store of a pair is in the line of the older one
+                     by PA and by VA.
+``lgh_coh_snoop``    The home sends a snoop only on a snoop credit that it
+                     holds. It returns its 4 snoop-response credits one per
+                     cycle from the first cycle after reset, then one for
+                     each answer after the answer's last beat.
+``lgh_coh_snoop``    Snoop and hold lines are one of 4 lines.
+``lgh_coh_rspo``     The home returns its 4 CompAck credits one per cycle from
+                     the first cycle after reset, then one for each CompAck
+                     it has received. No snoop answer or writeback beat is a
+                     CompAck.
 ``lgh_mshr``         Request lines are one of 8 lines (PA[55:9] zero).
 ``lgh_mshr``         The home returns 4 Get credits, one per cycle, from the
                      first cycle after reset, then one for each Get it has
@@ -982,6 +1008,7 @@ Job                  Assumption
 ``lgh_lq_wmo``       The SQ head index is below the SQ entry count.
 ``lgh_update_pipe``  None. The pipe is built with ``ECC_EN`` set, so scrubs
                      are among the sources.
+``lgh_way_pred``     None.
 ===================  ==========================================================
 
 8.4 Fault Checks
