@@ -34,9 +34,10 @@ unit-wmo        RVWMO squash decision of the LQ, against a pairwise model
 test-top        Top-level tests of section 3 on the default and minimal builds
 test-soak       Longer random runs of the top-level tests (outside CI)
 regress         Seed sweep of the random top-level tests on both builds
-                (outside CI, section 8)
-model           Murphi models of the message protocol and the update pipe
-                (outside CI)
+                (outside CI, section 11)
+model           Murphi models of the message protocol, the update pipe, the
+                RVWMO squash rule, AMOCAS groups, paired departures and the
+                fast-path commit (outside CI)
 ==============  ===============================================================
 
 2. Unit Tests
@@ -48,10 +49,10 @@ few of its listed cases.
 =============  ===============================================================
 Target         Cases
 =============  ===============================================================
-unit-dtlb      Lookups on three ports, walker responses of every size, page and
-               access faults, joins, refused misses, overlapping installs of all
-               nine size pairs, every SFENCE.VMA form including a response in the
-               same cycle
+unit-dtlb      Lookups on four ports and on three with one store pipe, walker
+               responses of every size, page and access faults, joins, refused
+               misses, overlapping installs of all nine size pairs, every
+               SFENCE.VMA form including a response in the same cycle
 unit-up        Snoops of every kind, installs with and without victims, drains
                with fail, cancel and rewind, head installs, Upgrades, writeback
                hits, LR hold expiry, SC success and failure, the collide flag.
@@ -163,6 +164,9 @@ ecc_tag_tso             Random uncorrectable tag injections on one hart under
 cover_sc_younger_load   Store, FENCE, LR, SC held at commit and a load of one
                         line. Every operation must complete (L6)
 ======================  =======================================================
+
+The tests ``lost_tag_*`` run in the default build alone, because the
+minimal build has no ECC.
 
 Every top-level run also checks that every snoop is answered within 48
 cycles, that every issued load returns exactly one result and every store
@@ -540,7 +544,8 @@ wp_slow_then_fast          A slow hit and two predicted hits behind it: both
 wp_slow_run                A run of slow hits takes no skipped slot until a
                            load with a prediction follows it (V3)
 wp_ctrl_toggle             CONTROL bit 4 set and cleared between loads, each
-                           load following the value of section 19.4
+                           load following the value of specification section
+                           19.4
 wp_registers               FEATURE bit 8, CONTROL bit 4 and WP_SLOW
 wp_synonym                 A synonym pair accessed alternately: alternate slow
                            hits, counted in WP_SLOW
@@ -567,21 +572,22 @@ wp_split_fault             A page-crossing load whose first pass hits its
 wp_ecc_pred                A correctable and an uncorrectable data error, a
                            poisoned word and a one-bit tag error in the
                            predicted way: the slow path with the replay, scrub
-                           or fault of section 10 (default build)
+                           or fault of specification section 10 (default
+                           build)
 =========================  ====================================================
 
 4. Cover Points
 ===============
 
 The bound checkers carry the 83 cover points below. Of the 17 that belong to
-the second store-address pipe, all but ``c_store_in_sm`` and
-``c_same_page_misses`` are built only with two store pipes. The last 19
-belong to way prediction and are built in both builds. An install that writes
-its µtag invalid has no cover point, because no request of the block reaches
-it: the only fill request without a virtual address would be a prefetch of a
-stream trained by the second pass of a split load alone, and a stream takes
-the µtag of every later access with one. The proof of the way predictor
-writes invalid µtags from its free inputs.
+the second store-address pipe, all but ``c_store_in_sm``,
+``c_same_page_misses`` and ``c_violation_both_pipes`` are built only with two
+store pipes. The last 19 belong to way prediction and are built in both
+builds. An install that writes its µtag invalid has no cover point, because no
+request of the block reaches it: the only fill request without a virtual
+address would be a prefetch of a stream trained by the second pass of a split
+load alone, and a stream takes the µtag of every later access with one. The
+proof of the way predictor writes invalid µtags from its free inputs.
 
 ==========================  ===================================================
 Cover point                 Event
@@ -816,7 +822,7 @@ shares the job slots of one make. The following rules keep the run short:
 
 ``make formal`` runs one SymbiYosys job for each harness in ``dv/formal``. A
 harness instantiates one unit at its full size (the RVWMO decision at 8 LQ and
-6 SQ entries), resets it in the first cycle
+6 SQ entries, the way predictor at 4 sets), resets it in the first cycle
 and leaves every other input free, except where it assumes an obligation of a
 neighbor (section 8.3). A job passes only when every property holds in every
 reachable state, proven by k-induction at the stated depth or by PDR, and
@@ -827,7 +833,7 @@ rules it out fails the job instead of leaving a vacuous proof. A failed or
 undecided task, a cover not reached, or a task that runs past its limit
 (``FORMAL_LIMIT``, 1,800 s, for a proof and ``FORMAL_COVER_LIMIT``, 600 s,
 for a cover task) fails the target. A job runs again when any file of its
-script changes. The properties of the MSHR file, the load queue and the update pipe
+script changes. The properties that section 8.2 pairs with a checker assertion
 are also asserted in every top-level build by bound checkers in ``rtl/chk``.
 
 8.1 Jobs
@@ -835,7 +841,8 @@ are also asserted in every top-level build by bound checkers in ``rtl/chk``.
 
 The jobs are listed below with the processor time of each task under
 ``make formal -j2`` at a load average of 7 to 9. The cover task runs with
-yices, except for ``lgh_coh_snoop``, which uses boolector.
+yices, except for ``lgh_coh_snoop``, which uses boolector, and ``lgh_lq``,
+which uses bitwuzla.
 
 ===================  ======================  ================  ======  =====  =======  =======
 Job                  Unit                    Proof engine      Depth   Cover  Proof    Cover
@@ -863,8 +870,9 @@ entry state. These invariants are proven together with the properties.
 8.2 Properties
 --------------
 
-The properties of the MSHR file, the load queue and the update pipe are listed
-below with the assertion that checks each one in simulation.
+The properties of the MSHR file, the load queue, the update pipe and the way
+predictor are listed below with the assertion that checks each one in
+simulation.
 
 ======================  ======================  ==============================================
 Proof property          Checker assertion       Statement
@@ -911,6 +919,7 @@ none                    ``a_credit_spent``      No Get is accepted without a cre
                                                 the rule of every entry pair marks.
 ``p_subset``            ``a_subset``            ``lgh_lq_wmo`` marks no load that rules 1 and
                                                 2 with the same ordering operation keep.
+``p_tso_mode``          none                    ``lgh_lq_wmo`` marks no load in TSO mode.
 ``p_oldest``            ``a_oldest``            ``lgh_sq_rd_order`` names the oldest live
                                                 entry of the previous cycle, by every pair.
 ``p_set_interlock``     ``a_set_interlock``     No operation is admitted to U1 while an
@@ -920,6 +929,17 @@ none                    ``a_credit_spent``      No Get is accepted without a cre
 ``p_snoop_wait``        ``a_snoop_wait``        A snoop that stays at the head of the snoop
                                                 source waits at most 4 cycles before it is
                                                 accepted.
+``p_wp_install``        none                    The way predictor is sent an install exactly
+                                                when U4 holds the install of a fill, so an
+                                                UpgradeAck writes no µtag.
+``p_wp_install_set``    none                    The install names the set of that operation.
+``p_wp_install_utag``   none                    The install carries the µtag that the
+                                                operation took in U0 from its MSHR entry.
+``p_pf_utag``           none                    A prefetch or probe request to the MSHR file
+                                                in U2 comes from a prefetch or probe and
+                                                carries its own µtag.
+``p_no_equal_utags``    ``a_no_equal_utags``    No set holds two valid µtags with the same
+                                                hash.
 ======================  ======================  ==============================================
 
 The install and retirement properties cover the life of an entry after its
@@ -949,6 +969,18 @@ Every other input is free in every cycle.
 ===================  ==========================================================
 Job                  Assumption
 ===================  ==========================================================
+``lgh_sb``           Stores are to one of 4 lines (PA[55:8] zero), and the
+                     younger store of a pair is in the line of the older one
+                     by PA and by VA.
+``lgh_coh_snoop``    The home sends a snoop only on a snoop credit that it
+                     holds. It returns its 4 snoop-response credits one per
+                     cycle from the first cycle after reset, then one for
+                     each answer after the answer's last beat.
+``lgh_coh_snoop``    Snoop and hold lines are one of 4 lines.
+``lgh_coh_rspo``     The home returns its 4 CompAck credits one per cycle from
+                     the first cycle after reset, then one for each CompAck
+                     it has received. No snoop answer or writeback beat is a
+                     CompAck.
 ``lgh_mshr``         Request lines are one of 8 lines (PA[55:9] zero).
 ``lgh_mshr``         The home returns 4 Get credits, one per cycle, from the
                      first cycle after reset, then one for each Get it has
@@ -976,6 +1008,7 @@ Job                  Assumption
 ``lgh_lq_wmo``       The SQ head index is below the SQ entry count.
 ``lgh_update_pipe``  None. The pipe is built with ``ECC_EN`` set, so scrubs
                      are among the sources.
+``lgh_way_pred``     None.
 ===================  ==========================================================
 
 8.4 Fault Checks
