@@ -2036,7 +2036,7 @@ The SQ passes the operand entries to the atomics unit one a cycle, so an
 AMOCAS takes one cycle more for each operand entry, from its hand-off to its
 update-pipe request, than an AMO on a line in the same state. Store data that
 comes late delays the hand-off itself. The measured figures are given in the
-README.
+Lagginhorn-LSU Measured Results, section 5.3.
 
 18. Second Store-Address Pipe
 =============================

@@ -284,7 +284,7 @@ Note that the two runs of ``wmo_squash_count`` differ in timing even on a
 block that treats both modes alike, because the first RVWMO phase starts one
 cycle later behind its context change. On such a block seed 1 gave 4615
 squashes in TSO mode and 4484 in RVWMO mode. The counts of the block as it
-is are given in the README with the other measured results.
+is are given in the Lagginhorn-LSU Measured Results, section 5.4.
 
 3.2 Zacas and Zabha
 -------------------
