@@ -734,7 +734,9 @@ module lgh_lsu
 
   pf_access_t [PF_ACCESS_N-1:0] lsu_pf_access;
 
+  // Sources of a store pipe that the build lacks stay invalid
   always_comb begin
+    lsu_pf_access = '0;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       lsu_pf_access[pipe].valid = lp_lq_wb_le[pipe].valid && lp_lq_wb_le[pipe].pa_valid &&
           (lp_lq_wb_le[pipe].outcome != LDO_FAULT);
@@ -746,13 +748,15 @@ module lgh_lsu
           hash: utag_hash(lp_lq_wb_le[pipe].va)
       };
     end
-    lsu_pf_access[LP_N].valid = sp_viol_sm[0].valid;
-    lsu_pf_access[LP_N].store = 1'b1;
-    lsu_pf_access[LP_N].line  = sp_viol_sm[0].pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W];
-    lsu_pf_access[LP_N].utag  = '{
-        valid: 1'b1,
-        hash: utag_hash({sp_lp_bypass_sm[0].va, WORD_OFF_W'(0)})
-    };
+    for (int pipe = 0; pipe < SP_N; pipe++) begin
+      lsu_pf_access[LP_N+pipe].valid = sp_viol_sm[pipe].valid;
+      lsu_pf_access[LP_N+pipe].store = 1'b1;
+      lsu_pf_access[LP_N+pipe].line  = sp_viol_sm[pipe].pa[WORD_ADDR_W-1:LINE_OFF_W-WORD_OFF_W];
+      lsu_pf_access[LP_N+pipe].utag  = '{
+          valid: 1'b1,
+          hash: utag_hash({sp_lp_bypass_sm[pipe].va, WORD_OFF_W'(0)})
+      };
+    end
   end
 
   if (PREFETCH_EN) begin : g_prefetch

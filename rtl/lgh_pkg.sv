@@ -1455,7 +1455,9 @@ package lgh_pkg;
   // pipes and the SB head can still allocate after it, and with four MSHRs
   // one load pipe and the SB head.
   localparam int unsigned PF_MSHR_FREE     = (MSHR_N > 4) ? 4 : MSHR_N - 1;
-  localparam int unsigned PF_ACCESS_N      = LP_N + 1;
+
+  // Load pipes first, then the store pipes of the largest build
+  localparam int unsigned PF_ACCESS_N      = LP_N + SP_MAX_N;
   localparam int unsigned PF_PAGE_LINES_W  = PAGE_OFF_W - LINE_OFF_W;
 
   // Demand access that trains the prefetcher
