@@ -9,22 +9,28 @@
 /* verilator lint_off SYNCASYNCNET */
 module lgh_prefetch_chk
   import lgh_pkg::*;
-(
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               regs_pf_enable_i,
-    input pf_cfg_t            regs_pf_cfg_i,
-    input pf_stat_t           pf_regs_stat_o,
-    input logic               pf_up_req_valid_o,
-    input pf_req_t            pf_up_req_o,
-    input logic               up_pf_req_ready_i,
-    input pf_mshr_req_t       up_mshr_pf_req_u2_i,
-    input logic               mshr_up_pf_ready_i,
-    input logic               issue_take,
-    input logic         [3:0] issue_lead,
-    input logic               issue_next_ok,
-    input logic               issue_confirmed,
-    input logic               issue_stride_zero
+#(
+    localparam int unsigned ACCESS_W = $clog2(PF_ACCESS_N)
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           regs_pf_enable_i,
+    input pf_cfg_t                        regs_pf_cfg_i,
+    input pf_stat_t                       pf_regs_stat_o,
+    input logic                           pf_up_req_valid_o,
+    input pf_req_t                        pf_up_req_o,
+    input logic                           up_pf_req_ready_i,
+    input pf_mshr_req_t                   up_mshr_pf_req_u2_i,
+    input logic                           mshr_up_pf_ready_i,
+    input pf_access_t   [PF_ACCESS_N-1:0] access_q,
+    input logic         [   ACCESS_W-1:0] turn_q,
+    input logic         [   ACCESS_W-1:0] train_idx,
+    input logic                           train_valid,
+    input logic                           issue_take,
+    input logic         [            3:0] issue_lead,
+    input logic                           issue_next_ok,
+    input logic                           issue_confirmed,
+    input logic                           issue_stride_zero
 );
 
   // --------------------------------------------------------------------------
@@ -37,6 +43,22 @@ module lgh_prefetch_chk
                    pf_up_req_valid_o && $stable(
       pf_up_req_o
   ));
+
+  // --------------------------------------------------------------------------
+  // Training pick
+  // --------------------------------------------------------------------------
+
+  a_train_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   train_valid |-> access_q[train_idx].valid);
+
+  a_train_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   train_valid && access_q[turn_q].valid |-> train_idx == turn_q);
+
+  c_train_store_pipe1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  train_valid && (train_idx == ACCESS_W'(LP_N + 1)) && access_q[train_idx].store);
 
   // --------------------------------------------------------------------------
   // Stream issue
