@@ -30,6 +30,7 @@ constexpr int      kU2ReqW      = kLineW + 6 + kUtagW;
 constexpr int      kLoadPipes   = 2;
 constexpr int      kStorePipes  = 2;
 constexpr int      kSources     = kLoadPipes + kStorePipes;
+constexpr int      kStorePipe1  = kLoadPipes + 1;
 constexpr int      kWindow      = 40;
 constexpr int      kWindows     = 4000;
 constexpr uint64_t kLineMask    = (1ull << kLineW) - 1;
@@ -227,6 +228,7 @@ class Bench {
   uint64_t RandomUtag() { return (Chance(0.85) ? kUtagValid : 0) | (rng_() & (kUtagValid - 1)); }
   void Step();
   void Window(const std::vector<Access>& accesses, int source);
+  void StorePipe1Stream();
 
   std::mt19937_64 rng_;
   Vlgh_prefetch*  dut_;
@@ -393,20 +395,43 @@ void Bench::Window(const std::vector<Access>& accesses, int source) {
   if (dut_useful_ != model_useful_) Fail("PF_USEFUL events differ from the model");
 }
 
+// Stores of the second store pipe to lines 0, 1 and 2 of a page, with
+// distance 4 and degree 2, prefetch lines 3 and 4 for write, and the store
+// to line 3 adds lines 5 and 6
+void Bench::StorePipe1Stream() {
+  const uint64_t      page = (rng_() >> 20) & ((1ull << (kLineW - 6)) - 1);
+  std::vector<Access> stores;
+  for (int index = 0; index < 4; index++)
+    stores.push_back({page * kPageLines + index, true, kUtagValid | (rng_() & (kUtagValid - 1))});
+  Window(stores, kStorePipe1);
+
+  const std::vector<Request> expected = {{page * kPageLines + 3, true, stores[2].utag},
+                                         {page * kPageLines + 4, true, stores[2].utag},
+                                         {page * kPageLines + 5, true, stores[3].utag},
+                                         {page * kPageLines + 6, true, stores[3].utag}};
+  if (seen_ != expected) Fail("stores of the second store pipe did not prefetch lines 3 to 6");
+}
+
 int Bench::Run() {
   ClearInputs();
   dut_->clk_i            = 0;
   dut_->rst_ni           = 0;
   dut_->regs_pf_enable_i = 1;
-  const int distance = Range(1, 15);
-  const int degree   = Range(1, 7);
-  dut_->regs_pf_cfg_i = static_cast<uint8_t>((distance << 3) | degree);
-  model_.Configure(distance, degree);
+  dut_->regs_pf_cfg_i    = static_cast<uint8_t>((4 << 3) | 2);
+  model_.Configure(4, 2);
   dut_->eval();
   dut_->clk_i = 1;
   dut_->eval();
   dut_->rst_ni = 1;
   dut_->eval();
+
+  StorePipe1Stream();
+
+  // Random settings from here on
+  const int distance = Range(1, 15);
+  const int degree   = Range(1, 7);
+  dut_->regs_pf_cfg_i = static_cast<uint8_t>((distance << 3) | degree);
+  model_.Configure(distance, degree);
 
   std::vector<Pattern> patterns(24);
   for (auto& pattern : patterns) {
