@@ -1637,10 +1637,10 @@ of its accesses and records the last line index in the page, a stride in
 lines, a confirmation flag, a write flag and the position of its prefetches.
 It is trained by the physical address of every demand load that leaves LW
 with a translation and without a fault, and of every store, AMO and SC address
-that the store pipe writes into the SQ with a translation and without a
-fault. At most one access a cycle trains the table. When several are
-offered, the load pipes and the store pipe take turns, and the others are not
-used for training.
+that a store pipe writes into the SQ with a translation and without a fault.
+Both store pipes of the default build train it. At most one access a cycle
+trains the table. When several are offered, the load pipes and the store
+pipes take turns, and the others are not used for training.
 
 An access to a page that no stream holds takes a stream, replacing the streams
 in round-robin order, with its stride cleared. An access to the line last
@@ -1699,10 +1699,11 @@ PF_USEFUL    A demand access reached a line that is still in the list of
 
 The list of useful candidates holds the lines of the last 16 issued
 prefetches. Every access that could train a stream (section 15.2) is compared
-with the list, up to three a cycle, also while CONTROL bit 0 is clear. A
-match counts once and removes the line from the list, also when the access is
-a miss that merges into the prefetch's MSHR before the grant. A line that the
-update pipe invalidates or evicts leaves the list uncounted.
+with the list, also while CONTROL bit 0 is clear. A match removes the line
+from the list and is counted once, also when the access is a miss that merges
+into the prefetch's MSHR before the grant. At most three matches are counted
+in one cycle, and a further match of that cycle is not counted. A line that
+the update pipe invalidates or evicts leaves the list uncounted.
 
 15.4 Ownership probes
 ---------------------

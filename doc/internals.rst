@@ -1300,9 +1300,11 @@ Top level (``lgh_lsu``)
 ----------------------------------------------------------------------------------
 lsu_core_disp_ready_o       SSP, core       Decode. AND of lq_disp_ready and
                                             sq_disp_ready
-lsu_pf_access               Prefetcher      Decode. LE writeback and SM
-                                            violation registers and their valid
-                                            gates
+lsu_pf_access               Prefetcher      Decode. LE writeback registers of
+                                            both load pipes and SM violation
+                                            registers of every store pipe, with
+                                            their valid gates. The prefetcher
+                                            registers it before use.
 mshr_sb_retire_valid        SB              Decode. OR of coh_wb_retire and the
                                             valid of mshr_lq_retire, which is an
                                             OR of MSHR state flops
