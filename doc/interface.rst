@@ -1701,9 +1701,9 @@ The list of useful candidates holds the lines of the last 16 issued
 prefetches. Every access that could train a stream (section 15.2) is compared
 with the list, also while CONTROL bit 0 is clear. A match removes the line
 from the list and is counted once, also when the access is a miss that merges
-into the prefetch's MSHR before the grant. At most three matches are counted
-in one cycle, and a further match of that cycle is not counted. A line that
-the update pipe invalidates or evicts leaves the list uncounted.
+into the prefetch's MSHR before the grant. Every match is counted, up to four
+in one cycle. A line that the update pipe invalidates or evicts leaves the
+list uncounted.
 
 15.4 Ownership probes
 ---------------------

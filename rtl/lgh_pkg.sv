@@ -547,7 +547,7 @@ package lgh_pkg;
   typedef struct packed {
     logic [1:0] issued;
     logic [1:0] dropped;
-    logic [1:0] useful;
+    logic [2:0] useful;
   } pf_stat_t;
 
   // --------------------------------------------------------------------------

@@ -280,7 +280,7 @@ module lgh_prefetch
   logic       [   USEFUL_W-1:0] useful_ptr_q;
   logic       [PF_USEFUL_N-1:0] useful_hit;
   logic       [PF_USEFUL_N-1:0] useful_gone;
-  logic       [            1:0] useful_count;
+  logic       [            2:0] useful_count;
 
   always_comb begin
     for (int entry = 0; entry < PF_USEFUL_N; entry++) begin
@@ -293,7 +293,7 @@ module lgh_prefetch
       useful_gone[entry] = useful_valid_q[entry] && up_pf_inv_u4_i.valid &&
           (up_pf_inv_u4_i.line == useful_line_q[entry]);
     end
-    useful_count = ($countones(useful_hit) > 3) ? 2'd3 : 2'($countones(useful_hit));
+    useful_count = 3'($countones(useful_hit));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -323,7 +323,7 @@ module lgh_regs
   // Event counters
   // --------------------------------------------------------------------------
 
-  logic   [CNT_N-1:0][1:0] count_inc;
+  logic   [CNT_N-1:0][2:0] count_inc;
   count_t [CNT_N-1:0]      count_q;
   count_t [CNT_N-1:0]      count_d;
   logic   [CNT_N-1:0]      count_en;
@@ -331,16 +331,16 @@ module lgh_regs
   always_comb begin
     count_inc = '0;
     for (int source = 0; source < ECC_SRC_N; source++) begin
-      count_inc[CNT_ECC_CORR]  += 2'(ecc_regs_event_i[source].corrected);
-      count_inc[CNT_ECC_UNCOR] += 2'(ecc_regs_event_i[source].uncorrectable);
+      count_inc[CNT_ECC_CORR]  += 3'(ecc_regs_event_i[source].corrected);
+      count_inc[CNT_ECC_UNCOR] += 3'(ecc_regs_event_i[source].uncorrectable);
     end
-    count_inc[CNT_SSP_WAITS] = ssp_regs_stat_i.waits;
-    count_inc[CNT_SSP_VIOL]  = ssp_regs_stat_i.violations;
-    count_inc[CNT_PF_ISSUED] = pf_regs_stat_i.issued;
-    count_inc[CNT_PF_DROP]   = pf_regs_stat_i.dropped;
+    count_inc[CNT_SSP_WAITS] = 3'(ssp_regs_stat_i.waits);
+    count_inc[CNT_SSP_VIOL]  = 3'(ssp_regs_stat_i.violations);
+    count_inc[CNT_PF_ISSUED] = 3'(pf_regs_stat_i.issued);
+    count_inc[CNT_PF_DROP]   = 3'(pf_regs_stat_i.dropped);
     count_inc[CNT_PF_USEFUL] = pf_regs_stat_i.useful;
     for (int pipe = 0; pipe < LP_N; pipe++) begin
-      count_inc[CNT_WP_SLOW] += 2'(lp_regs_slow_hit_i[pipe]);
+      count_inc[CNT_WP_SLOW] += 3'(lp_regs_slow_hit_i[pipe]);
     end
   end
 

@@ -173,7 +173,7 @@ class UsefulList {
         }
       }
     }
-    return count > 3 ? 3 : count;
+    return count;
   }
   void Invalidate(uint64_t line) {
     for (int entry = 0; entry < kUsefulN; entry++)
@@ -347,9 +347,9 @@ void Bench::Step() {
 
   // Counter events, registered one cycle after their cause
   const uint8_t stat = dut_->pf_regs_stat_o;
-  dut_issued_  += (stat >> 4) & 3;
-  dut_dropped_ += (stat >> 2) & 3;
-  dut_useful_  += stat & 3;
+  dut_issued_  += (stat >> 5) & 3;
+  dut_dropped_ += (stat >> 3) & 3;
+  dut_useful_  += stat & 7;
 
 
   dut_->clk_i = 1;
