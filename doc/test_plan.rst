@@ -772,6 +772,17 @@ Prefetcher and probes        Strided streams with the prefetcher off and on
                              ``pf_taken_lines``), random streams with the TSO
                              checker (``pf_tso_streams``), and the unit tests
                              ``unit-prefetch``, ``unit-coh`` and ``unit-up``
+Prefetcher and probes        A write stream over three cold pages, one store
+                             a phase, with its addresses all on store pipe 1,
+                             all on pipe 0 and alternating between the pipes,
+                             each run with the prefetcher off and on
+                             (``pf_store_pipes``, default build). A line whose
+                             first Get reaches the home before its store issues
+                             was prefetched ahead. With the prefetcher on, at
+                             least half of the lines after the third of each
+                             page must be prefetched ahead, a quarter of each
+                             pipe's lines among them, each by a GetM, and the
+                             demand misses must fall by at least a quarter
 ===========================  ==================================================
 
 6. Mutants

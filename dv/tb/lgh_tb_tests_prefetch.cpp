@@ -4,6 +4,7 @@
 // ----------------------------------------------------------------------------
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <map>
 #include <set>
@@ -389,12 +390,247 @@ bool TestTsoStreams(TestRun* run) {
   return Finish(run, &harness, &report, ok);
 }
 
+// ----------------------------------------------------------------------------
+// Write streams on both store pipes
+// ----------------------------------------------------------------------------
+
+constexpr unsigned kWritePages    = 3;
+constexpr unsigned kPageLines     = kPage / 64;
+constexpr unsigned kTrainingLines = 3;  // accesses that confirm a stride
+constexpr unsigned kStreamPorts   = 2;
+
+enum class StreamPorts { Second, First, Alternating };
+
+const char* PortsName(StreamPorts ports) {
+  switch (ports) {
+    case StreamPorts::Second: return "pipe 1";
+    case StreamPorts::First:  return "pipe 0";
+    default:                  return "alternating";
+  }
+}
+
+const char* PortsKey(StreamPorts ports) {
+  switch (ports) {
+    case StreamPorts::Second: return "pipe1";
+    case StreamPorts::First:  return "pipe0";
+    default:                  return "alternating";
+  }
+}
+
+int StreamPort(StreamPorts ports, unsigned line) {
+  switch (ports) {
+    case StreamPorts::Second: return 1;
+    case StreamPorts::First:  return 0;
+    default:                  return static_cast<int>(line % 2);
+  }
+}
+
+// Every line is classed by its first Get. A Get before the store's
+// address issue is ahead of the stream, and one after its commit is a demand
+// miss of the SB head or a probe. Nothing but the prefetcher asks for a line
+// in between, because probes and head requests come from committed stores.
+struct WriteStreamResult {
+  bool     ok      = false;
+  uint64_t cycles  = 0;
+  uint64_t gets    = 0;
+  uint64_t ahead   = 0;
+  uint64_t late    = 0;
+  uint64_t demand  = 0;
+  uint64_t shared  = 0;
+  uint64_t issued  = 0;
+  uint64_t dropped = 0;
+  uint64_t useful  = 0;
+  std::array<uint64_t, kStreamPorts> stores{};
+  std::array<uint64_t, kStreamPorts> done{};
+  std::array<uint64_t, kStreamPorts> ahead_by_port{};
+
+  // First demand miss of a line that a trained stream plans
+  std::string missed;
+};
+
+WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
+  run->context->time(0);
+  Report     report;
+  TestConfig config       = BaseConfig(run, 1);
+  config.tso_check        = true;
+  config.home.latency_min = 20;
+  config.home.latency_max = 40;
+  Harness harness(config, run->context, &report);
+  Random  random(run->seed);
+  const uint64_t base  = kData + 0x10'0000;
+  const unsigned lines = kWritePages * kPageLines;
+
+  // One store a phase, so that the addresses train in program order. The
+  // lines start at zero and every store writes a nonzero value, because the
+  // TSO checker orders stores by the values that they leave in memory.
+  WriteStreamResult   result;
+  uint64_t            start = 0, end = 0;
+  const uint64_t      control = enable ? ControlReset() : ControlReset() & ~kControlPrefetch;
+  std::vector<Phase>  phases  = {Registers(&harness, {Write(kRegControl, control),
+                                                      Read(kRegPfConfig, kPfConfigReset)})};
+  std::vector<int>    port(lines);
+  std::vector<ProgOp> readback;
+  const size_t        first = phases.size();
+  for (unsigned line = 0; line < lines; line++) {
+    const unsigned size  = RandomSize(&random);
+    ProgOp         store = StoreOp(base + 64 * line + random.Range(0, 63) / size * size, size,
+                                   RandomValue(&random) | 1);
+    store.addr_port = port[line] = StreamPort(ports, line);
+    result.stores[port[line]]++;
+    phases.push_back(MakePhase(Bare(), {store}, harness.Tables()));
+    readback.push_back(LoadOp(store.va, size, random.Chance(0.5)));
+  }
+  readback.push_back(FenceOp());
+  phases[first].before = [&]() { start = harness.Cycle(); };
+  phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
+  phases.push_back(Registers(&harness,
+                             {Capture(kRegPfIssued, &result.issued),
+                              Capture(kRegPfDropped, &result.dropped),
+                              Capture(kRegPfUseful, &result.useful)},
+                             [&]() { end = harness.Cycle(); }));
+  phases.push_back(MakePhase(Bare(), readback, harness.Tables()));
+  harness.CoreOf(0).SetProgram(phases);
+  const bool ran = harness.Run();
+  result.cycles  = end - start;
+
+  // First Get of every line
+  std::map<uint64_t, const RequestRecord*> first_get;
+  for (const auto& record : harness.HomeNode().Requests()) {
+    if (!IsGet(record.msg) || record.cycle < start || record.cycle > end) continue;
+    result.gets++;
+    const RequestRecord*& earliest = first_get[record.line];
+    if (!earliest || record.cycle < earliest->cycle) earliest = &record;
+  }
+
+  Core& core = harness.CoreOf(0);
+  for (unsigned port_index = 0; port_index < kStorePipes; port_index++)
+    result.done[port_index] = core.Stats().store_done[port_index];
+  for (unsigned line = 0; line < lines && ran; line++) {
+    const uint64_t pa     = base + 64 * line;
+    const auto     issue  = core.LoadTimings().find({first + line, 0});
+    const auto     commit = core.CommitCycles().find({first + line, 0});
+    const auto     get    = first_get.find(pa >> 6);
+    if (issue == core.LoadTimings().end() || commit == core.CommitCycles().end()) {
+      report.Fail(harness.Cycle(), "the store to " + Hex(pa) + " never issued or committed");
+      continue;
+    }
+    if (get == first_get.end()) {
+      report.Fail(harness.Cycle(), "line " + Hex(pa) + " was written without a Get");
+      continue;
+    }
+    const RequestRecord& request = *get->second;
+    if (request.cycle < issue->second.issue) {
+      result.ahead++;
+      result.ahead_by_port[port[line]]++;
+      if (request.msg == kGetS) result.shared++;
+    } else if (request.cycle <= commit->second) {
+      result.late++;
+    } else {
+      result.demand++;
+      if (result.missed.empty() && line % kPageLines >= kTrainingLines)
+        result.missed = "line " + Hex(pa) + " on pipe " + std::to_string(port[line]) +
+                        ", store issued at cycle " + std::to_string(issue->second.issue) +
+                        " and committed at " + std::to_string(commit->second) + ", first Get at " +
+                        std::to_string(request.cycle);
+    }
+  }
+
+  // A store that replays runs in pipe 0 and reports there
+  for (unsigned port_index = 0; port_index < kStorePipes; port_index++)
+    if (result.done[port_index] != result.stores[port_index])
+      report.Fail(harness.Cycle(),
+                  std::string(PortsName(ports)) + ": " + std::to_string(result.done[port_index]) +
+                      " store completions on port " + std::to_string(port_index) + ", expected " +
+                      std::to_string(result.stores[port_index]) + " with no replay");
+  result.ok = Finish(run, &harness, &report, ran);
+  return result;
+}
+
+bool TestStorePipes(TestRun* run) {
+  Report report;
+  if (!PrefetchBuilt() || kStorePipes < 2) {
+    report.Fail(0, "the prefetcher or the second store-address pipe is not built");
+    return false;
+  }
+
+  // A stream of the layout trains on the first lines of each page and then
+  // plans every later line of the page
+  constexpr unsigned kLines   = kWritePages * kPageLines;
+  constexpr unsigned kPlanned = kWritePages * (kPageLines - kTrainingLines);
+  bool ok = true;
+  for (StreamPorts ports : {StreamPorts::Second, StreamPorts::First, StreamPorts::Alternating}) {
+    const std::string       name = PortsName(ports);
+    const WriteStreamResult off  = RunWriteStream(run, ports, false);
+    const WriteStreamResult on   = RunWriteStream(run, ports, true);
+    ok = ok && off.ok && on.ok;
+
+    for (const auto& [state, result] : {std::make_pair("off", off), std::make_pair("on", on)}) {
+      std::printf("  %s, prefetcher %s: %llu cycles, %llu Gets, %llu demand, %llu ahead, "
+                  "%llu late, issued %llu, dropped %llu, useful %llu\n",
+                  name.c_str(), state, static_cast<unsigned long long>(result.cycles),
+                  static_cast<unsigned long long>(result.gets),
+                  static_cast<unsigned long long>(result.demand),
+                  static_cast<unsigned long long>(result.ahead),
+                  static_cast<unsigned long long>(result.late),
+                  static_cast<unsigned long long>(result.issued),
+                  static_cast<unsigned long long>(result.dropped),
+                  static_cast<unsigned long long>(result.useful));
+      std::printf("  %s, prefetcher %s: stores on ports 0/1 %llu/%llu, ahead %llu/%llu\n",
+                  name.c_str(), state, static_cast<unsigned long long>(result.stores[0]),
+                  static_cast<unsigned long long>(result.stores[1]),
+                  static_cast<unsigned long long>(result.ahead_by_port[0]),
+                  static_cast<unsigned long long>(result.ahead_by_port[1]));
+      const std::string prefix = std::string("pf_") + PortsKey(ports) + "_" + state + "_";
+      run->measures.push_back(prefix + "demand_misses " + std::to_string(result.demand));
+      run->measures.push_back(prefix + "issued " + std::to_string(result.issued));
+      run->measures.push_back(prefix + "ahead " + std::to_string(result.ahead));
+    }
+
+    // Prefetcher off
+    if (off.issued || off.useful)
+      report.Fail(0, name + ": prefetches counted with the prefetcher off");
+    if (off.ahead || off.late)
+      report.Fail(0, name + ": " + std::to_string(off.ahead + off.late) +
+                         " lines requested before their store committed with the prefetcher off");
+    if (off.demand != kLines)
+      report.Fail(0, name + ": " + std::to_string(off.demand) + " demand misses with the "
+                         "prefetcher off, expected one for each of the " + std::to_string(kLines) +
+                         " lines");
+
+    // Prefetcher on
+    if (on.issued == 0 || on.useful == 0)
+      report.Fail(0, name + ": no useful prefetch with the prefetcher on (issued " +
+                         std::to_string(on.issued) + ", useful " + std::to_string(on.useful) + ")");
+    if (on.ahead + on.late > on.issued || on.issued > on.gets)
+      report.Fail(0, name + ": " + std::to_string(on.ahead + on.late) + " lines prefetched and " +
+                         std::to_string(on.gets) + " Gets do not match " +
+                         std::to_string(on.issued) + " issued prefetches");
+    if (on.ahead * 2 < kPlanned)
+      report.Fail(0, name + ": " + std::to_string(on.ahead) + " lines requested ahead of their "
+                         "stores, expected at least half of the " + std::to_string(kPlanned) +
+                         " lines a trained stream plans (first demand miss: " + on.missed + ")");
+    if (on.shared)
+      report.Fail(0, name + ": " + std::to_string(on.shared) + " prefetches of a write stream "
+                         "asked for GetS");
+    if (on.demand * 4 > off.demand * 3)
+      report.Fail(0, name + ": demand misses fell only from " + std::to_string(off.demand) +
+                         " to " + std::to_string(on.demand) + ", expected at least a quarter fewer");
+    for (unsigned port = 0; port < kStreamPorts; port++)
+      if (on.stores[port] && on.ahead_by_port[port] * 4 < on.stores[port])
+        report.Fail(0, name + ": " + std::to_string(on.ahead_by_port[port]) + " of the " +
+                           std::to_string(on.stores[port]) + " lines stored through pipe " +
+                           std::to_string(port) + " were requested ahead, expected a quarter");
+  }
+  return ok && report.Ok();
+}
+
 const TestTable kTable({
     {"pf_streams", TestStreams},
     {"pf_fence_probes", TestFenceProbes},
     {"pf_held_lines", TestHeldLines},
     {"pf_taken_lines", TestTakenLines},
     {"pf_tso_streams", TestTsoStreams},
+    {"pf_store_pipes", TestStorePipes},
 });
 
 }  // namespace
