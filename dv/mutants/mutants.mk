@@ -8,6 +8,7 @@ MUTANT_DIR    := dv/mutants
 MUTANT_COUNT  ?=
 MUTANT_SEED   ?= lagginhorn
 MUTANT_SINCE  ?=
+MUTANT_FILES  ?=
 MUTANT_JOBS   ?= 1
 
 .PHONY: mutants mutants-draw mutants-prove
@@ -18,10 +19,11 @@ MUTANT_JOBS   ?= 1
 mutants: $(UNIT_BINS) tb-build mutants-prove
 	+@MUTANT_BUILD=$(abspath $(BUILD))/mutants bash $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS)
 
-# Never in CI, because the table must be committed before any run
+# Never in CI, because the table must be committed before any run. A draw
+# leaves out lgh_lsu.sv and lgh_pkg.sv unless MUTANT_FILES names the files.
 mutants-draw:
 	@bash $(MUTANT_DIR)/draw.sh -s $(MUTANT_SEED) $(if $(MUTANT_COUNT),-n $(MUTANT_COUNT)) \
-	  $(if $(MUTANT_SINCE),-d $(MUTANT_SINCE))
+	  $(if $(MUTANT_SINCE),-d $(MUTANT_SINCE)) $(addprefix -f ,$(MUTANT_FILES))
 
 # Equivalence proofs of every row marked equivalent. prove.sh fails a row
 # whose proof is not an eqy script.
