@@ -12,6 +12,7 @@
 
 #include "lgh_tb_harness.h"
 #include "lgh_tb_testlib.h"
+#include "lgh_tb_tests_wp.h"
 #include "verilated.h"
 
 namespace lgh {
@@ -394,6 +395,7 @@ bool TestTsoStreams(TestRun* run) {
 // Write streams on both store pipes
 // ----------------------------------------------------------------------------
 
+constexpr uint64_t kStreamBase    = kData + 0x10'0000;
 constexpr unsigned kWritePages    = 3;
 constexpr unsigned kPageLines     = kPage / 64;
 constexpr unsigned kTrainingLines = 3;  // accesses that confirm a stride
@@ -429,6 +431,10 @@ int StreamPort(StreamPorts ports, unsigned line) {
 // address issue is ahead of the stream, and one after its commit is a demand
 // miss of the SB head or a probe. Nothing but the prefetcher asks for a line
 // in between, because probes and head requests come from committed stores.
+//
+// A line prefetched ahead was installed with the µtag of its training store,
+// which lies in the line's own page, so its read-back load must hit in the
+// predicted way and return in cycle 3.
 struct WriteStreamResult {
   bool     ok      = false;
   uint64_t cycles  = 0;
@@ -444,8 +450,20 @@ struct WriteStreamResult {
   std::array<uint64_t, kStreamPorts> done{};
   std::array<uint64_t, kStreamPorts> ahead_by_port{};
 
+  // Read-back of the lines requested ahead
+  uint64_t readback_hits   = 0;
+  uint64_t readback_fast   = 0;
+  uint64_t readback_slow   = 0;
+  uint64_t readback_later  = 0;
+  uint64_t readback_misses = 0;
+  uint64_t slow_before     = ~0ull;
+  uint64_t slow_after      = ~0ull;
+
   // First demand miss of a line that a trained stream plans
   std::string missed;
+  // First read-back hit of a line requested ahead that missed cycle 3
+  std::string late_hit;
+  uint64_t    late_hit_cycle = 0;
 };
 
 WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
@@ -457,7 +475,7 @@ WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
   config.home.latency_max = 40;
   Harness harness(config, run->context, &report);
   Random  random(run->seed);
-  const uint64_t base  = kData + 0x10'0000;
+  const uint64_t base  = kStreamBase;
   const unsigned lines = kWritePages * kPageLines;
 
   // One store a phase, so that the addresses train in program order. The
@@ -480,7 +498,6 @@ WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
     phases.push_back(MakePhase(Bare(), {store}, harness.Tables()));
     readback.push_back(LoadOp(store.va, size, random.Chance(0.5)));
   }
-  readback.push_back(FenceOp());
   phases[first].before = [&]() { start = harness.Cycle(); };
   phases.push_back(MakePhase(Bare(), {FenceOp()}, harness.Tables()));
   phases.push_back(Registers(&harness,
@@ -488,7 +505,22 @@ WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
                               Capture(kRegPfDropped, &result.dropped),
                               Capture(kRegPfUseful, &result.useful)},
                              [&]() { end = harness.Cycle(); }));
-  phases.push_back(MakePhase(Bare(), readback, harness.Tables()));
+
+  // Read-back, one load a phase, so that no result waits behind another in
+  // its pipe and the two pipes never meet on a bank. The prefetcher and the
+  // scrub are turned off first, because their update-pipe operations could
+  // park a load or deny its bank and send a hit to the slow path.
+  uint64_t            readback_start = 0;
+  std::vector<size_t> readback_phase(lines);
+  phases.push_back(Registers(&harness, {Write(kRegControl, QuietFastControl(false)),
+                                        Read(kRegControl, QuietFastControl(false)),
+                                        Capture(kRegWpSlow, &result.slow_before)}));
+  for (unsigned line = 0; line < lines; line++) {
+    readback_phase[line] = phases.size();
+    phases.push_back(MakePhase(Bare(), {readback[line]}, harness.Tables()));
+  }
+  phases[readback_phase[0]].before = [&]() { readback_start = harness.Cycle(); };
+  phases.push_back(Registers(&harness, {Capture(kRegWpSlow, &result.slow_after)}));
   harness.CoreOf(0).SetProgram(phases);
   const bool ran = harness.Run();
   result.cycles  = end - start;
@@ -505,6 +537,7 @@ WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
   Core& core = harness.CoreOf(0);
   for (unsigned port_index = 0; port_index < kStorePipes; port_index++)
     result.done[port_index] = core.Stats().store_done[port_index];
+  std::vector<bool> ahead(lines, false);
   for (unsigned line = 0; line < lines && ran; line++) {
     const uint64_t pa     = base + 64 * line;
     const auto     issue  = core.LoadTimings().find({first + line, 0});
@@ -520,6 +553,7 @@ WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
     }
     const RequestRecord& request = *get->second;
     if (request.cycle < issue->second.issue) {
+      ahead[line] = true;
       result.ahead++;
       result.ahead_by_port[port[line]]++;
       if (request.msg == kGetS) result.shared++;
@@ -534,6 +568,56 @@ WriteStreamResult RunWriteStream(TestRun* run, StreamPorts ports, bool enable) {
                         std::to_string(request.cycle);
     }
   }
+
+  // Read-back hits, a line being hit when no Get for it reached the home
+  // after the read-back began
+  std::set<uint64_t> fetched;
+  for (const auto& record : harness.HomeNode().Requests())
+    if (IsGet(record.msg) && readback_start && record.cycle >= readback_start)
+      fetched.insert(record.line);
+  uint64_t slow_hits = 0, later_hits = 0;
+  for (unsigned line = 0; line < lines && ran; line++) {
+    const uint64_t pa     = base + 64 * line;
+    const auto     timing = core.LoadTimings().find({readback_phase[line], 0});
+    if (timing == core.LoadTimings().end() || timing->second.result == 0) {
+      report.Fail(harness.Cycle(), "the read-back load of " + Hex(pa) + " never returned");
+      continue;
+    }
+    if (fetched.count(pa >> 6)) {
+      if (ahead[line]) result.readback_misses++;
+      continue;
+    }
+    const uint64_t cycles = timing->second.result - timing->second.issue;
+    slow_hits += cycles == 4;
+    later_hits += cycles > 4;
+    if (!ahead[line]) continue;
+    result.readback_hits++;
+    if (cycles == 3) {
+      result.readback_fast++;
+      continue;
+    }
+    if (cycles == 4)
+      result.readback_slow++;
+    else
+      result.readback_later++;
+    if (result.late_hit.empty()) {
+      result.late_hit_cycle = timing->second.issue;
+      result.late_hit       = "line " + Hex(pa) + " on pipe " + std::to_string(port[line]) +
+                              ", load issued at cycle " + std::to_string(timing->second.issue) +
+                              " returned in cycle " + std::to_string(cycles);
+    }
+  }
+
+  // WP_SLOW counts every hit of cycle 4 and none of cycle 3. A hit after a
+  // replay may have come from either path on its final pass.
+  const uint64_t slow_counted = (result.slow_after - result.slow_before) & kCounterMask;
+  if (ran && (result.slow_before == ~0ull || result.slow_after == ~0ull))
+    report.Fail(harness.Cycle(), "no WP_SLOW reading around the read-back");
+  else if (ran && (slow_counted < slow_hits || slow_counted > slow_hits + later_hits))
+    report.Fail(harness.Cycle(), std::string(PortsName(ports)) + ": WP_SLOW rose by " +
+                                     std::to_string(slow_counted) + " over the read-back, with " +
+                                     std::to_string(slow_hits) + " hits in cycle 4 and " +
+                                     std::to_string(later_hits) + " later");
 
   // A store that replays runs in pipe 0 and reports there
   for (unsigned port_index = 0; port_index < kStorePipes; port_index++)
@@ -557,6 +641,15 @@ bool TestStorePipes(TestRun* run) {
   // plans every later line of the page
   constexpr unsigned kLines   = kWritePages * kPageLines;
   constexpr unsigned kPlanned = kWritePages * (kPageLines - kTrainingLines);
+  // The µtags of the three pages differ, so the lines of one set never share one
+  std::set<unsigned> hashes;
+  for (unsigned page = 0; page < kWritePages; page++)
+    hashes.insert(MicroTag(kStreamBase + page * kPage));
+  if (hashes.size() != kWritePages) {
+    report.Fail(0, "the pages of the write stream share a µtag");
+    return false;
+  }
+
   bool ok = true;
   for (StreamPorts ports : {StreamPorts::Second, StreamPorts::First, StreamPorts::Alternating}) {
     const std::string       name = PortsName(ports);
@@ -580,10 +673,27 @@ bool TestStorePipes(TestRun* run) {
                   static_cast<unsigned long long>(result.stores[1]),
                   static_cast<unsigned long long>(result.ahead_by_port[0]),
                   static_cast<unsigned long long>(result.ahead_by_port[1]));
+      std::printf("  %s, prefetcher %s: read-back of lines ahead %llu hits, %llu in cycle 3, "
+                  "%llu in cycle 4, %llu later, %llu misses, WP_SLOW %llu before and %llu "
+                  "after\n",
+                  name.c_str(), state, static_cast<unsigned long long>(result.readback_hits),
+                  static_cast<unsigned long long>(result.readback_fast),
+                  static_cast<unsigned long long>(result.readback_slow),
+                  static_cast<unsigned long long>(result.readback_later),
+                  static_cast<unsigned long long>(result.readback_misses),
+                  static_cast<unsigned long long>(result.slow_before & kCounterMask),
+                  static_cast<unsigned long long>(result.slow_after & kCounterMask));
       const std::string prefix = std::string("pf_") + PortsKey(ports) + "_" + state + "_";
       run->measures.push_back(prefix + "demand_misses " + std::to_string(result.demand));
       run->measures.push_back(prefix + "issued " + std::to_string(result.issued));
       run->measures.push_back(prefix + "ahead " + std::to_string(result.ahead));
+      run->measures.push_back(prefix + "readback_hits " + std::to_string(result.readback_hits));
+      run->measures.push_back(prefix + "readback_3cycle " + std::to_string(result.readback_fast));
+      run->measures.push_back(prefix + "readback_4cycle " + std::to_string(result.readback_slow));
+      run->measures.push_back(prefix + "wp_slow_before " +
+                              std::to_string(result.slow_before & kCounterMask));
+      run->measures.push_back(prefix + "wp_slow_after " +
+                              std::to_string(result.slow_after & kCounterMask));
     }
 
     // Prefetcher off
@@ -615,6 +725,15 @@ bool TestStorePipes(TestRun* run) {
     if (on.demand * 4 > off.demand * 3)
       report.Fail(0, name + ": demand misses fell only from " + std::to_string(off.demand) +
                          " to " + std::to_string(on.demand) + ", expected at least a quarter fewer");
+    if (on.readback_hits == 0)
+      report.Fail(0, name + ": no read-back load hit a line requested ahead");
+    if (on.readback_fast < on.readback_hits)
+      report.Fail(on.late_hit_cycle,
+                  name + ": " + std::to_string(on.readback_fast) + " of the " +
+                      std::to_string(on.readback_hits) + " read-back hits to lines requested "
+                      "ahead returned in cycle 3 (" + std::to_string(on.readback_slow) +
+                      " in cycle 4, " + std::to_string(on.readback_later) + " later), "
+                      "expected all in the predicted way (first: " + on.late_hit + ")");
     for (unsigned port = 0; port < kStreamPorts; port++)
       if (on.stores[port] && on.ahead_by_port[port] * 4 < on.stores[port])
         report.Fail(0, name + ": " + std::to_string(on.ahead_by_port[port]) + " of the " +
