@@ -788,7 +788,14 @@ Prefetcher and probes        A write stream over three cold pages, one store
                              least half of the lines after the third of each
                              page must be prefetched ahead, a quarter of each
                              pipe's lines among them, each by a GetM, and the
-                             demand misses must fall by at least a quarter
+                             demand misses must fall by at least a quarter.
+                             The lines are then read back one load a phase,
+                             with the prefetcher and the scrub off. A line
+                             prefetched ahead holds the µtag of its training
+                             store, so every read-back hit to it must return
+                             in cycle 3 (specification sections 19.1 and
+                             19.3). WP_SLOW must count every read-back hit of
+                             cycle 4 and none of cycle 3
 ===========================  ==================================================
 
 6. Mutants
