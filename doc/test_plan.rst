@@ -579,7 +579,7 @@ wp_ecc_pred                A correctable and an uncorrectable data error, a
 4. Cover Points
 ===============
 
-The bound checkers carry the 83 cover points below. Of the 17 that belong to
+The bound checkers carry the 84 cover points below. Of the 18 that belong to
 the second store-address pipe, all but ``c_store_in_sm``,
 ``c_same_page_misses`` and ``c_violation_both_pipes`` are built only with two
 store pipes. The last 19 belong to way prediction and are built in both
@@ -655,6 +655,8 @@ c_issue                     The prefetcher issues a request for a trained
 c_useful                    A demand access reaches a line the prefetcher
                             issued, and the useful count rises
                             (``pf_streams``, ``pf_tso_streams``)
+c_train_store_pipe1         The prefetcher trains on a store access of store
+                            pipe 1 (``pf_store_pipes``)
 c_cas_b_success             An AMOCAS.B finds its compare value
 c_cas_b_failure             An AMOCAS.B misses its compare value
 c_cas_h_success             An AMOCAS.H finds its compare value
