@@ -68,8 +68,8 @@ verified with a C++ Verilator testbench.
   - Store-set memory-dependence predictor with a 1,024-entry SSIT in RAM
     macros and a 64-entry LFST, which holds loads and the stores of a set
     behind the set's older store until its address is known (`STORE_SET_EN`).
-  - 16-stream stride prefetcher trained by the loads and by the stores of
-    store-address pipe 0, issuing non-binding GetS and GetM (`PREFETCH_EN`).
+  - 16-stream stride prefetcher trained by the loads and the stores of both
+    store-address pipes, issuing non-binding GetS and GetM (`PREFETCH_EN`).
   - Second store-address pipe with its own store data and completion ports,
     and paired departures from the store queue (`STORE_PIPE2_EN`).
 
@@ -163,7 +163,6 @@ Every failing test, missed target and open weakness is listed below.
 | The way predictor's read crossing has no whole-block figure | By the unit figures about 300 ps remain (the set index leaves the load pipe at about 1,451 ps, the read takes 545 ps and the pipe accepts the µtags up to about 2,296 ps). The whole-block script follows only near-critical paths, and none crosses the way predictor |
 | An install of an invalid µtag is not reached by any test | Every fill request of the block carries a virtual address in practice, so only the proof of the way predictor writes invalid µtags, from its free inputs |
 | The clean CI run took 37.7 minutes, past the aim of 30 | It ran beside the seed sweep on three of the eight cores and used 232 minutes of processor time. Ten of the twelve mutant rows of way prediction build a whole top-level model, at 49 s to 8.6 minutes each. A run on two cores was not measured, and by that processor time it could come near the 120-minute limit |
-| Store accesses of pipe 1 do not train the prefetcher | The prefetcher has one store access port, which takes the rule-5 search of store pipe 0. A write stream issued on both pipes is seen through the stores of pipe 0 alone, which still step through the stream's lines |
 | SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
 | The seed sweep reached 40 of its 200 seeds on this RTL | Seeds 41 to 200 were not run. They need about 8 hours of a machine with three free cores (`make regress REGRESS_START=41 REGRESS_SEEDS=160`) |
