@@ -142,7 +142,7 @@ unless the row names the minimal build.
 | Netlist run | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole-block netlist at the reduced sizes | 8f5660d | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | No reset flop and no control output unknown, over the 29,464 flops of the netlist at the reduced sizes | 8f5660d | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 (103 of 105 in the minimal build). measure_throughput, pf_streams and pf_fence_probes measure targets of the full sizes | 285c225 | `make test-top SIZES=reduced` |
-| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the layouts of `lgh_regs`, `lgh_prefetch`, `lgh_way_pred` (32 sets), `lgh_update_pipe_arb`, `lgh_update_pipe_check` and `lgh_update_pipe_resp` on 8f5660d, and by 14 unit layouts of 285c225 and 6ed35dc. Missed by the data cache and the update pipe's logic between its stage modules, and not repeated on this RTL for six changed units | 8f5660d | `make pnr DESIGN=<unit>` |
+| Layout | routed, no DRC violation, no negative setup at WC or hold at BC | Met by the layouts of `lgh_regs`, `lgh_prefetch`, `lgh_way_pred` (32 sets), `lgh_update_pipe_arb`, `lgh_update_pipe_check` and `lgh_update_pipe_resp` on 8f5660d, and by eight unit layouts of 285c225 and 6ed35dc whose RTL has not changed since. Missed by the data cache and the update pipe's logic between its stage modules, and not repeated on this RTL for seven changed units | 8f5660d | `make pnr DESIGN=<unit>` |
 | Clean CI run | 30 minutes on the machine's cores | 37.7 minutes on eight cores, every stage passing | 5599034 | `.ci/run` (the test command) |
 
 The per-unit synthesis and layout figures, the whole-block timing, the details
@@ -157,7 +157,7 @@ Every failing test, missed target and open weakness is listed below.
 | Whole-block timing is met only before placement | The block has +56.1 ps after buffering with ideal clocks and no wire delay, worst from `core_lsu_flush_i` into the LQ squash request. It is too large to place and route on these machines, so placement and routing may still lose it |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them, among them the reads of the SB line storage by pointer and the MSHR file's first-entry picks. In the whole-block synthesis of 86a4508 every path between units meets the clock after buffering, with ideal clocks and no wire delay |
 | The data cache has no finished layout | Its best run reached global routing without overflow with +10.3 ps WC setup and +0.06 ps BC hold. Detailed routing needed more than the 23 GB of the machine, and a run with one detailed-routing thread reached 16.2 GB at 10% of its first pass and was stopped. Its input-to-RAM read-enable paths show -81.8 ps WC setup with parasitics estimated from placement. A split into bank and tag-copy modules, to be laid out on their own, is not part of this RTL (`make pnr DESIGN=lgh_dcache`) |
-| Six units changed since their layouts have no layout of this RTL | The layouts of `lgh_ssp`, `lgh_load_pipe`, `lgh_dtlb` and `lgh_lq` (LQ 8) on 8f5660d were stopped in detailed routing when the machine ran out of memory, at 9.0 to 11.5 GB each with three layouts at once. Those of `lgh_sb` and `lgh_sq` were stopped before routing and `lgh_mshr` was not started. Their layouts are of 285c225. All meet the clock alone after buffering, the LQ with the thinnest margin (+22.0 ps) |
+| Seven units changed since their layouts have no layout of this RTL | The layouts of `lgh_ssp`, `lgh_load_pipe`, `lgh_dtlb` and `lgh_lq` (LQ 8) on 8f5660d were stopped in detailed routing when the machine ran out of memory, at 9.0 to 11.5 GB each with three layouts at once. That of `lgh_sb` was stopped in detailed routing and that of `lgh_sq` in clock-tree synthesis, to free memory, and `lgh_mshr` was not started. Their layouts are of 285c225. All meet the clock alone after buffering, the LQ with the thinnest margin (+22.0 ps) |
 | A synonym pair, or two lines of one set whose virtual tags fold to one hash, take the slow path alternately | Each correction moves the one valid µtag of the shared hash, so loads that alternate between the two addresses hit in 4 cycles every time (specification section 19.3, `wp_synonym`, `wp_hash_alias`). In the seed sweep WP_SLOW counted 8.4% of the load results as slow hits, and up to about a third in the tests that run through synonyms (tso_random_2 seed 1: 4,768 of 16,042) |
 | A replay that the LQ presents in a skipped slot is turned away | The LQ picks its replays a cycle ahead of the slot, so the replay is parked as a load denied its bank and presented again about four cycles later |
 | The way predictor's read crossing has no whole-block figure | By the unit figures about 300 ps remain (the set index leaves the load pipe at about 1,451 ps, the read takes 545 ps and the pipe accepts the µtags up to about 2,296 ps). The whole-block script follows only near-critical paths, and none crosses the way predictor |
