@@ -248,7 +248,8 @@ FENCE, SFENCE.VMA, AMO, LR or SC is marked non-speculative, performs when every
 older store has been written, and reports on the ordering completion port.
 The core commits a store only after its address has been reported on the store
 completion port without a fault, and commits an ordering operation when it is
-the oldest instruction in the ROB.
+the oldest instruction in the ROB and commits nothing younger until that
+operation has reported on the ordering completion port.
 
 An AMOCAS group is committed as one instruction. All of its entries are
 committed in one cycle and counted in ``st_count``, and the core commits the
@@ -329,6 +330,11 @@ Third operand       No entry                  0
 When the AMOCAS reports a fault (sections 10.5 and 10.6), its operand entries
 still report, and the high doubleword carried by the first operand entry of
 a Q is undefined.
+
+The SQ entry of an ordering operation can be dispatched again from the cycle
+of its report on, and those of an AMOCAS group from the AMOCAS's report on,
+so a report can name an index that a younger operation holds with the other
+wrap bit.
 
 ``lsu_core_squash_valid_o`` is high while an executed load that has not
 committed must be squashed. A load has executed once it has returned its
@@ -467,7 +473,8 @@ FENCE sets and of aq in RVWMO mode.
 With ``ctx.sv48`` set and privilege U or S, every access is translated by the
 DTLB. On a miss, the block sends the VPN and ASID to the walker and translates
 again with the answer. Up to eight walks are in flight, and a miss on a VPN and
-ASID already being walked joins that walk. The DTLB takes a lookup from each
+ASID already being walked joins that walk. A miss in the cycle after the answer
+may send a walk of its own. The DTLB takes a lookup from each
 load pipe and each store-address pipe in every cycle, and misses to one VPN and
 ASID in the same cycle share one walk. Machine mode and bare mode are not
 translated. The physical address is then the low 56 bits of the effective
@@ -867,15 +874,16 @@ Offset  Name          Access  Contents
                               bits 31:0
 0x80    MODEL         RO      Bit 0 memory model of the context, 1 for
                               RVWMO, as ``core_lsu_ctx_i.rvwmo`` was in the
-                              previous cycle
+                              cycle before the one in which the read is
+                              accepted
 0x88    WP_SLOW       RW1C    L1 hits returned by the slow path, bits 31:0
                               (section 19.4)
 ======  ============  ======  =================================================
 
 A FEATURE bit of bits 3:0 is set only for an option that is both selected by its build
 parameter and built. A CONTROL bit of an option that is not built reads 0 and
-ignores writes. CONTROL bit 4 resets to 0, and the other CONTROL bits reset
-to 1. The registers of an
+ignores writes. CONTROL bit 3 is present in every build. CONTROL bit 4 resets
+to 0, and the other CONTROL bits reset to 1. The registers of an
 option that is not built (ECC_STATUS to ECC_FLIP for ECC, SSP_INTERVAL to
 SSP_VIOL for the predictor, PF_CONFIG to PF_USEFUL for the prefetcher) read 0
 and ignore writes. ``lsu_irq_error_o`` is high while ECC_STATUS bit 1 or bit 2
@@ -883,7 +891,7 @@ is set and CONTROL bit 3 is set.
 
 The counters saturate at 2^32-1. A write to a counter clears the bits that are
 set in its data, and an event in the same cycle is counted after the clear.
-Counters add up to three events a cycle.
+Counters add up to four events a cycle.
 
 The ECC target arrays are 0 for data, 1 for the update pipe's tag copy, 2 and
 3 for the tag copies of load pipes 0 and 1. A write to ECC_INJECT with bit 0
@@ -1103,7 +1111,9 @@ Load served entirely by forwarding    No effect
 Store                                 Performed, and the line stays poisoned
 AMO, LR or SC                         Not performed, nothing is written, and
                                       it faults with a load access fault (LR)
-                                      or a store/AMO access fault (AMO, SC)
+                                      or a store/AMO access fault (AMO, SC).
+                                      An SC without a valid reservation
+                                      fails, with no fault
 SnoopData or WbData                   Poison set on both beats
 ====================================  =========================================
 
@@ -1162,7 +1172,8 @@ address of the word (bits 2:0 zero) for a data error and the line address
 (bits 5:0 zero) for a tag error and a poisoned fill. A tag address is built
 from the corrected tag, or from the stored tag bits when uncorrectable.
 ECC_INFO holds the array (0 data, 1 to 3 tag copies as in section 8), the way
-and the syndrome (0 for a poisoned fill). ECC_STATUS bits 1 and 2 raise
+and the syndrome. A poisoned fill records array 0, the way it fills and
+syndrome 0. ECC_STATUS bits 1 and 2 raise
 ``lsu_irq_error_o`` while CONTROL bit 3 is set, and writing 1 to them clears
 it.
 
@@ -1236,7 +1247,8 @@ Load-to-use on a hit            4 cycles, including SQ and SB forwarding.
                                 3 cycles on a hit whose way is predicted
                                 (section 19)
 3-cycle hits                    At least 95 % of the L1 hits of the sustained
-                                load figure, in both builds
+                                load figure that return in cycle 3 or 4, in
+                                both builds (section 19.5)
 Snoop arrival to first beat     48 cycles at most
 Sustained loads                 1.6 per cycle, random 8-byte loads to an
                                 L1-resident footprint, one store committed per
@@ -1364,7 +1376,8 @@ issue cycle, with both halves hitting and no other load in the pipes.
 ===============================  ==============================================
 Access                           Cost
 ===============================  ==============================================
-Misaligned within one word       None. Result in cycle 4
+Misaligned within one word       None. Result as for an aligned access
+                                 (section 19)
 Split load                       One replay of its LQ pipe, which holds off one
                                  issue cycle of that pipe. Result in cycle 10
 Split store, one page            None in the store pipe. Two SQ-to-SB hand-off
@@ -2319,8 +2332,9 @@ other counters (section 8).
 A load that hits with a correct prediction, including one that takes bytes
 from the SQ or the SB, returns in cycle 3 unless it is held behind a slow
 result. Every other hit returns in cycle 4, so the load-to-use figure of
-section 12 still bounds every hit. At least 95 % of the L1 hits of the
-sustained load measurement return in cycle 3, and the sustained load figure
+section 12 still bounds every hit. Of the L1 hits of the sustained load
+measurement that return in cycle 3 or 4, at least 95 % return in cycle 3, so
+a load replayed for a bank conflict is not counted. The sustained load figure
 holds in both builds with the fast path on and with it off.
 
 19.6 Requests that meet
