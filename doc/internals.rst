@@ -487,7 +487,8 @@ leader that needs a walk takes the free slot of its rank among the leaders
 that need one. A store miss is never refused: without a free slot it shares a
 busy slot, other than the one broadcasting, whose answer makes every waiter
 look up again. A slot is not joined in its broadcast cycle, so a miss in that
-cycle is served by the next answer or looks up again.
+cycle is handled as a miss to a page not being walked and may send a walk of
+its own.
 ``tlb_wake_o`` broadcasts every walker response for one cycle, after the
 response is registered. After an SFENCE.VMA, a stale walk broadcasts with
 ``xlat.valid`` clear, and its waiters look up again. ``sq_tlb_sfence_o`` is a

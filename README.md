@@ -118,7 +118,7 @@ unless the row names the minimal build.
 | Target | Required | Measured | Revision | Make target |
 |---|---|---|---|---|
 | L1 hit load-to-use | 4 cycles, 3 on a hit in the predicted way (specification section 19) | 3 cycles on a predicted hit, on a load forwarded entirely from the SQ or the SB, on a mix of forwarded and cache bytes and after a correction. 4 cycles on a hit in another way or with no prediction. Both builds | 86a4508 | `make test-top` (measure_load_to_use) |
-| 3-cycle share of the sustained-load hits | 95% at least | 100% on both builds | 86a4508 | `make test-top` (measure_throughput) |
+| 3-cycle share of the sustained-load hits | 95% at least of the hits returned in cycle 3 or 4 (specification section 19.5) | 100% on both builds | 86a4508 | `make test-top` (measure_throughput) |
 | Split load hitting in both lines | 10 cycles (specification section 13.6) | 10 cycles | 86a4508 | `make test-top` (measure_load_to_use) |
 | Sustained loads | 1.6 per cycle | 1.77 per cycle (1.78 in the minimal build) | 86a4508 | `make test-top` (measure_throughput) |
 | Sustained stores | 1.8 per cycle in the default build, also measured in the minimal build (specification section 12) | 1.975 per cycle (0.972 in the minimal build) | 86a4508 | `make test-top` (measure_store_throughput) |
