@@ -64,10 +64,28 @@ export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY    = fake.*
 
+# The platform models the RAM macro at the typical corner alone, so its delay,
+# transition, setup and hold tables are scaled for each corner. The factor is
+# the ratio to typical of a flop-to-flop stage of the platform's RVT cells:
+# DFFHQNx1 clock to QN (40 ps slew, 5.76 fF), BUFx2 (40 ps, 11.52 fF) and the
+# DFFHQNx1 setup of a rising D (40 ps on both pins), averaged over rise and
+# fall. The stage takes 142.1 ps at TT, 207.7 ps at SS and 101.4 ps at FF,
+# and the ratios are rounded away from 1.
+MACRO_DERATE_WC           = 1.47
+MACRO_DERATE_BC           = 0.71
+MACRO_LIB_DIR             = $(abspath $(or $(WORK_HOME),.)/macros)
+
 export CORNER             = WC
 export CORNERS            = WC BC
-export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(MACRO_LIB_DIR)/fakeregfile_64x64_WC.lib
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(MACRO_LIB_DIR)/fakeregfile_64x64_BC.lib
+
+.PHONY: macro-libs
+macro-libs: $(MACRO_LIB_DIR)/fakeregfile_64x64_WC.lib $(MACRO_LIB_DIR)/fakeregfile_64x64_BC.lib
+
+$(MACRO_LIB_DIR)/fakeregfile_64x64_%.lib: $(SYN_ROOT)/syn/scale_lib.py $(SYN_ROOT)/syn/config.mk
+	mkdir -p $(@D)
+	python3 $< $(ADDITIONAL_LIBS) $(MACRO_DERATE_$*) $@
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement

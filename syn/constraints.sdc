@@ -13,6 +13,18 @@ set clk_period    2353
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 
 # ----------------------------------------------------------------------------
+# Margins
+# ----------------------------------------------------------------------------
+
+# The flow reads a copy of this file from its results folder, and finds the
+# shared margins beside SDC_FILE instead.
+set sdc_dir [file dirname [file normalize [info script]]]
+if {![file exists [file join $sdc_dir margins.sdc]]} {
+  set sdc_dir [file dirname $::env(SDC_FILE)]
+}
+source [file join $sdc_dir margins.sdc]
+
+# ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 

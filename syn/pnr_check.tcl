@@ -85,10 +85,11 @@ close $drc_file
 # Timing
 # ----------------------------------------------------------------------------
 
-# An untimed clock fails, and so does a slack of about 1e42 ps, which means
-# that no path was timed at all
+# An untimed clock or a margin of the SDC that did not take effect fails, and
+# so does a slack of about 1e42 ps, which means that no path was timed at all
 source [file join [file dirname [info script]] clock_check.tcl]
-set clock_problems [clock_problems]
+source [file join [file dirname [info script]] margin_check.tcl]
+set timing_problems [concat [clock_problems] [margin_problems [file rootname $report].sdc]]
 
 set results {}
 foreach corner {WC BC} {
@@ -115,7 +116,7 @@ puts $out [format "%-26s %s" "Router DRC violations" $drc_count]
 if {[llength $unrouted] > 0 || $drc_count > 0} {
   incr failures
 }
-if {[llength $clock_problems] > 0} {
+if {[llength $timing_problems] > 0} {
   incr failures
 }
 foreach {corner check slack} $results {
@@ -133,7 +134,7 @@ foreach {corner check slack} $results {
 foreach net [lrange $unrouted 0 19] {
   puts $out "unrouted: $net"
 }
-foreach problem $clock_problems {
+foreach problem $timing_problems {
   puts $out $problem
 }
 close $out

@@ -290,9 +290,10 @@ set input_rows   [input_failures [dict get $buffer_slack port_rows]]
 # the report is written. A unit without registers (the AGU) has no flop to
 # flop or reset paths.
 source [file join [file dirname [info script]] clock_check.tcl]
+source [file join [file dirname [info script]] margin_check.tcl]
 set registers [expr {[llength [all_registers]] > 0}]
 set resets    [expr {[llength [all_registers -async_pins]] > 0}]
-set problems  [clock_problems]
+set problems  [concat [clock_problems] [margin_problems [file rootname $report].sdc]]
 
 set checks {setup setup hold hold}
 if {$registers} {
@@ -339,7 +340,8 @@ puts $out "Synthesis timing of $design"
 puts $out ""
 puts $out "The netlist is timed at the WC and BC corners with ideal clocks and no"
 puts $out "wire load, with every check of the SDC, reset recovery and removal"
-puts $out "included. It is timed as synthesis wrote it, and again after"
+puts $out "included, and with its clock uncertainty, derate, output load and input"
+puts $out "drive. It is timed as synthesis wrote it, and again after"
 puts $out "repair_design -pre_placement has buffered and sized it for a fanout of"
 puts $out "at most $fanout and the slew and capacitance limits of the library."
 puts $out ""

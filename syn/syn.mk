@@ -113,6 +113,7 @@ syn-setup:
 	  exit $$missing; \
 	fi
 	@mkdir -p $(SYN_BUILD)
+	$(SYN_MAKE) DESIGN=$(DESIGN) macro-libs
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing
