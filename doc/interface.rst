@@ -410,6 +410,26 @@ home_lsu_rspo_credit_i   in   3 x 1        One credit returned per bit, per
                                            CompAck, bit 2 writeback)
 =======================  ===  ===========  ====================================
 
+2.10 Port timing
+----------------
+
+Every port except ``clk_i`` is timed against the rising edge of ``clk_i`` at
+425 MHz (2,353 ps). The block is closed against the budgets and margins below
+at the ASAP7 slow corner for setup and the fast corner for hold.
+
+==================  ==========================================================
+Item                Value
+==================  ==========================================================
+Input delay         706 ps maximum, 50 ps minimum
+Output delay        706 ps maximum, -20 ps minimum (every output holds for
+                    20 ps after the edge)
+Output load         4 fF on every output
+Input drive         ``BUFx2_ASAP7_75t_R`` on every input
+Clock uncertainty   30 ps for setup, 10 ps for hold
+Derate              1.05 late and 0.95 early, on every cell and net delay of
+                    data and clock paths
+==================  ==========================================================
+
 3. Memory Operations
 ====================
 

@@ -50,7 +50,9 @@ port at the budget of ``syn/constraints.sdc`` (706 ps outside the block). The
 timing after buffering is that of the netlist after ``repair_design`` for a
 fanout of 16 and the library's slew and capacitance limits, with ideal clocks,
 no wire delay and no path excluded. A unit whose RTL changed was synthesized
-again on the revision in the last column.
+again on the revision in the last column. The platform models the RAM macro at
+the typical corner alone, so its timing at both corners is that of the typical
+model, derated by 1.47 at WC and 0.71 at BC (``syn/config.mk``).
 
 The units are listed in the following table.
 
