@@ -420,7 +420,7 @@ home_lsu_rspo_credit_i   in   3 x 1        One credit returned per bit, per
 ----------------
 
 Every port except ``clk_i`` is timed against the rising edge of ``clk_i`` at
-425 MHz (2,353 ps). The block is closed against the budgets and margins below
+425 MHz (2,353 ps). The block is timed against the budgets and margins below
 at the ASAP7 slow corner for setup and the fast corner for hold.
 
 ==================  ==========================================================
