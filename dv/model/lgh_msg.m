@@ -17,10 +17,15 @@ const
   HOLD_LIMIT         : 1;
   ERROR_LIMIT        : 0;
 
+  -- An MSHR, its line and its index, stays busy until its CompAck has left
+  -- the block, not only until the install queues the CompAck.
+  BUSY_UNTIL_SENT    : true;
+
 type
   Hart  : scalarset(HART_COUNT);
   Line  : scalarset(LINE_COUNT);
   Value : scalarset(2);
+  Index : 0..MSHR_COUNT-1;
 
   ArrayState  : enum { ARR_I, ARR_S, ARR_E, ARR_M };
   MshrState   : enum { MSHR_NONE, IS_D, IM_D, SM_A };
@@ -39,6 +44,7 @@ type
     state   : ArrayState;
     data    : Value;
     mshr    : MshrState;
+    index   : Index;
     grant   : Grant;
     fill    : Value;
     wb      : WbState;
@@ -61,6 +67,7 @@ type
 
   Request : record
     kind : ReqKind;
+    tag  : Index;
     data : Value;
   end;
 
@@ -73,6 +80,16 @@ type
     kind  : RespOutKind;
     dirty : boolean;
     data  : Value;
+  end;
+
+  QueuedAck : record
+    queued : boolean;
+    tag    : Index;
+  end;
+
+  OpenIndex : record
+    open : boolean;
+    line : Line;
   end;
 
   Waiter : record
@@ -104,7 +121,10 @@ var
   snoop    : array[Hart] of array[Line] of SnoopKind;
   resp_in  : array[Hart] of array[Line] of RespIn;
   resp_out : array[Hart] of array[Line] of RespOut;
-  comp_ack : array[Hart] of array[Line] of boolean;
+  comp_ack : array[Hart] of array[Line] of QueuedAck;
+
+  -- Get transactions that the home has taken and not yet closed by CompAck
+  home_index : array[Hart] of array[Index] of OpenIndex;
 
 -- ----------------------------------------------------------------------------
 -- L1 helpers
@@ -125,12 +145,28 @@ begin
   return n;
 end;
 
-function mshrs_used(h : Hart) : 0..LINE_COUNT;
-var n : 0..LINE_COUNT;
+function ack_holds(h : Hart; l : Line) : boolean;
+begin
+  return BUSY_UNTIL_SENT & comp_ack[h][l].queued;
+end;
+
+function index_busy(h : Hart; i : Index) : boolean;
+begin
+  for l : Line do
+    if (cache[h].line[l].mshr != MSHR_NONE & cache[h].line[l].index = i)
+       | (ack_holds(h, l) & comp_ack[h][l].tag = i) then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function mshrs_used(h : Hart) : 0..MSHR_COUNT;
+var n : 0..MSHR_COUNT;
 begin
   n := 0;
-  for l : Line do
-    if cache[h].line[l].mshr != MSHR_NONE then n := n + 1; endif;
+  for i : Index do
+    if index_busy(h, i) then n := n + 1; endif;
   endfor;
   return n;
 end;
@@ -193,6 +229,106 @@ begin
   return cache[h].line[l].mshr = MSHR_NONE & cache[h].line[l].wb = WB_NONE;
 end;
 
+-- A new Get or Upgrade also waits for the CompAck of the line to leave
+function may_request(h : Hart; l : Line) : boolean;
+begin
+  return line_free(h, l) & !ack_holds(h, l);
+end;
+
+-- Snoop answers win the response-out wires over a queued CompAck
+function answer_waiting(h : Hart) : boolean;
+begin
+  for l : Line do
+    if resp_out[h][l].kind != ROUT_NONE then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Index names
+-- ----------------------------------------------------------------------------
+
+function is_get(k : ReqKind) : boolean;
+begin
+  return k = GETS | k = GETM | k = UPGRADE;
+end;
+
+function renamed(i : Index; a : Index; b : Index) : Index;
+begin
+  if i = a then
+    return b;
+  elsif i = b then
+    return a;
+  endif;
+  return i;
+end;
+
+-- Swap two index names in every message and record of one block
+procedure swap_index(h : Hart; a : Index; b : Index);
+var open : OpenIndex;
+begin
+  for l : Line do
+    if cache[h].line[l].mshr != MSHR_NONE then
+      cache[h].line[l].index := renamed(cache[h].line[l].index, a, b);
+    endif;
+    if is_get(request[h][l].kind) then
+      request[h][l].tag := renamed(request[h][l].tag, a, b);
+    endif;
+    if comp_ack[h][l].queued then
+      comp_ack[h][l].tag := renamed(comp_ack[h][l].tag, a, b);
+    endif;
+  endfor;
+  open := home_index[h][a];
+  home_index[h][a] := home_index[h][b];
+  home_index[h][b] := open;
+end;
+
+function index_named(h : Hart; i : Index) : boolean;
+begin
+  if home_index[h][i].open then
+    return true;
+  endif;
+  for l : Line do
+    if (cache[h].line[l].mshr != MSHR_NONE & cache[h].line[l].index = i)
+       | (is_get(request[h][l].kind) & request[h][l].tag = i)
+       | (comp_ack[h][l].queued & comp_ack[h][l].tag = i) then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Index values are only compared, so a block's names are brought into one
+-- canonical order after every change, and states that differ only in names
+-- are merged. The queued CompAck takes index 0, and so does a lone index.
+-- With more CompAck credits the choice would depend on line order, which
+-- symmetry reduction does not allow.
+procedure normalize(h : Hart);
+var named : 0..MSHR_COUNT;
+var last  : Index;
+begin
+  assert ACK_CREDITS = 1 "index names need one queued CompAck per block";
+  for l : Line do
+    if comp_ack[h][l].queued then
+      if comp_ack[h][l].tag != 0 then
+        swap_index(h, 0, comp_ack[h][l].tag);
+      endif;
+      return;
+    endif;
+  endfor;
+
+  named := 0;
+  for i : Index do
+    if index_named(h, i) then
+      named := named + 1;
+      last := i;
+    endif;
+  endfor;
+  if named = 1 & last != 0 then
+    swap_index(h, 0, last);
+  endif;
+end;
+
 procedure write_line(h : Hart; l : Line; v : Value);
 begin
   assert cache[h].line[l].state = ARR_E | cache[h].line[l].state = ARR_M
@@ -206,12 +342,16 @@ begin
 end;
 
 -- Get, Upgrade or non-binding request of a line
-procedure send_get(h : Hart; l : Line; m : MshrState; k : ReqKind);
+procedure send_get(h : Hart; l : Line; i : Index; m : MshrState; k : ReqKind);
 begin
   assert request[h][l].kind = REQ_NONE "two requests for one line";
+  assert !index_busy(h, i) "Get on a busy MSHR index";
   cache[h].get_credits := cache[h].get_credits - 1;
   cache[h].line[l].mshr := m;
+  cache[h].line[l].index := i;
   request[h][l].kind := k;
+  request[h][l].tag := i;
+  normalize(h);
 end;
 
 -- Line goes to the writeback buffer with its Put
@@ -323,6 +463,20 @@ begin
   return true;
 end;
 
+-- A Get of this block on the line is queued or being served
+function home_open(h : Hart; l : Line) : boolean;
+begin
+  if home[l].phase != PH_IDLE & home[l].requester = h then
+    return true;
+  endif;
+  for q := 0 to HART_COUNT - 1 do
+    if q < home[l].queued & home[l].queue[q].hart = h then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
 function owes(h : Hart; l : Line) : boolean;
 begin
   return (home[l].phase = PH_SNOOP & home[l].owner = h)
@@ -361,31 +515,62 @@ endruleset;
 -- Core side
 -- ----------------------------------------------------------------------------
 
-ruleset h : Hart; l : Line do
+ruleset h : Hart; l : Line; i : Index do
 
   rule "GetS"
-    cache[h].live & line_free(h, l) & !valid(h, l)
-    & mshrs_used(h) < MSHR_COUNT & cache[h].get_credits > 0
+    cache[h].live & may_request(h, l) & !valid(h, l)
+    & !index_busy(h, i) & cache[h].get_credits > 0
   ==>
   begin
-    send_get(h, l, IS_D, GETS);
+    send_get(h, l, i, IS_D, GETS);
   end;
 
   rule "GetM"
-    cache[h].live & line_free(h, l) & !valid(h, l)
-    & mshrs_used(h) < MSHR_COUNT & cache[h].get_credits > 0
+    cache[h].live & may_request(h, l) & !valid(h, l)
+    & !index_busy(h, i) & cache[h].get_credits > 0
   ==>
   begin
-    send_get(h, l, IM_D, GETM);
+    send_get(h, l, i, IM_D, GETM);
   end;
 
   rule "Upgrade"
-    cache[h].live & line_free(h, l) & cache[h].line[l].state = ARR_S
-    & mshrs_used(h) < MSHR_COUNT & cache[h].get_credits > 0 & may_bar(h)
+    cache[h].live & may_request(h, l) & cache[h].line[l].state = ARR_S
+    & !index_busy(h, i) & cache[h].get_credits > 0 & may_bar(h)
   ==>
   begin
-    send_get(h, l, SM_A, UPGRADE);
+    send_get(h, l, i, SM_A, UPGRADE);
   end;
+
+  -- Prefetches and ownership probes send ordinary Gets, and only while an
+  -- MSHR stays free for demand requests
+  rule "prefetch GetS"
+    cache[h].live & may_request(h, l) & !valid(h, l) & !index_busy(h, i)
+    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
+  ==>
+  begin
+    send_get(h, l, i, IS_D, GETS);
+  end;
+
+  rule "probe GetM"
+    cache[h].live & may_request(h, l) & !valid(h, l) & !index_busy(h, i)
+    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
+  ==>
+  begin
+    send_get(h, l, i, IM_D, GETM);
+  end;
+
+  rule "probe Upgrade"
+    cache[h].live & may_request(h, l) & cache[h].line[l].state = ARR_S
+    & !index_busy(h, i) & mshrs_used(h) + 1 < MSHR_COUNT
+    & cache[h].get_credits > 0 & may_bar(h)
+  ==>
+  begin
+    send_get(h, l, i, SM_A, UPGRADE);
+  end;
+
+endruleset;
+
+ruleset h : Hart; l : Line do
 
   rule "evict"
     cache[h].live & evictable(h, l) & wbs_used(h) < WB_COUNT
@@ -393,32 +578,6 @@ ruleset h : Hart; l : Line do
   ==>
   begin
     evict(h, l);
-  end;
-
-  -- Prefetches and ownership probes send ordinary Gets, and only while an
-  -- MSHR stays free for demand requests
-  rule "prefetch GetS"
-    cache[h].live & line_free(h, l) & !valid(h, l)
-    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
-  ==>
-  begin
-    send_get(h, l, IS_D, GETS);
-  end;
-
-  rule "probe GetM"
-    cache[h].live & line_free(h, l) & !valid(h, l)
-    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0
-  ==>
-  begin
-    send_get(h, l, IM_D, GETM);
-  end;
-
-  rule "probe Upgrade"
-    cache[h].live & line_free(h, l) & cache[h].line[l].state = ARR_S
-    & mshrs_used(h) + 1 < MSHR_COUNT & cache[h].get_credits > 0 & may_bar(h)
-  ==>
-  begin
-    send_get(h, l, SM_A, UPGRADE);
   end;
 
   -- A scrub that drops a clean line with an uncorrectable word sends the
@@ -526,7 +685,7 @@ var g : Grant;
 begin
   g := cache[h].line[l].grant;
   assert cache[h].ack_credits > 0 "CompAck without credit";
-  assert !comp_ack[h][l] "second CompAck for a line";
+  assert !comp_ack[h][l].queued "second CompAck for a line";
   if g = GRANT_UPGRADE then
     assert cache[h].line[l].state = ARR_S "UpgradeAck for a line not in S";
     cache[h].line[l].state := ARR_M;
@@ -543,11 +702,15 @@ begin
     endif;
   endif;
 
+  -- The CompAck takes the MSHR index into the response-out queue
+  comp_ack[h][l].queued := true;
+  comp_ack[h][l].tag := cache[h].line[l].index;
+  cache[h].ack_credits := cache[h].ack_credits - 1;
   cache[h].line[l].mshr := MSHR_NONE;
+  undefine cache[h].line[l].index;
   cache[h].line[l].grant := GRANT_NONE;
   undefine cache[h].line[l].fill;
-  cache[h].ack_credits := cache[h].ack_credits - 1;
-  comp_ack[h][l] := true;
+  normalize(h);
 end;
 
 ruleset h : Hart; l : Line do
@@ -694,12 +857,24 @@ ruleset h : Hart; l : Line do
     request[h][l].kind = GETS | request[h][l].kind = GETM
     | request[h][l].kind = UPGRADE
   ==>
+  var i : Index;
   begin
+    i := request[h][l].tag;
+    if home_open(h, l) then
+      error "request for a line with a transaction of its block open";
+    endif;
+    if home_index[h][i].open then
+      error "Get on a transaction index still open";
+    endif;
+    home_index[h][i].open := true;
+    home_index[h][i].line := l;
+
     assert home[l].queued < HART_COUNT "home queue overflow";
     home[l].queue[home[l].queued].hart := h;
     home[l].queue[home[l].queued].kind := request[h][l].kind;
     home[l].queued := home[l].queued + 1;
     request[h][l].kind := REQ_NONE;
+    undefine request[h][l].tag;
     cache[h].get_credits := cache[h].get_credits + 1;
   end;
 
@@ -788,18 +963,26 @@ ruleset h : Hart; l : Line do
     snoop_credits[h] := snoop_credits[h] + 1;
   end;
 
+  -- The home takes a CompAck in the step it leaves the block
   rule "home receives CompAck"
-    comp_ack[h][l]
+    comp_ack[h][l].queued & !answer_waiting(h)
   ==>
+  var i : Index;
   begin
-    if home[l].phase != PH_COMPACK | home[l].requester != h then
+    i := comp_ack[h][l].tag;
+    if home[l].phase != PH_COMPACK | home[l].requester != h
+       | !home_index[h][i].open | home_index[h][i].line != l then
       error "unexpected CompAck";
     endif;
     home[l].phase := PH_IDLE;
     undefine home[l].requester;
     undefine home[l].kind;
-    comp_ack[h][l] := false;
+    home_index[h][i].open := false;
+    undefine home_index[h][i].line;
+    comp_ack[h][l].queued := false;
+    undefine comp_ack[h][l].tag;
     cache[h].ack_credits := cache[h].ack_credits + 1;
+    normalize(h);
   end;
 
 endruleset;
@@ -883,7 +1066,10 @@ begin
       snoop[h][l] := SNP_NONE;
       resp_in[h][l].kind := RIN_NONE;
       resp_out[h][l].kind := ROUT_NONE;
-      comp_ack[h][l] := false;
+      comp_ack[h][l].queued := false;
+    endfor;
+    for i : Index do
+      home_index[h][i].open := false;
     endfor;
     cache[h].live := false;
     cache[h].amo_hold := false;
@@ -967,6 +1153,32 @@ invariant "one evictable way"
 liveness "every transaction and snoop completes"
   forall h : Hart do
     forall l : Line do
-        line_free(h, l) & snoop[h][l] = SNP_NONE
+        line_free(h, l) & snoop[h][l] = SNP_NONE & !comp_ack[h][l].queued
       endforall
   endforall;
+
+cover "a CompAck waits behind a snoop answer"
+  exists h : Hart do
+    exists l : Line do
+      comp_ack[h][l].queued & answer_waiting(h)
+    endexists
+  endexists;
+
+cover "an Upgrade waits for the CompAck of its line"
+  exists h : Hart do
+    exists l : Line do
+      comp_ack[h][l].queued & cache[h].line[l].state = ARR_S
+      & line_free(h, l) & mshrs_used(h) < MSHR_COUNT
+      & cache[h].get_credits > 0 & may_bar(h)
+    endexists
+  endexists;
+
+cover "a Get is open beside a queued CompAck"
+  exists h : Hart do
+    exists l : Line do
+      comp_ack[h][l].queued
+      & exists m : Line do
+          m != l & cache[h].line[m].mshr != MSHR_NONE
+        endexists
+    endexists
+  endexists;

@@ -6,7 +6,8 @@
 MODEL_DIR   := dv/model
 MODEL_BUILD := build/model
 MODEL_NAMES := lgh_msg lgh_msg_lost lgh_pipe lgh_pipe_scrub lgh_wmo lgh_cas lgh_pair lgh_fast
-MODEL_BROKEN := lgh_wmo_broken_w1 lgh_wmo_broken_w2 lgh_wmo_broken_w3 \
+MODEL_BROKEN := lgh_msg_broken_retire \
+                lgh_wmo_broken_w1 lgh_wmo_broken_w2 lgh_wmo_broken_w3 \
                 lgh_cas_broken_z1 lgh_cas_broken_z2 lgh_cas_broken_z3 \
                 lgh_pair_broken_drain lgh_pair_broken_order lgh_fast_broken_window
 MODEL_CC    := cc
@@ -24,13 +25,19 @@ $(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
 	rumur --threads 1 --colour off --output $@ $<
 
 # The message model again with ways lost to tag errors, at three harts and
-# one line, because two lines with a lost way exceed the five-minute limit
+# one line, because two lines with a lost way exceed the five-minute limit.
+# The two covers that need a second line are removed.
 $(MODEL_BUILD)/lgh_msg_lost.m: $(MODEL_DIR)/lgh_msg.m
 	@mkdir -p $(MODEL_BUILD)
 	sed -e 's/^\(  HART_COUNT  *: \)2;/\13;/' \
 	    -e 's/^\(  LINE_COUNT  *: \)2;/\11;/' \
-	    -e 's/^\(  ERROR_LIMIT  *: \)0;/\12;/' $< > $@
+	    -e 's/^\(  ERROR_LIMIT  *: \)0;/\12;/' \
+	    -e '/^cover "a CompAck waits behind a snoop answer"/,/^  endexists;/d' \
+	    -e '/^cover "a Get is open beside a queued CompAck"/,/^  endexists;/d' $< > $@
 	grep -q '^  ERROR_LIMIT *: 2;' $@
+	grep -q '^cover "an Upgrade waits for the CompAck of its line"' $@
+	! grep -q '^cover "a CompAck waits behind' $@
+	! grep -q '^cover "a Get is open beside' $@
 
 $(MODEL_BUILD)/lgh_msg_lost.c: $(MODEL_BUILD)/lgh_msg_lost.m
 	rumur --threads 1 --colour off --output $@ $<
@@ -57,6 +64,13 @@ $(MODEL_BUILD)/%.log: $(MODEL_BUILD)/%.bin
 	grep -q "No error found" $@.tmp
 	grep -E "states, .* rules fired" $@.tmp
 	mv $@.tmp $@
+
+# The message model with an MSHR that retires when its install queues the
+# CompAck, so its line and index are free while the CompAck waits
+$(MODEL_BUILD)/lgh_msg_broken_retire.m: $(MODEL_DIR)/lgh_msg.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^\(  BUSY_UNTIL_SENT  *: \)true;/\1false;/' $< > $@
+	grep -q '^  BUSY_UNTIL_SENT *: false;' $@
 
 # The squash model with the rules of the first RVWMO plan, each of which
 # must fail. W1 counts every older load without its value as a blocker, so
@@ -121,6 +135,7 @@ $(MODEL_BUILD)/lgh_fast_broken_window.m: $(MODEL_DIR)/lgh_fast.m
 $(addprefix $(MODEL_BUILD)/,$(addsuffix .c,$(MODEL_BROKEN))): %.c: %.m
 	rumur --threads 1 --colour off --output $@ $<
 
+$(MODEL_BUILD)/lgh_msg_broken_retire.cex: MODEL_EXPECT := Get on a transaction index still open
 $(MODEL_BUILD)/lgh_wmo_broken_w1.cex: MODEL_EXPECT := cover "RVWMO mode shows MP with r1=1 and r2=0" not hit
 $(MODEL_BUILD)/lgh_wmo_broken_w2.cex: MODEL_EXPECT := RVWMO mode returns an outcome that RVWMO allows
 $(MODEL_BUILD)/lgh_wmo_broken_w3.cex: MODEL_EXPECT := RVWMO mode returns an outcome that RVWMO allows
