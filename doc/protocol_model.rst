@@ -31,12 +31,26 @@ open transaction and the queue of waiting Gets in arrival order. Every
 message of the port is modeled, and the channels between an L1 and the home
 are unordered, one slot per hart, line and channel.
 
+Every Get and Upgrade carries the index of its MSHR as its transaction,
+chosen freely among the free indices of its L1, and its CompAck carries the
+same index. The install moves the CompAck into the response-out queue of its
+L1. The CompAck leaves only in a step in which no snoop answer of that L1 is
+waiting, because a snoop answer wins the response-out wires at every beat
+boundary (specification section 6.3). The MSHR, with its line and its index,
+stays busy until the CompAck has left, so no Get or Upgrade for the line and
+no Get on the index is sent before then. The home takes a CompAck in the step
+it leaves the block and records, from the acceptance of each Get until its
+CompAck, which index of each L1 is open and on which line.
+
 A message that arrives in a state that does not expect it stops the check
 with an error. This covers both sides: an L1 that receives a grant it did
 not ask for, a snoop for a line that is granted but not yet installed, or an
 Inv to an owner, and a home that receives an InvAck or SnoopData it did not
-ask for, a CompAck from a hart that is not the requester, or a SnoopAck from
-the recorded owner.
+ask for, a CompAck from a hart that is not the requester or with an index
+that its Get did not carry, or a SnoopAck from the recorded owner. The home
+also stops the check on a Get or Upgrade for a line on which the same L1
+already has a Get queued, served or waiting for its CompAck, and on a Get
+whose index is still open.
 
 The sizes are given in the following table.
 
@@ -47,7 +61,7 @@ Harts                       2      scalarset, symmetry reduced
 Lines                       2      scalarset, both in one set
 Ways per set                2      so one Upgrade per set may be outstanding
 Data values                 2      scalarset
-MSHRs per L1                2
+MSHRs per L1                2      each with its own index
 Writeback entries per L1    1
 Snoop buffer entries        2      home grants as many snoop credits
 Snoop-response credits      2      equal to the snoop buffer
@@ -92,12 +106,24 @@ One transaction per line   Never an MSHR and a writeback entry for one line
 Holds                      AMO and LR holds only on lines in M
 Evictable way              Upgrades and reservations never bar every way
 Unexpected message         Error in every receive rule
+Transaction per line       No Get for a line reaches the home while its L1
+                           has a Get for the line open there, including one
+                           waiting for its CompAck
+Transaction per index      No Get reaches the home on an index whose
+                           CompAck it has not received
 Snoop not blocked          A snoop waits only for an AMO or LR hold on its
                            own line, and finds a snoop-response credit
 Deadlock                   rumur stuttering detection
 Progress                   From every state, a state is reachable with no
-                           open transaction, writeback or snoop
+                           open transaction, writeback, snoop or queued
+                           CompAck
 =========================  ==================================================
+
+Three covers show that the cases of the CompAck rule are reached: a CompAck
+waiting behind a snoop answer of its L1, a line installed in S whose Upgrade
+waits for the CompAck although an MSHR and a Get credit are free, and a Get
+open beside a queued CompAck. The second run (``lgh_msg_lost``) keeps only the
+second cover, because the other two need a second line.
 
 1.3 Left Out
 ------------
@@ -115,6 +141,14 @@ The model leaves out the following, to keep the run within five minutes.
 - Credit return latency. A credit returns in the step that accepts the
   message, and the response-in channel has no credits because an L1 always
   sinks a response into its MSHR or writeback entry.
+- Beats on response out and the depth of the CompAck queue. A message leaves
+  in one step, and at one CompAck credit an L1 holds at most one queued
+  CompAck. WbData, which shares the wires, travels inside its PutM.
+- Index values. Indices are only compared, so after every step that changes
+  them the names of each L1 are brought into one order (the queued CompAck
+  takes index 0, and so does a lone index). States that differ only in names
+  are merged, which takes the main run from 1,341,234 to 795,349 states. The
+  order needs one CompAck credit per L1, which the model asserts.
 - Store order. It follows here from atomic stores and the data-value check,
   and it is checked directly in the pipeline model.
 - Values that no rule reads again. Memory while an L1 holds the line in M,
@@ -236,25 +270,31 @@ The model leaves out the following.
 ==========
 
 The runs of ``make model`` are given in the following table. Each ran on one
-thread of a machine shared with other builds at a load average of 30 to 40
-on eight cores, so the wall-clock time is given with the processor time of
-the run. The time includes the liveness pass that follows the search.
+thread of a machine shared with other builds, so the wall-clock time is given
+with the processor time of the run. The message runs were measured with
+their own targets at a load average of about 9 on eight cores, generation
+and compilation of the checker included, and the pipeline run at a load
+average of 30 to 40. The time includes the liveness pass that follows the
+search.
 
-=============  ===========================  =======  ===========  ========  =========  ==============
-Model          Size                         States   Rules fired  Wall      Processor  Result
-=============  ===========================  =======  ===========  ========  =========  ==============
-lgh_msg        2 harts, 2 lines, 2 ways     703,244  3,914,509    275 s     106 s      No error found
-lgh_msg_lost   3 harts, 1 line, 2 ways,     52,330   199,298      14 s      6 s        No error found
-               at most 2 lost ways
-lgh_pipe       4 lines in 2 sets of 1 way,  624,349  2,788,943    618 s     501 s      No error found
-               2 SB entries, 2 loads,
-               scrubs of B
-=============  ===========================  =======  ===========  ========  =========  ==============
+======================  ===========================  =======  ===========  ========  =========  ====================
+Model                   Size                         States   Rules fired  Wall      Processor  Result
+======================  ===========================  =======  ===========  ========  =========  ====================
+lgh_msg                 2 harts, 2 lines, 2 ways     795,349  4,460,387    138 s     137 s      No error found,
+                                                                                                every cover hit
+lgh_msg_lost            3 harts, 1 line, 2 ways,     41,944   189,283      18 s      17 s       No error found,
+                        at most 2 lost ways                                                     every cover hit
+lgh_msg_broken_retire   as lgh_msg                   437      1,331        13 s      12 s       Index check fails
+lgh_pipe                4 lines in 2 sets of 1 way,  624,349  2,788,943    618 s     501 s      No error found
+                        2 SB entries, 2 loads,
+                        scrubs of B
+======================  ===========================  =======  ===========  ========  =========  ====================
 
-The message models need well under five minutes of processor time. The
-pipeline model with scrubs ran at a load average of about 24 and took 501 s
-of processor time, which is past the five-minute limit, and more than half
-of its wall-clock time went to the liveness pass. Without scrubs it explored
+The message models need under three minutes of processor time, and the
+checker of the main run took 128 s of it. The pipeline model with scrubs ran
+at a load average of about 24 and took 501 s of processor time, which is past
+the five-minute limit, and more than half of its wall-clock time went to the
+liveness pass. Without scrubs it explored
 493,721 states in 207 s of processor time. The update pipe keeps its stages
 U0 to U5 and its interlock window.
 
@@ -342,6 +382,15 @@ of lgh_coh, lgh_mshr and lgh_update_pipe.
   response always has its MSHR or writeback entry.
 - After a failed drain of the SB head, no drain is issued until the head's
   line is held in E or M or its install has performed the store.
+- An MSHR, with its line and its index, is free from the cycle after its
+  CompAck has left on the response-out wires. The model orders every two
+  messages, and the specification does not say which of a CompAck and a
+  request in the same cycle the home takes first, so a Get or Upgrade never
+  leaves in the cycle of the CompAck it waits for.
+- Stores, AMOs and LR reservations on the installed line do not wait for its
+  CompAck, and neither does an eviction of the line, whose Put waits at the
+  home for the CompAck (specification section 6.5, item 2). A victim choice
+  that also skips such a line only removes cases from the model.
 
 4.7 Scrub Drops a Line With an Upgrade Outstanding
 --------------------------------------------------
@@ -374,6 +423,18 @@ ownership request for B starts in the next cycle, and U4 drops B with its
 GetM outstanding. The scrub therefore names a line in S or E that no
 request bars in U2, before the check is known, and gives the entry back in
 U3 when it keeps the line. With this rule the model finds no error.
+
+4.10 MSHR Retired Before Its CompAck Leaves
+-------------------------------------------
+
+With the MSHR retired when its install queues the CompAck, the message model
+(``lgh_msg_broken_retire``) fails in eight steps: an L1's GetS for X is
+granted E and installed, and while its CompAck waits in the response-out
+queue a GetS for Y takes the same index, which the home still holds open for
+X. With the index check removed by hand, the run fails in 17 steps on the
+line instead: an L1 is granted X in S after a FwdGetS to the other L1, and its
+Upgrade of X reaches the home before the CompAck of that grant. With the MSHR
+busy until its CompAck has left, the model finds no error.
 
 5. Directed Tests
 =================
@@ -420,6 +481,16 @@ testbench. The cycle offsets are those of the update pipe.
        request for B is made in the next cycle
      - The request waits until the scrub drops B and its writeback retires,
        and no GetM for B is sent while its PutS is open
+   * - CompAck behind snoop answers
+     - X in S at the other hart, a committed store to X waits at the SB
+       head, and the other MSHRs are held by misses that the home answers
+       late. This hart holds line Y in M and line Z in S
+     - A load misses X and is granted S. In the cycles of the install, the
+       home sends FwdGetM for Y and Inv for Z, so SnoopData and InvAck hold
+       the response-out wires when the CompAck of X is queued
+     - The Upgrade of X and the next Get on X's MSHR index leave only after
+       the CompAck of X, and the home sees one transaction per line and per
+       index
 
 6. RVWMO Squash Model
 =====================
