@@ -36,7 +36,6 @@ module lgh_ecc_dec
   logic [HAM_W-1:0] computed;
   logic [HAM_W-1:0] position;
   logic             parity_fail;
-  logic             in_range;
 
   // Only the Hamming part of the recomputed check is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -52,14 +51,13 @@ module lgh_ecc_dec
 
   assign position    = computed ^ check_i[HAM_W-1:0];
   assign parity_fail = ^{data_i, check_i};
-  assign in_range    = 32'(position) <= LAST_POS;
 
   always_comb begin
     syndrome_o              = '0;
     syndrome_o[HAM_W-1:0]   = position;
     syndrome_o[ECC_SYN_W-1] = parity_fail;
-    correctable_o           = parity_fail && in_range;
-    uncorrectable_o         = (!parity_fail && (position != '0)) || (parity_fail && !in_range);
+    uncorrectable_o         = ecc_uncorrectable(syndrome_o, LAST_POS);
+    correctable_o           = parity_fail && !uncorrectable_o;
     for (int unsigned data_bit = 0; data_bit < DATA_W; data_bit++) begin
       data_o[data_bit] = data_i[data_bit] ^ (parity_fail && (position == POSITIONS[data_bit]));
     end

@@ -1233,6 +1233,13 @@ package lgh_pkg;
     return position;
   endfunction
 
+  // Uncorrectable class of a syndrome, for a code using positions 1 to last_pos
+  function automatic logic ecc_uncorrectable(ecc_syn_t syndrome, int unsigned last_pos);
+    logic [ECC_SYN_W-2:0] position;
+    position = syndrome[ECC_SYN_W-2:0];
+    return syndrome[ECC_SYN_W-1] ? (32'(position) > last_pos) : (position != '0);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Internal: update-pipe stages
   // --------------------------------------------------------------------------

@@ -24,10 +24,13 @@ module lgh_update_pipe_exec
     output up_u4_t      u4_o
 );
 
+  localparam int unsigned TAG_LAST_POS = TAG_W + ecc_hamming_w(TAG_W);
+
   logic                     atom_bad;
   logic                     atom_fault;
   logic                     line_stays;
   logic                     scrub_ok;
+  logic                     scrub_tag_bad;
   logic                     tag_rewritten;
   logic                     lost_way;
   logic          [WAYS-1:0] own_state_way;
@@ -178,6 +181,9 @@ module lgh_update_pipe_exec
   assign scrub_ok = (u3_i.kind == KIND_SCRUB) && u3_look_i.hit && !u3_look_i.tag_bad;
   assign tag_rewritten = (u3_i.kind == KIND_INSTALL) && !u3_i.upgrade;
 
+  // A load pipe's tag copy is classed by the syndrome its load reported
+  assign scrub_tag_bad = ecc_uncorrectable(u3_i.scrub.syndrome, TAG_LAST_POS);
+
   always_comb begin
     case (u3_i.kind)
       KIND_SNOOP:            line_stays = u3_look_i.hit && (u3_i.snp_msg == SNP_FWDGETS);
@@ -247,9 +253,8 @@ module lgh_update_pipe_exec
         u4_event_d.corrected = 1'b1;
         u4_event_d.syndrome  = u3_look_i.tag_syndrome;
       end else if (scrub_ok && u3_i.scrub.tag_error) begin
-        u4_event_d.corrected = 1'b1;
-        u4_event_d.array     = u3_i.scrub.array;
-        u4_event_d.syndrome  = u3_i.scrub.syndrome;
+        u4_event_d.array    = u3_i.scrub.array;
+        u4_event_d.syndrome = u3_i.scrub.syndrome;
       end else begin
         u4_event_d.array = ECC_ARR_DATA;
         u4_event_d.addr  = {u3_i.line, 6'b0};
@@ -267,9 +272,10 @@ module lgh_update_pipe_exec
       end
 
       u4_event_d.corrected     = u4_event_d.corrected || (|u3_check_i.fix) ||
-          (scrub_ok && u3_i.scrub.tag_error) ||
+          (scrub_ok && u3_i.scrub.tag_error && !scrub_tag_bad) ||
           ((scrub_ok || tag_rewritten) && u3_look_i.tag_error && !u3_look_i.tag_bad);
-      u4_event_d.uncorrectable = (|u3_check_i.bad) || lost_way;
+      u4_event_d.uncorrectable = (|u3_check_i.bad) || lost_way ||
+          (scrub_ok && u3_i.scrub.tag_error && scrub_tag_bad);
       u4_event_d.tag = lost_way;
       u4_event_d.poisoned      = poison_set ||
           ((u3_i.kind == KIND_INSTALL) && !u3_i.upgrade && u3_i.poison);

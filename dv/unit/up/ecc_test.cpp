@@ -185,6 +185,8 @@ class Bench {
         {"tag_near_fwdgets", &Bench::TagNearFwdGetS},
         {"tag_double_lost", &Bench::TagDoubleLost},
         {"tag_lp_copy", &Bench::TagLpCopy},
+        {"tag_lp_copy_double", &Bench::TagLpCopyDouble},
+        {"tag_lp_copy_beyond", &Bench::TagLpCopyBeyond},
         {"poison_fill", &Bench::PoisonFill},
         {"poison_amo", &Bench::PoisonAmo},
         {"scrub_coalesce", &Bench::ScrubCoalesce},
@@ -710,24 +712,32 @@ class Bench {
     Check(seen_.rsp && seen_.rsp_msg == kRspSnoopAck, "later FwdGetM answers SnoopAck");
   }
 
+  // Way and syndrome of load pipe 0's copy of a line stored with flipped bits
+  void LpCopyError(uint64_t line, uint64_t flip, int* way, uint32_t* syndrome) {
+    Read bad = Load(line, 0);
+    Check(!bad.hit, "exact compare misses the flipped copy");
+    *way = -1;
+    *syndrome = 0;
+    for (int candidate = 0; candidate < kWays; candidate++) {
+      const int state = (dut_.ld_states0_o >> (2 * candidate)) & 3;
+      if (state == kStateI) continue;
+      const uint64_t tag = TagOf(candidate);
+      if (tag != ((line >> kSetW) ^ flip)) continue;
+      const uint32_t check = static_cast<uint32_t>((dut_.ld_tag_checks0_o >> (7 * candidate)) & 0x7f);
+      *way = candidate;
+      *syndrome = Syndrome(tag, check, kTagW);
+    }
+  }
+
   // An error in a load pipe's copy is repaired from the update pipe's copy
   void TagLpCopy() {
     const uint64_t line = LineOf(0x4d4d4d, 60);
     const Line data = MakeLine(9);
     Arm(kArrayTagLp, 1ull << 3, 0);
     Install(line, kStateE, data);
-    Read bad = Load(line, 0);
-    Check(!bad.hit, "exact compare misses the flipped copy");
     int way = -1;
     uint32_t syndrome = 0;
-    for (int candidate = 0; candidate < kWays; candidate++) {
-      const int state = (dut_.ld_states0_o >> (2 * candidate)) & 3;
-      if (state == kStateI) continue;
-      const uint64_t tag = TagOf(candidate);
-      const uint32_t check = static_cast<uint32_t>((dut_.ld_tag_checks0_o >> (7 * candidate)) & 0x7f);
-      syndrome = Syndrome(tag, check, kTagW);
-      if (tag == ((line >> kSetW) ^ (1ull << 3))) way = candidate;
-    }
+    LpCopyError(line, 1ull << 3, &way, &syndrome);
     Check(way >= 0 && syndrome == (0x80u | static_cast<uint32_t>(Position(3))), "copy flipped");
 
     seen_ = Seen{};
@@ -740,6 +750,47 @@ class Bench {
     Check(seen_.way == way && seen_.addr == (line << 6), "way and line address logged");
     Read good = Load(line, 0);
     Check(good.hit && Syndrome(good.stored_tag, good.tag_check, kTagW) == 0, "copy rewritten");
+  }
+
+  // An uncorrectable syndrome reported for a load pipe's copy is logged as
+  // uncorrectable, and the scrub still rewrites the copy and keeps the line
+  void LpCopyUncorrectable(uint64_t line, uint64_t flip, uint32_t expect) {
+    const Line data = MakeLine(10);
+    Arm(kArrayTagLp, flip, 0);
+    Install(line, kStateE, data);
+    const int set = static_cast<int>(line & 63);
+    int way = -1;
+    uint32_t syndrome = 0;
+    LpCopyError(line, flip, &way, &syndrome);
+    Check(way >= 0 && syndrome == expect, "copy flipped");
+
+    seen_ = Seen{};
+    ScrubRequest(set, way < 0 ? 0 : way, true, syndrome);
+    Idle(10);
+    Check(seen_.scrub_count == 1, "one scrub done");
+    Check(seen_.uncorrectable && !seen_.corrected, "uncorrectable event");
+    Check(seen_.event_count == 1 && !seen_.tag && !seen_.poisoned, "one event, no way lost");
+    Check(seen_.array == kArrayTagLp && seen_.syndrome == syndrome, "array and syndrome logged");
+    Check(seen_.way == way && seen_.addr == (line << 6), "way and line address logged");
+    Check(!seen_.evict && seen_.lost_count == 0, "line kept");
+    Read good = Load(line, 0);
+    Check(good.hit && good.state == kStateE, "line still held");
+    Check(Syndrome(good.stored_tag, good.tag_check, kTagW) == 0, "copy rewritten");
+  }
+
+  // Two flipped bits: bit 7 clear and low bits not 0
+  void TagLpCopyDouble() {
+    const uint64_t flip = (1ull << 5) | (1ull << 30);
+    LpCopyUncorrectable(LineOf(0x5e5e5e, 61), flip,
+                        static_cast<uint32_t>(Position(5) ^ Position(30)));
+  }
+
+  // Three flipped bits whose positions combine beyond position 50
+  void TagLpCopyBeyond() {
+    const uint64_t flip = (1ull << 0) | (1ull << 1) | (1ull << 42);
+    const uint32_t low = static_cast<uint32_t>(Position(0) ^ Position(1) ^ Position(42));
+    Check(low > static_cast<uint32_t>(kTagW + HammingBits(kTagW)), "positions combine out of range");
+    LpCopyUncorrectable(LineOf(0x6f6f6f, 62), flip, 0x80u | low);
   }
 
   // A poisoned fill is kept poisoned and answered with poison
