@@ -86,6 +86,7 @@ module lgh_lsu
   // --------------------------------------------------------------------------
 
   // Dispatch positions
+  logic    [DISP_N-1:0] core_lsu_disp_accept;
   lq_pos_t [DISP_N-1:0] lq_disp_pos;
   sq_pos_t [DISP_N-1:0] sq_disp_pos;
   logic                 lq_disp_ready;
@@ -256,6 +257,9 @@ module lgh_lsu
   assign lsu_core_disp_lq_o    = lq_disp_pos;
   assign lsu_core_disp_sq_o    = sq_disp_pos;
 
+  // A slot presented while ready is low allocates nothing, as in a flush
+  assign core_lsu_disp_accept  = core_lsu_disp_valid_i & {DISP_N{lsu_core_disp_ready_o}};
+
   // --------------------------------------------------------------------------
   // Load queue
   // --------------------------------------------------------------------------
@@ -266,7 +270,7 @@ module lgh_lsu
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .core_lq_rvwmo_i       (core_lsu_ctx_i.rvwmo),
-      .core_lq_disp_valid_i  (core_lsu_disp_valid_i),
+      .core_lq_disp_valid_i  (core_lsu_disp_accept),
       .core_lq_disp_i        (core_lsu_disp_i),
       .sq_lq_disp_pos_i      (sq_disp_pos),
       .lq_disp_pos_o         (lq_disp_pos),
@@ -309,7 +313,7 @@ module lgh_lsu
   ) u_sq (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .core_sq_disp_valid_i   (core_lsu_disp_valid_i),
+      .core_sq_disp_valid_i   (core_lsu_disp_accept),
       .core_sq_disp_i         (core_lsu_disp_i),
       .lq_sq_disp_pos_i       (lq_disp_pos),
       .sq_disp_pos_o          (sq_disp_pos),
