@@ -24,11 +24,12 @@ module lgh_coh
     input  logic       [RSPO_CLS_N-1:0] home_coh_rspo_credit_i,
 
     // MSHR file
-    input  logic       mshr_coh_req_valid_i,
-    input  home_req_t  mshr_coh_req_i,
-    output logic       coh_mshr_req_ready_o,
-    output logic       coh_mshr_rspi_valid_o,
-    output home_rspi_t coh_mshr_rspi_o,
+    input  logic        mshr_coh_req_valid_i,
+    input  home_req_t   mshr_coh_req_i,
+    output logic        coh_mshr_req_ready_o,
+    output logic        coh_mshr_rspi_valid_o,
+    output home_rspi_t  coh_mshr_rspi_o,
+    output mshr_event_t coh_mshr_compack_o,
 
     // Update pipe
     output logic         coh_up_snp_valid_o,
@@ -288,7 +289,8 @@ module lgh_coh
       .wb_beat_i            (wb_beat),
       .wb_taken_o           (wb_beat_taken),
       .coh_home_rspo_valid_o(coh_home_rspo_valid_o),
-      .coh_home_rspo_o      (coh_home_rspo_o)
+      .coh_home_rspo_o      (coh_home_rspo_o),
+      .compack_sent_o       (coh_mshr_compack_o)
   );
 
 endmodule

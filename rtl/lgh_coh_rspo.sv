@@ -24,7 +24,10 @@ module lgh_coh_rspo
 
     // Home
     output logic       coh_home_rspo_valid_o,
-    output home_rspo_t coh_home_rspo_o
+    output home_rspo_t coh_home_rspo_o,
+
+    // CompAck on the wires
+    output mshr_event_t compack_sent_o
 );
 
   // verilog_format: off
@@ -132,5 +135,10 @@ module lgh_coh_rspo
 
   assign coh_home_rspo_valid_o = valid_q;
   assign coh_home_rspo_o       = beat_q;
+
+  // CompAck on the wires, which lets its MSHR retire
+  assign compack_sent_o.valid  = valid_q && (beat_q.msg == RSPO_COMP_ACK);
+  assign compack_sent_o.mshr   = mshr_idx_t'(beat_q.tag);
+  assign compack_sent_o.line   = beat_q.line;
 
 endmodule

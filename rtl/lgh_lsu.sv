@@ -227,7 +227,9 @@ module lgh_lsu
   logic         coh_mshr_req_ready;
   logic         coh_mshr_rspi_valid;
   home_rspi_t   coh_mshr_rspi;
+  mshr_event_t  coh_mshr_compack;
   mshr_event_t  mshr_lq_retire;
+  logic         mshr_sb_retry;
   logic         mshr_sb_retire_valid;
   lq_vec_t      lq_mshr_free;
 
@@ -425,8 +427,9 @@ module lgh_lsu
       .up_sb_probe_ready_i   (up_sb_probe_ready)
   );
 
-  // A refused ownership request waits for an MSHR or a writeback entry
-  assign mshr_sb_retire_valid = mshr_lq_retire.valid | coh_wb_retire;
+  // A refused ownership request waits for an MSHR or a writeback entry, or
+  // asks again at once when the MSHR file refused it for a passing cause
+  assign mshr_sb_retire_valid = mshr_lq_retire.valid | coh_wb_retire | mshr_sb_retry;
 
   // --------------------------------------------------------------------------
   // Load pipes
@@ -702,6 +705,7 @@ module lgh_lsu
       .sb_mshr_req_valid_i    (sb_mshr_req_valid),
       .sb_mshr_req_i          (sb_mshr_req),
       .mshr_sb_req_ready_o    (mshr_sb_req_ready),
+      .mshr_sb_retry_o        (mshr_sb_retry),
       .sb_mshr_head_valid_i   (sb_up_head_valid),
       .sb_mshr_head_line_i    (sb_up_head.line),
       .amo_mshr_req_valid_i   (amo_mshr_req_valid),
@@ -717,6 +721,7 @@ module lgh_lsu
       .coh_mshr_req_ready_i   (coh_mshr_req_ready),
       .coh_mshr_rspi_valid_i  (coh_mshr_rspi_valid),
       .coh_mshr_rspi_i        (coh_mshr_rspi),
+      .coh_mshr_compack_i     (coh_mshr_compack),
       .mshr_up_install_valid_o(mshr_up_install_valid),
       .mshr_up_install_o      (mshr_up_install),
       .up_mshr_install_ready_i(up_mshr_install_ready),
@@ -810,6 +815,7 @@ module lgh_lsu
       .coh_mshr_req_ready_o   (coh_mshr_req_ready),
       .coh_mshr_rspi_valid_o  (coh_mshr_rspi_valid),
       .coh_mshr_rspi_o        (coh_mshr_rspi),
+      .coh_mshr_compack_o     (coh_mshr_compack),
       .coh_up_snp_valid_o     (coh_up_snp_valid),
       .coh_up_snp_o           (coh_up_snp),
       .up_coh_snp_ready_i     (up_coh_snp_ready),

@@ -20,6 +20,7 @@ module lgh_mshr
     input  logic         sb_mshr_req_valid_i,
     input  sb_mshr_req_t sb_mshr_req_i,
     output logic         mshr_sb_req_ready_o,
+    output logic         mshr_sb_retry_o,
     input  logic         sb_mshr_head_valid_i,
     input  line_addr_t   sb_mshr_head_line_i,
     input  logic         amo_mshr_req_valid_i,
@@ -33,12 +34,13 @@ module lgh_mshr
     input  logic         home_mshr_get_credit_i,
 
     // Coherence controller
-    input  wb_lines_t  coh_mshr_wb_lines_i,
-    output logic       mshr_coh_req_valid_o,
-    output home_req_t  mshr_coh_req_o,
-    input  logic       coh_mshr_req_ready_i,
-    input  logic       coh_mshr_rspi_valid_i,
-    input  home_rspi_t coh_mshr_rspi_i,
+    input  wb_lines_t   coh_mshr_wb_lines_i,
+    output logic        mshr_coh_req_valid_o,
+    output home_req_t   mshr_coh_req_o,
+    input  logic        coh_mshr_req_ready_i,
+    input  logic        coh_mshr_rspi_valid_i,
+    input  home_rspi_t  coh_mshr_rspi_i,
+    input  mshr_event_t coh_mshr_compack_i,
 
     // Update pipe
     output logic          mshr_up_install_valid_o,
@@ -57,7 +59,8 @@ module lgh_mshr
   localparam int unsigned COUNT_W = $clog2(MSHR_SEC_N + 1);
 
   // IS_D, IM_D and SM_A wait for the home. READY holds a complete grant,
-  // INSTALL is in the update pipe, and DONE waits for its merged loads.
+  // INSTALL is in the update pipe, and DONE waits for its merged loads and
+  // for its CompAck to leave.
   typedef enum logic [2:0] {
     MS_FREE    = 3'd0,
     MS_IS_D    = 3'd1,
@@ -86,6 +89,7 @@ module lgh_mshr
   logic        [MSHR_N-1:0][  BEATS-1:0] beats_d;
   coh_state_e  [MSHR_N-1:0]              grant_q;
   entry_vec_t                            acked_q;
+  entry_vec_t                            compack_q;
   entry_vec_t                            poison_q;
   entry_vec_t                            sb_head_q;
   entry_vec_t                            amo_q;
@@ -137,7 +141,8 @@ module lgh_mshr
           (state_q[entry] inside {MS_IM_D, MS_SM_A, MS_READY, MS_INSTALL});
       get_pending[entry] = !sent_q[entry] && (state_q[entry] inside {MS_IS_D, MS_IM_D, MS_SM_A});
       install_ready[entry] = state_q[entry] == MS_READY;
-      retire_ready[entry] = (state_q[entry] == MS_DONE) && (lq_mask_q[entry] == '0);
+      retire_ready[entry] = (state_q[entry] == MS_DONE) && compack_q[entry] &&
+          (lq_mask_q[entry] == '0);
     end
   end
 
@@ -182,6 +187,7 @@ module lgh_mshr
       .sb_mshr_req_valid_i  (sb_mshr_req_valid_i),
       .sb_mshr_req_i        (sb_mshr_req_i),
       .mshr_sb_req_ready_o  (mshr_sb_req_ready_o),
+      .mshr_sb_retry_o      (mshr_sb_retry_o),
       .amo_mshr_req_valid_i (amo_mshr_req_valid_i),
       .amo_mshr_req_i       (amo_mshr_req_i),
       .mshr_amo_req_ready_o (mshr_amo_req_ready_o),
@@ -488,6 +494,7 @@ module lgh_mshr
       beats_q   <= '0;
       grant_q   <= '{default: COH_I};
       acked_q   <= '0;
+      compack_q <= '0;
       poison_q  <= '0;
       sb_head_q <= '0;
       amo_q     <= '0;
@@ -508,6 +515,7 @@ module lgh_mshr
                               alloc_upgrade[entry] ? REQ_UPGRADE : REQ_GETM;
           sent_q[entry] <= 1'b0;
           acked_q[entry] <= 1'b0;
+          compack_q[entry] <= 1'b0;
           poison_q[entry] <= 1'b0;
           grant_q[entry] <= COH_I;
           sb_head_q[entry] <= alloc_sb[entry] && sb_mshr_req_i.head;
@@ -531,6 +539,11 @@ module lgh_mshr
 
           if (take_sb[entry]) sb_head_q[entry] <= 1'b1;
           if (take_amo[entry]) amo_q[entry] <= 1'b1;
+
+          // CompAck on the wires
+          if (coh_mshr_compack_i.valid && (coh_mshr_compack_i.mshr == mshr_idx_t'(entry))) begin
+            compack_q[entry] <= 1'b1;
+          end
         end
       end
     end
@@ -601,7 +614,7 @@ module lgh_mshr
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{fill_rd_valid, up_mshr_installed_u4_i.line};
+  assign unused_inputs = ^{fill_rd_valid, up_mshr_installed_u4_i.line, coh_mshr_compack_i.line};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -27,6 +27,7 @@ module lgh_mshr_alloc
     input  logic                    sb_mshr_req_valid_i,
     input  sb_mshr_req_t            sb_mshr_req_i,
     output logic                    mshr_sb_req_ready_o,
+    output logic                    mshr_sb_retry_o,
     input  logic                    amo_mshr_req_valid_i,
     input  sb_mshr_req_t            amo_mshr_req_i,
     output logic                    mshr_amo_req_ready_o,
@@ -130,7 +131,7 @@ module lgh_mshr_alloc
   // Free entries
   // --------------------------------------------------------------------------
 
-  entry_vec_t offered;
+  entry_vec_t taken;
   entry_vec_t candidates;
   entry_vec_t cand_first;
   entry_vec_t cand_last;
@@ -144,25 +145,22 @@ module lgh_mshr_alloc
   logic       free_any_q;
   logic       free_two_q;
   logic       free_three_q;
-  logic       lp_any_valid;
-  logic       store_any_valid;
+  logic       store_alloc;
   entry_vec_t store_pick;
 
   // The entries offered in the next cycle are chosen at the end of this one
-  // from the free entries and the request valids. An entry offered to a
-  // requester that is present now may be taken now, so it is left out
-  // whether or not it is taken, and an entry that retires now is added.
-  // Every answer then starts at a flop. The lowest and the highest offered
-  // entry differ whenever two are offered, and the store side takes a third
-  // entry that the loads never use.
-  assign lp_any_valid = lp_mshr_req_lw_i[0].valid || lp_mshr_req_lw_i[1].valid;
-  assign store_any_valid = amo_mshr_req_valid_i || sb_mshr_req_valid_i ||
-      (up_mshr_pf_req_u2_i.valid && up_mshr_pf_req_u2_i.ask);
+  // from the entries left free by this cycle's allocations, with the entry
+  // that retires now added, so every answer starts at a flop and the counts
+  // are exact. Pipe 0 takes the lowest entry and pipe 1 the highest. The
+  // store side takes the middle one, or with two free the one that pipe 1
+  // does not take.
+  assign store_alloc = amo_alloc_o || sb_alloc_o || pf_alloc_o;
+  assign store_pick = free_three_q ? free_middle_q : lp_alloc_o[1] ? free_first_q : free_last_q;
 
-  assign offered = (lp_any_valid ? free_first_q : '0) |
-      (lp_mshr_req_lw_i[1].valid ? free_last_q : '0) | (store_any_valid ? store_pick : '0);
+  assign taken = (lp_alloc_o[0] ? free_first_q : '0) | (lp_alloc_o[1] ? free_last_q : '0) |
+      (store_alloc ? store_pick : '0);
 
-  assign candidates = (~entry_busy_i & ~offered) | entry_retire_i;
+  assign candidates = (~entry_busy_i & ~taken) | entry_retire_i;
   assign cand_first = first_one(candidates);
   assign cand_last = last_one(candidates);
   assign cand_middle = first_one(candidates & ~cand_first & ~cand_last);
@@ -191,15 +189,11 @@ module lgh_mshr_alloc
     end
   end
 
-  assign store_pick = free_three_q ? free_middle_q : free_last_q;
-
-  // The demand reserve counts every entry that is free now, offered or not,
-  // because an offered entry that was not taken is free again. Counting only
-  // the offered entries would hold back a prefetch for every request
-  // presented in the previous cycle.
+  // A prefetch, a probe or a request that is not the head's needs
+  // PF_MSHR_FREE free entries
   logic reserve_room;
 
-  assign reserve_room = free_any_q && ($countones(~entry_busy_i) >= PF_MSHR_FREE);
+  assign reserve_room = $countones(free_q) >= PF_MSHR_FREE;
 
   // --------------------------------------------------------------------------
   // Load pipes
@@ -210,6 +204,7 @@ module lgh_mshr_alloc
   logic       [LP_N-1:0] lp_wb;
   logic                  lp_same_line;
   logic       [LP_N-1:0] lp_open;
+  logic                  lp_first_alloc;
 
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
@@ -226,16 +221,16 @@ module lgh_mshr_alloc
   always_comb begin
     lp_merge_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && lp_found[0] &&
         (|(lp_hits[0] & entry_merge_open_i & entry_merge_room_i));
-    lp_alloc_o[0] = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && !lp_found[0] && free_two_q;
+    lp_first_alloc = lp_mshr_req_lw_i[0].valid && !lp_wb[0] && !lp_found[0] && free_two_q;
+    lp_alloc_o[0] = lp_first_alloc;
     lp_pick_o[0] = lp_found[0] ? lp_hits[0] : free_first_q;
     lp_index_o[0] = lp_found[0] ? encode(lp_hits[0]) : free_first_idx_q;
   end
 
-  // Pipe 1 is answered without pipe 0's answer. On the same line both see the
-  // same entries and writeback lines, so pipe 1 merges into what pipe 0
-  // allocates and, when both merge, asks for room for two. On another line
-  // it takes the highest free entry, or the lowest when pipe 0 has no
-  // request, and is refused when the two could collide.
+  // On pipe 0's line both pipes see the same entries and writeback lines, so
+  // pipe 1 merges into what pipe 0 allocates and, when both merge, asks for
+  // room for two. On another line pipe 1 takes the highest free entry, and
+  // with two free only when pipe 0 takes none.
   always_comb begin
     lp_merge_o[1] = 1'b0;
     lp_alloc_o[1] = 1'b0;
@@ -252,12 +247,10 @@ module lgh_mshr_alloc
         end
       end else if (lp_same_line) begin
         lp_merge_o[1] = free_two_q;
-      end else if (free_three_q) begin
-        lp_alloc_o[1] = 1'b1;
+      end else begin
+        lp_alloc_o[1] = free_three_q || (free_two_q && !lp_first_alloc);
         lp_pick_o[1]  = free_last_q;
         lp_index_o[1] = free_last_idx_q;
-      end else begin
-        lp_alloc_o[1] = free_two_q && !lp_mshr_req_lw_i[0].valid;
       end
     end
   end
@@ -277,8 +270,8 @@ module lgh_mshr_alloc
   // --------------------------------------------------------------------------
 
   // One of them opens or takes over an entry per cycle, the atomic first. A
-  // head request always finds an entry, because loads leave the last one,
-  // and a prefetch waits for PF_MSHR_FREE free ones.
+  // head request finds an entry whenever one is free, because loads leave
+  // the last one and a prefetch waits for PF_MSHR_FREE free ones.
   entry_vec_t               amo_hits;
   logic                     amo_found;
   logic                     amo_wb;
@@ -366,6 +359,26 @@ module lgh_mshr_alloc
 
   assign amo_hits_o = amo_hits;
   assign sb_hits_o  = sb_hits;
+
+  // A head request refused for a cause of its own cycle alone, while an
+  // entry is free, is told to ask again. Any other refusal waits for the
+  // retirement of an MSHR or a writeback entry.
+  logic sb_retry;
+  logic sb_retry_q;
+
+  assign sb_retry = sb_mshr_req_valid_i && sb_mshr_req_i.head && free_any_q && !sb_wb &&
+      !sb_found && (sb_load < COUNT_W'(BARRED_LIMIT)) &&
+      (amo_mshr_req_valid_i || sb_lp_line || sb_u1_set);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_retry_q <= 1'b0;
+    end else begin
+      sb_retry_q <= sb_retry;
+    end
+  end
+
+  assign mshr_sb_retry_o = sb_retry_q;
 
   // --------------------------------------------------------------------------
   // Prefetches and probes

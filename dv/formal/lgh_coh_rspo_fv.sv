@@ -31,6 +31,7 @@ module lgh_coh_rspo_fv
   logic                     rspo_valid;
   home_rspo_t               rspo;
   logic                     compack_out;
+  mshr_event_t              compack_sent;
   logic        [PIPE_N-1:0] pipe_q;
   count_t                   grant_left_q;
   count_t                   owed_q;
@@ -113,7 +114,8 @@ module lgh_coh_rspo_fv
       .wb_beat_i            (wb_beat_i),
       .wb_taken_o           (),
       .coh_home_rspo_valid_o(rspo_valid),
-      .coh_home_rspo_o      (rspo)
+      .coh_home_rspo_o      (rspo),
+      .compack_sent_o       (compack_sent)
   );
 
   // --------------------------------------------------------------------------
@@ -137,6 +139,12 @@ module lgh_coh_rspo_fv
       p_queue_bound : assert (reserved_q <= count_t'(COMPACK_N));
       p_compack_order : assert (!compack_out || rspo.tag == home_tag_t'(send_seq_q));
       p_compack_sent : assert (!compack_out || reserved_q != '0);
+
+      // The MSHR file sees each CompAck in the cycle it is on the wires
+      p_sent_event :
+      assert (compack_sent.valid == compack_out &&
+              (!compack_out || (home_tag_t'(compack_sent.mshr) == rspo.tag &&
+                                compack_sent.line == rspo.line)));
 
       // Credit and queue accounting
       p_home_bound : assert (owed_q <= count_t'(GRANT) && grant_left_q <= count_t'(GRANT));

@@ -24,7 +24,8 @@ module lgh_mshr_fv
     input home_rspi_t              rspi_i,
     input logic                    install_ready_i,
     input line_event_t             inv_i,
-    input lq_vec_t                 lq_free_i
+    input lq_vec_t                 lq_free_i,
+    input mshr_event_t             compack_i
 );
 
   // verilog_format: off
@@ -39,6 +40,7 @@ module lgh_mshr_fv
 
   mshr_lp_rsp_t  [LP_N-1:0] lp_rsp;
   logic                     sb_ready;
+  logic                     sb_retry;
   logic                     amo_ready;
   logic                     pf_ready;
   logic                     req_valid;
@@ -177,6 +179,7 @@ module lgh_mshr_fv
       .sb_mshr_req_valid_i     (sb_valid_i),
       .sb_mshr_req_i           (sb_req_i),
       .mshr_sb_req_ready_o     (sb_ready),
+      .mshr_sb_retry_o         (sb_retry),
       .sb_mshr_head_valid_i    (sb_head_valid_i),
       .sb_mshr_head_line_i     (sb_head_line_i),
       .amo_mshr_req_valid_i    (amo_valid_i),
@@ -192,6 +195,7 @@ module lgh_mshr_fv
       .coh_mshr_req_ready_i    (req_ready_i),
       .coh_mshr_rspi_valid_i   (rspi_valid_i),
       .coh_mshr_rspi_i         (rspi_i),
+      .coh_mshr_compack_i      (compack_i),
       .mshr_up_install_valid_o (install_valid),
       .mshr_up_install_o       (install),
       .up_mshr_install_ready_i (install_ready_i),
@@ -208,11 +212,21 @@ module lgh_mshr_fv
   // --------------------------------------------------------------------------
 
   // A Get opens a transaction. Its last response beat completes the grant,
-  // the install is taken and reported by U4, and the retire pulse closes it.
+  // the install is taken and reported by U4, its CompAck leaves, and the
+  // retire pulse closes it.
   entry_vec_t                   taken_q;
   entry_vec_t                   installed_q;
+  entry_vec_t                   csent_q;
   count_t     [MSHR_N-1:0]      merged_q;
   logic       [MSHR_N-1:0][1:0] joins;
+
+  // The CompAck of an install leaves the coherence controller at some later
+  // cycle, after any number of snoop answers, and names its entry once
+  always_comb begin
+    if (rst_ni && compack_i.valid) begin
+      assume (installed_q[compack_i.mshr] && !csent_q[compack_i.mshr]);
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < MSHR_N; entry++) begin
@@ -235,6 +249,7 @@ module lgh_mshr_fv
       got_q       <= '0;
       taken_q     <= '0;
       installed_q <= '0;
+      csent_q     <= '0;
       out_msg_q   <= '{default: REQ_GETS};
       out_line_q  <= '0;
       merged_q    <= '0;
@@ -269,10 +284,13 @@ module lgh_mshr_fv
 
       if (installed_u4.valid) installed_q[installed_u4.mshr] <= 1'b1;
 
+      if (compack_i.valid) csent_q[compack_i.mshr] <= 1'b1;
+
       if (retire.valid) begin
         got_q[retire.mshr]       <= 1'b0;
         taken_q[retire.mshr]     <= 1'b0;
         installed_q[retire.mshr] <= 1'b0;
+        csent_q[retire.mshr]     <= 1'b0;
       end
     end
   end
@@ -283,12 +301,14 @@ module lgh_mshr_fv
 
   logic       line_twice;
   logic       merge_over;
+  logic       get_owed;
   entry_vec_t retire_ready;
   entry_vec_t install_wait;
 
   always_comb begin
     line_twice = 1'b0;
     merge_over = 1'b0;
+    get_owed   = 1'b0;
     for (int entry = 0; entry < MSHR_N; entry++) begin
       for (int other = entry + 1; other < MSHR_N; other++) begin
         if (u_mshr.busy[entry] && u_mshr.busy[other] &&
@@ -298,7 +318,13 @@ module lgh_mshr_fv
       end
       if (merged_q[entry] > count_t'(MSHR_SEC_N)) merge_over = 1'b1;
       install_wait[entry] = got_q[entry] && !taken_q[entry];
-      retire_ready[entry] = installed_q[entry] && u_mshr.lq_mask_q[entry] == '0;
+      retire_ready[entry] = installed_q[entry] && csent_q[entry] && u_mshr.lq_mask_q[entry] == '0;
+
+      // A Get on the index or the line of a grant whose CompAck is unsent
+      if (get_accept && installed_q[entry] && !csent_q[entry] &&
+          (req.txn == txn_id_t'(entry) || req.line == u_mshr.line_q[entry])) begin
+        get_owed = 1'b1;
+      end
     end
   end
 
@@ -319,6 +345,67 @@ module lgh_mshr_fv
       p_install_granted : assert (!install_valid || install_wait[install.mshr]);
       p_retire_prompt : assert (retire_ready == '0 || retire.valid);
       p_retire_installed : assert (!retire.valid || retire_ready[retire.mshr]);
+      p_get_after_compack : assert (!get_owed);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Room
+  // --------------------------------------------------------------------------
+
+  // A load miss is refused for room only with fewer than two entries free
+  // after pipe 0's allocation, and never takes the last one. A head or
+  // atomic request is refused while an entry is free only for its line, its
+  // set or a cause of its own cycle, which is answered by a retry pulse.
+  localparam int unsigned BARRED_LIMIT = WAYS - 2;
+
+  logic [MSHR_IDX_W:0] free_now;
+  logic [    LP_N-1:0] lp_miss;
+  logic [         1:0] lp_allocs;
+  logic                amo_cause;
+  logic                sb_lasting;
+  logic                sb_passing;
+  logic                sb_refused_q;
+
+  always_comb begin
+    free_now  = '0;
+    lp_allocs = '0;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      free_now = free_now + (MSHR_IDX_W + 1)'(!u_mshr.busy[entry]);
+    end
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      lp_miss[pipe] = lp_req_i[pipe].valid && !u_mshr.u_alloc.lp_wb[pipe] &&
+          !u_mshr.u_alloc.lp_found[pipe];
+      lp_allocs = lp_allocs + 2'(u_mshr.lp_alloc[pipe]);
+    end
+    amo_cause = u_mshr.u_alloc.amo_wb || u_mshr.u_alloc.amo_found || u_mshr.u_alloc.amo_lp_line ||
+        u_mshr.u_alloc.amo_u1_set || u_mshr.u_alloc.amo_load >= (MSHR_IDX_W + 2)'(BARRED_LIMIT);
+    sb_lasting = u_mshr.u_alloc.sb_wb || u_mshr.u_alloc.sb_found ||
+        u_mshr.u_alloc.sb_load >= (MSHR_IDX_W + 2)'(BARRED_LIMIT);
+    sb_passing = amo_valid_i || u_mshr.u_alloc.sb_lp_line || u_mshr.u_alloc.sb_u1_set;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_refused_q <= 1'b0;
+    end else begin
+      sb_refused_q <= sb_valid_i && sb_req_i.head && !sb_ready && free_now != '0 && !sb_lasting;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      p_load_room_first : assert (!(lp_miss[0] && free_now >= 2) || u_mshr.lp_alloc[0]);
+      p_load_room_second :
+      assert (!(lp_miss[1] && !u_mshr.u_alloc.lp_same_line &&
+                free_now >= 2 + (MSHR_IDX_W + 1)'(u_mshr.lp_alloc[0])) || u_mshr.lp_alloc[1]);
+      p_load_leaves_one : assert (lp_allocs == '0 || free_now > (MSHR_IDX_W + 1)'(lp_allocs));
+      p_amo_room :
+      assert (!(amo_valid_i && amo_req_i.head && free_now != '0 && !amo_cause) || amo_ready);
+      p_head_room :
+      assert (!(sb_valid_i && sb_req_i.head && free_now != '0 && !sb_lasting && !sb_passing) ||
+              sb_ready);
+      p_head_retry : assert (sb_retry == sb_refused_q);
     end
   end
 
@@ -395,8 +482,8 @@ module lgh_mshr_fv
     end
   end
 
-  // The allocator offers free entries only, and its registered picks are
-  // those of the offered vector
+  // The allocator offers exactly the free entries, and its registered picks
+  // are those of the offered vector
   entry_vec_t                free;
   entry_vec_t                free_first;
   entry_vec_t                free_last;
@@ -432,7 +519,7 @@ module lgh_mshr_fv
         free_middle = entry_vec_t'(1) << entry;
       end
     end
-    picks_match = (free & u_mshr.busy) == '0 && u_mshr.u_alloc.free_first_q == free_first &&
+    picks_match = free == ~u_mshr.busy && u_mshr.u_alloc.free_first_q == free_first &&
         u_mshr.u_alloc.free_last_q == free_last &&
         u_mshr.u_alloc.free_middle_q == free_middle &&
         u_mshr.u_alloc.free_first_idx_q == free_first_idx &&
@@ -442,9 +529,20 @@ module lgh_mshr_fv
         u_mshr.u_alloc.free_three_q == (free_count >= 3);
   end
 
+  logic compack_match;
+
+  always_comb begin
+    compack_match = 1'b1;
+    for (int entry = 0; entry < MSHR_N; entry++) begin
+      if (csent_q[entry] && !installed_q[entry]) compack_match = 1'b0;
+      if (u_mshr.busy[entry] && u_mshr.compack_q[entry] != csent_q[entry]) compack_match = 1'b0;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       i_free_picks : assert (picks_match);
+      i_compack : assert (compack_match);
       i_entries : assert (entry_bad == '0);
       i_pipe : assert (pipe_match);
       i_credit_total : assert (held_q + owed_q + grant_left_q == count_t'(GET_GRANT));
@@ -465,12 +563,18 @@ module lgh_mshr_fv
 
   logic load_merged;
   logic load_refused;
+  logic compack_wait;
 
   always_comb begin
     load_merged  = 1'b0;
     load_refused = 1'b0;
+    compack_wait = 1'b0;
     for (int entry = 0; entry < MSHR_N; entry++) begin
       if (u_mshr.busy[entry] && joins[entry] != '0) load_merged = 1'b1;
+      // Installed with every merged load released, and held by its CompAck
+      if (installed_q[entry] && !csent_q[entry] && u_mshr.lq_mask_q[entry] == '0) begin
+        compack_wait = 1'b1;
+      end
     end
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       if (lp_rsp[pipe].full) load_refused = 1'b1;
@@ -489,6 +593,8 @@ module lgh_mshr_fv
       cover (rspi_valid_i && rspi_i.msg == RSPI_DATA && out_msg_q[rspi_entry] == REQ_UPGRADE);
       c_install_taken : cover (install_accept);
       c_entry_retired : cover (retire.valid);
+      c_compack_waits : cover (compack_wait);
+      c_head_retry : cover (sb_retry);
       c_merged_retired : cover (retire.valid && merged_q[retire.mshr] != '0);
     end
   end

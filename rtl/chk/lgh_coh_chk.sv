@@ -28,6 +28,7 @@ module lgh_coh_chk
     input home_req_t                     mshr_coh_req_i,
     input logic                          coh_mshr_req_ready_o,
     input logic                          coh_mshr_rspi_valid_o,
+    input mshr_event_t                   coh_mshr_compack_o,
     input logic                          coh_up_snp_valid_o,
     input coh_snp_t                      coh_up_snp_o,
     input logic                          up_coh_snp_ready_i,
@@ -90,9 +91,12 @@ module lgh_coh_chk
   logic       [     SNP_N-1:0] snoop_pending_q;
   logic       [     AGE_W-1:0] snoop_age_q      [     SNP_N];
 
-  // Outstanding Gets and Puts
+  // Outstanding Gets and Puts, and CompAcks not yet on the wires
   logic       [    MSHR_N-1:0] get_open_q;
   line_addr_t                  get_line_q       [    MSHR_N];
+  logic       [    MSHR_N-1:0] compack_owed_q;
+  line_addr_t                  compack_line_q   [    MSHR_N];
+  logic                        compack_out;
   logic       [      WB_N-1:0] put_open_q;
   logic                        put_on_wire;
   logic                        rspi_put_ack;
@@ -233,7 +237,44 @@ module lgh_coh_chk
 
   assign rspi_put_ack = home_coh_rspi_valid_i && (home_coh_rspi_i.msg == RSPI_PUT_ACK);
 
+  // A transaction holds its index and its line until its CompAck is on the
+  // wires, also after the install
+  assign compack_out  = coh_home_rspo_valid_o && (coh_home_rspo_o.msg == RSPO_COMP_ACK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compack_owed_q <= '0;
+    end else begin
+      if (compack_out) begin
+        compack_owed_q[coh_home_rspo_o.tag[MSHR_IDX_W-1:0]] <= 1'b0;
+      end
+      if (up_coh_compack_u5_i.valid) begin
+        compack_owed_q[up_coh_compack_u5_i.mshr] <= 1'b1;
+        compack_line_q[up_coh_compack_u5_i.mshr] <= up_coh_compack_u5_i.line;
+      end
+    end
+  end
+
+  a_compack_sent_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   coh_mshr_compack_o.valid == compack_out &&
+                   (!compack_out || (coh_mshr_compack_o.line == coh_home_rspo_o.line &&
+                                     home_tag_t'(coh_mshr_compack_o.mshr) == coh_home_rspo_o.tag)));
+
   for (genvar mshr = 0; mshr < MSHR_N; mshr++) begin : g_get
+    a_compack_owed_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     up_coh_compack_u5_i.valid && (up_coh_compack_u5_i.mshr == mshr_idx_t'(mshr)) |->
+                     !compack_owed_q[mshr]);
+
+    a_get_after_compack_index :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     get_send && compack_owed_q[mshr] |-> mshr_coh_req_i.txn != txn_id_t'(mshr));
+
+    a_get_after_compack_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     get_send && compack_owed_q[mshr] |-> mshr_coh_req_i.line != compack_line_q[mshr]);
+
     a_get_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      get_send && get_open_q[mshr] |-> mshr_coh_req_i.txn != txn_id_t'(mshr));

@@ -25,6 +25,7 @@ module lgh_mshr_chk
     input logic                                  coh_mshr_req_ready_i,
     input logic                                  coh_mshr_rspi_valid_i,
     input home_rspi_t                            coh_mshr_rspi_i,
+    input mshr_event_t                           coh_mshr_compack_i,
     input logic                                  mshr_up_install_valid_o,
     input mshr_install_t                         mshr_up_install_o,
     input logic                                  up_mshr_install_ready_i,
@@ -37,6 +38,7 @@ module lgh_mshr_chk
     input logic          [MSHR_N-1:0]            sent_q,
     input logic          [MSHR_N-1:0][BEATS-1:0] beats_q,
     input logic          [MSHR_N-1:0]            acked_q,
+    input logic          [MSHR_N-1:0]            compack_q,
     input logic          [MSHR_N-1:0][      3:0] count_q,
     input lq_vec_t       [MSHR_N-1:0]            lq_mask_q,
     input logic          [MSHR_N-1:0]            busy,
@@ -82,6 +84,7 @@ module lgh_mshr_chk
   mshr_idx_t                  rspi_entry;
   lq_vec_t                    lq_seen;
   logic      [MSHR_IDX_W+1:0] set_count;
+  logic      [    MSHR_N-1:0] done;
 
   assign rspi_entry = mshr_idx_t'(coh_mshr_rspi_i.txn);
 
@@ -100,6 +103,7 @@ module lgh_mshr_chk
 
     for (int entry = 0; entry < MSHR_N; entry++) begin
       if (!busy[entry]) free_count = free_count + 1'b1;
+      done[entry] = state_q[entry] == MS_DONE;
 
       for (int other = entry + 1; other < MSHR_N; other++) begin
         if (busy[entry] && busy[other] && (line_q[entry] == line_q[other])) line_twice = 1'b1;
@@ -279,8 +283,19 @@ module lgh_mshr_chk
   a_retire_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mshr_retire_o.valid |-> state_q[mshr_retire_o.mshr] == MS_DONE &&
-                   lq_mask_q[mshr_retire_o.mshr] == '0 &&
+                   compack_q[mshr_retire_o.mshr] && lq_mask_q[mshr_retire_o.mshr] == '0 &&
                    line_q[mshr_retire_o.mshr] == mshr_retire_o.line);
+
+  // The CompAck of an entry leaves once, after its install, and the entry
+  // keeps its index and line until then
+  a_compack_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   coh_mshr_compack_i.valid |-> state_q[coh_mshr_compack_i.mshr] == MS_DONE &&
+                   !compack_q[coh_mshr_compack_i.mshr] &&
+                   line_q[coh_mshr_compack_i.mshr] == coh_mshr_compack_i.line);
+
+  a_compack_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (compack_q & busy & ~done) == '0);
 
   a_barred_upgrades :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !upgrade_unbarred);

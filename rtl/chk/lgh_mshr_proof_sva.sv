@@ -23,6 +23,7 @@ module lgh_mshr_proof_sva
     input mshr_install_t                mshr_up_install_o,
     input logic                         up_mshr_install_ready_i,
     input mshr_event_t                  up_mshr_installed_u4_i,
+    input mshr_event_t                  coh_mshr_compack_i,
     input mshr_event_t                  mshr_retire_o,
     input logic          [  MSHR_N-1:0] busy,
     input line_addr_t    [  MSHR_N-1:0] line_q,
@@ -97,12 +98,13 @@ module lgh_mshr_proof_sva
   end
 
   // --------------------------------------------------------------------------
-  // Grant, install and retirement
+  // Grant, install, CompAck and retirement
   // --------------------------------------------------------------------------
 
   entry_vec_t got_q;
   entry_vec_t taken_q;
   entry_vec_t installed_q;
+  entry_vec_t sent_q;
   entry_vec_t install_wait;
   entry_vec_t retire_ready;
   mshr_idx_t  rspi_entry;
@@ -115,7 +117,7 @@ module lgh_mshr_proof_sva
   always_comb begin
     for (int entry = 0; entry < MSHR_N; entry++) begin
       install_wait[entry] = got_q[entry] && !taken_q[entry];
-      retire_ready[entry] = installed_q[entry] && lq_mask_q[entry] == '0;
+      retire_ready[entry] = installed_q[entry] && sent_q[entry] && lq_mask_q[entry] == '0;
     end
   end
 
@@ -124,16 +126,19 @@ module lgh_mshr_proof_sva
       got_q       <= '0;
       taken_q     <= '0;
       installed_q <= '0;
+      sent_q      <= '0;
     end else begin
       if (rspi_last) got_q[rspi_entry] <= 1'b1;
       if (mshr_up_install_valid_o && up_mshr_install_ready_i) begin
         taken_q[mshr_up_install_o.mshr] <= 1'b1;
       end
       if (up_mshr_installed_u4_i.valid) installed_q[up_mshr_installed_u4_i.mshr] <= 1'b1;
+      if (coh_mshr_compack_i.valid) sent_q[coh_mshr_compack_i.mshr] <= 1'b1;
       if (mshr_retire_o.valid) begin
         got_q[mshr_retire_o.mshr]       <= 1'b0;
         taken_q[mshr_retire_o.mshr]     <= 1'b0;
         installed_q[mshr_retire_o.mshr] <= 1'b0;
+        sent_q[mshr_retire_o.mshr]      <= 1'b0;
       end
     end
   end
@@ -175,6 +180,16 @@ module lgh_mshr_proof_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mshr_retire_o.valid |-> retire_ready[mshr_retire_o.mshr]);
 
+  a_compack_installed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   coh_mshr_compack_i.valid |-> installed_q[coh_mshr_compack_i.mshr] &&
+                   !sent_q[coh_mshr_compack_i.mshr]);
+
+  // No Get leaves on the index of an installed grant whose CompAck is unsent
+  a_get_after_compack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   get_accept |-> !installed_q[mshr_coh_req_o.txn[MSHR_IDX_W-1:0]]);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -193,6 +208,7 @@ bind lgh_mshr lgh_mshr_proof_sva u_lgh_mshr_proof_sva (
     .mshr_up_install_o      (mshr_up_install_o),
     .up_mshr_install_ready_i(up_mshr_install_ready_i),
     .up_mshr_installed_u4_i (up_mshr_installed_u4_i),
+    .coh_mshr_compack_i     (coh_mshr_compack_i),
     .mshr_retire_o          (mshr_retire_o),
     .busy                   (busy),
     .line_q                 (line_q),

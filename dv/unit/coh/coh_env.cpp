@@ -227,6 +227,8 @@ void Env::reset_models() {
   wb_retire_pulses_ = 0;
   wb_retire_falls_ = 0;
   mshrs_.clear();
+  busy_before_.clear();
+  retry_expected_ = false;
   for (LqEntry& entry : lq_) entry = LqEntry{};
   sb_.clear();
   head_ = HeadState::kIdle;
@@ -246,7 +248,7 @@ void Env::check_reset_outputs() {
   if (t.req_valid_o || t.snp_credit_o || t.rspi_credit_o || t.rspo_valid_o)
     fail("home-side valid or credit high during reset");
   if (t.up_snp_valid_o || t.inst_valid_o || t.retire_valid_o || t.wb_retire_o ||
-      t.snp_wait_valid_o)
+      t.snp_wait_valid_o || t.sb_retry_o)
     fail("internal valid high during reset");
   if (t.wb_lines_valid_o || t.barred_valid_o) fail("writeback or barred list not empty in reset");
 }
@@ -650,6 +652,19 @@ void Env::home_receive_request() {
       fail("Get txn %d reused before its grant", txn);
       return;
     }
+    // A transaction lasts until the home has its CompAck
+    for (const auto& item : compack_wait_) {
+      if (item.first == txn) {
+        fail("Get for line %llx carries txn %d before the CompAck of its grant to line %llx",
+             static_cast<unsigned long long>(line), txn, static_cast<unsigned long long>(item.second));
+        return;
+      }
+      if (item.second == line) {
+        fail("Get txn %d for line %llx sent before the CompAck of the line's grant to txn %d", txn,
+             static_cast<unsigned long long>(line), item.first);
+        return;
+      }
+    }
     open_txn_[txn] = line;
     HomeGet get;
     get.hart = 0;
@@ -829,6 +844,17 @@ void Env::home_receive_rspo() {
     dir_[progress.line].busy = false;
     compack_owed_--;
     compack_cycle[progress.line] = now_;
+    auto pushed = compack_push_cycle.find(progress.line);
+    if (pushed != compack_push_cycle.end())
+      stats_.compack_wait_max = std::max(stats_.compack_wait_max, now_ - pushed->second);
+    MshrEntry* entry = entry_by_index(progress.tag);
+    if (!entry || entry->line != progress.line || !entry->installed) {
+      fail("CompAck for MSHR %d line %llx finds no installed entry of that line", progress.tag,
+           static_cast<unsigned long long>(progress.line));
+      return;
+    }
+    entry->compack_sent = true;
+    entry->compack_sent_cycle = now_;
     schedule_credit(1, kClassCompAck, config_.credit_lat_min, config_.credit_lat_max);
     return;
   }

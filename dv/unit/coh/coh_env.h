@@ -115,6 +115,10 @@ struct Config {
   int grant_poison_rate = 3;
   int sb_limit = 8;
   int pf_rate = 0;
+
+  // Cycles in percent in which load pipe 0 presents nothing, so that pipe 1
+  // presents alone
+  int pipe0_idle_rate = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -152,6 +156,8 @@ struct MshrEntry {
   uint64_t install_cycle = 0;
   bool installed = false;
   uint64_t installed_cycle = 0;
+  bool compack_sent = false;
+  uint64_t compack_sent_cycle = 0;
   uint64_t quiet_since = 0;
   uint64_t inv_cycle = 0;
   uint64_t free_since = 0;
@@ -334,6 +340,10 @@ struct Stats {
   uint64_t get_after_put = 0;
   uint64_t forced_requests = 0;
   uint64_t compack_full_refusals = 0;
+  uint64_t compack_wait_max = 0;
+  uint64_t requests_on_owed_line = 0;
+  uint64_t allocs_with_compack_owed = 0;
+  uint64_t head_retries = 0;
   uint64_t pf_offers = 0;
   uint64_t pf_accepts = 0;
   uint64_t pf_refusals = 0;
@@ -395,6 +405,7 @@ class Env {
   int mshr_count() const { return live_entries(); }
   std::vector<uint64_t> victim_lines;
   std::map<uint64_t, uint64_t> compack_cycle;
+  std::map<uint64_t, uint64_t> compack_push_cycle;
   std::map<uint64_t, uint64_t> snoop_cycle;
   std::map<uint64_t, uint64_t> put_ack_cycle;
   std::map<uint64_t, uint64_t> amo_accept_cycle;
@@ -475,6 +486,9 @@ class Env {
   void check_liveness();
   void check_wb_retire();
   void check_install(const PipeOp& op);
+  void check_refusals();
+  bool compack_owed(uint64_t line) const;
+  int barred_in_set(uint64_t line) const;
 
   // Random helpers
   int rand_range(int low, int high);
@@ -537,6 +551,11 @@ class Env {
   uint64_t last_progress_ = 0;
   int alloc_low_ = 0;
   int alloc_high_ = 0;
+
+  // Busy lines and the CompAcks owed at the start of the cycle, and the SB
+  // retry pulse expected in the next one
+  std::set<uint64_t> busy_before_;
+  bool retry_expected_ = false;
 
   // Load queue and store buffer
   LqEntry lq_[kLqEntries];

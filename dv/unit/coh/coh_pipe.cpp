@@ -156,6 +156,7 @@ void Env::pipe_late() {
         t.compack_mshr_i = static_cast<uint8_t>(op.mshr);
         t.compack_line_i = op.line;
         compack_done_[std::make_pair(op.mshr, op.line)]++;
+        compack_push_cycle[op.line] = now_;
       }
     }
   }

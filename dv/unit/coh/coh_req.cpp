@@ -197,6 +197,7 @@ void Env::lq_drive() {
 
   // Load misses in LW, new ones and retries
   for (int pipe = 0; pipe < 2; pipe++) {
+    if (pipe == 0 && config_.pipe0_idle_rate > 0 && chance(config_.pipe0_idle_rate)) continue;
     int chosen = -1;
     for (int index = 0; index < kLqEntries && chosen < 0; index++) {
       LqEntry& entry = lq_[index];
@@ -444,6 +445,11 @@ void Env::accept_request(uint64_t line, Requester who, bool upgrade, uint64_t ut
       return;
     }
   }
+  for (const auto& item : mshrs_)
+    if (item.second.installed && !item.second.compack_sent) {
+      stats_.allocs_with_compack_owed++;
+      break;
+    }
   MshrEntry entry;
   entry.line = line;
   entry.first = who;
@@ -626,6 +632,14 @@ void Env::sample() {
   alloc_high_ = 0;
   entries_before_ = live_entries();
   uint64_t since_reset = now_ - reset_end_;
+  busy_before_.clear();
+  for (const auto& item : mshrs_) busy_before_.insert(item.first);
+  if (static_cast<bool>(t.sb_retry_o) != retry_expected_) {
+    fail("SB retry pulse %d, expected %d after the head request of the previous cycle", t.sb_retry_o,
+         retry_expected_);
+    return;
+  }
+  if (t.sb_retry_o) stats_.head_retries++;
 
   // Credits returned by the block
   if (since_reset < static_cast<uint64_t>(kSnpEntries) && !t.snp_credit_o)
@@ -678,6 +692,11 @@ void Env::sample() {
       fail("MSHR %d retired with LQ entry %d still merged", index, *entry->lq.begin());
       return;
     }
+    if (!entry->compack_sent || entry->compack_sent_cycle >= now_) {
+      fail("MSHR %d (line %llx) retired before the CompAck of its grant was sent", index,
+           static_cast<unsigned long long>(entry->line));
+      return;
+    }
     trace("retire mshr=%d line=%llx", index, static_cast<unsigned long long>(entry->line));
     last_retired_line_ = entry->line;
     last_retired_cycle_ = now_;
@@ -687,6 +706,8 @@ void Env::sample() {
     last_progress_ = now_;
   }
 
+  check_refusals();
+  if (failed_) return;
   requesters_sample();
   if (failed_) return;
   if (live_entries() > kMshrs) fail("more than %d MSHR entries live", kMshrs);
@@ -868,10 +889,11 @@ void Env::check_barred() {
 void Env::check_liveness() {
   for (const auto& item : mshrs_) {
     const MshrEntry& entry = item.second;
-    if (!entry.installed || !entry.lq.empty()) continue;
-    uint64_t since = std::max(entry.installed_cycle, entry.free_since);
+    if (!entry.installed || !entry.lq.empty() || !entry.compack_sent) continue;
+    uint64_t since = std::max({entry.installed_cycle, entry.free_since, entry.compack_sent_cycle});
     if (now_ > since + 32) {
-      fail("MSHR %d installed with no merged load left, not retired after 32 cycles", entry.index);
+      fail("MSHR %d installed with its CompAck sent and no merged load left, not retired after 32 cycles",
+           entry.index);
       return;
     }
   }
@@ -887,6 +909,102 @@ void Env::check_liveness() {
   if (now_ > last_progress_ + config_.watchdog && !quiet())
     fail("watchdog: no message, install or retirement for %llu cycles",
          static_cast<unsigned long long>(config_.watchdog));
+}
+
+// ----------------------------------------------------------------------------
+// Refusals
+// ----------------------------------------------------------------------------
+
+bool Env::compack_owed(uint64_t line) const {
+  auto found = mshrs_.find(line);
+  return found != mshrs_.end() && found->second.installed && !found->second.compack_sent;
+}
+
+// Barred lines, the SB head and the held line in the set of a line, as the
+// evictable-way rule counts them
+int Env::barred_in_set(uint64_t line) const {
+  const Vlgh_coh_tb& t = *top_;
+  int count = 0;
+  for (int index = 0; index < kMshrs; index++) {
+    if (!((t.barred_valid_o >> index) & 1)) continue;
+    if (set_of(get_bits(t.barred_line_o, index * kLineW, kLineW)) == set_of(line)) count++;
+  }
+  if (t.sb_head_valid_i && set_of(t.sb_head_line_i) == set_of(line)) count++;
+  if (t.hold_valid_i && set_of(t.hold_line_i) == set_of(line)) count++;
+  return count;
+}
+
+// A load miss to a new line is refused for room only when fewer than two
+// MSHRs are free after pipe 0's allocation, and an SB head or atomic request
+// only when none is free. The SB retry pulse follows a head refusal for a
+// cause of that cycle alone while an entry was free.
+void Env::check_refusals() {
+  const Vlgh_coh_tb& t = *top_;
+  int free = kMshrs - static_cast<int>(busy_before_.size());
+  auto in_wb_list = [&](uint64_t line) {
+    for (int index = 0; index < kWbEntries; index++) {
+      if (!((t.wb_lines_valid_o >> index) & 1)) continue;
+      if (get_bits(t.wb_lines_line_o, index * kLineW, kLineW) == line) return true;
+    }
+    return false;
+  };
+  auto load_on = [&](uint64_t line) {
+    for (int pipe = 0; pipe < 2; pipe++)
+      if (load_req_[pipe] >= 0 && lq_[load_req_[pipe]].line == line) return true;
+    return false;
+  };
+  auto install_u1 = [&](uint64_t line) {
+    for (const PipeOp& op : pipe_)
+      if (op.kind == OpKind::kInstall && now_ - op.accept == 1 && set_of(op.line) == set_of(line)) return true;
+    return false;
+  };
+
+  bool first_valid = false;
+  bool first_alloc = false;
+  uint64_t first_line = 0;
+  for (int pipe = 0; pipe < 2; pipe++) {
+    int index = load_req_[pipe];
+    if (index < 0) continue;
+    uint64_t line = lq_[index].line;
+    bool accepted = get_bits(t.lp_rsp_accepted_o, pipe, 1);
+    bool miss = !busy_before_.count(line) && !in_wb_list(line);
+    bool same = first_valid && first_line == line;
+    if (compack_owed(line)) stats_.requests_on_owed_line++;
+    if (miss && !accepted && !same && free - (first_alloc ? 1 : 0) >= 2) {
+      fail("load miss to line %llx on pipe %d refused with %d MSHRs free", static_cast<unsigned long long>(line),
+           pipe, free - (first_alloc ? 1 : 0));
+      return;
+    }
+    if (pipe == 0) {
+      first_valid = true;
+      first_line = line;
+      first_alloc = miss && accepted;
+    }
+  }
+
+  retry_expected_ = false;
+  if (amo_req_driven_) {
+    uint64_t line = atom_line_;
+    if (compack_owed(line)) stats_.requests_on_owed_line++;
+    bool cause = busy_before_.count(line) || in_wb_list(line) || load_on(line) || install_u1(line) ||
+                 barred_in_set(line) >= kWays - 2;
+    if (!t.amo_req_ready_o && free >= 1 && !cause) {
+      fail("atomic request for line %llx refused with %d MSHRs free", static_cast<unsigned long long>(line), free);
+      return;
+    }
+  }
+  if (sb_req_driven_ && sb_req_head_) {
+    uint64_t line = sb_req_line_;
+    if (compack_owed(line)) stats_.requests_on_owed_line++;
+    bool lasting = busy_before_.count(line) || in_wb_list(line) || barred_in_set(line) >= kWays - 2;
+    bool passing = t.amo_req_valid_i || load_on(line) || install_u1(line);
+    if (!t.sb_req_ready_o && free >= 1 && !lasting && !passing) {
+      fail("SB head request for line %llx refused with %d MSHRs free", static_cast<unsigned long long>(line),
+           free);
+      return;
+    }
+    retry_expected_ = !t.sb_req_ready_o && free >= 1 && !lasting && passing;
+  }
 }
 
 }  // namespace coh

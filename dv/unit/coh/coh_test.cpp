@@ -8,6 +8,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -367,6 +368,96 @@ bool test_amo_last_entries(Env& env) {
   return true;
 }
 
+// Requests for the line and for the MSHR index of a grant whose CompAck
+// waits behind snoop answers. In even rounds a load's GetS is granted S with
+// a store to the line at the SB head, which asks for an Upgrade. In odd
+// rounds the head's own GetM is installed and a store to another line
+// follows it, which would take the retired index.
+bool test_compack_wait(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  for (int round = 0; round < 8; round++) {
+    std::vector<uint64_t> owned;
+    for (int index = 0; index < 4; index++) {
+      uint64_t line = env.line_of(1 + index, round);
+      if (!fetch_line(env, line, false)) return false;
+      owned.push_back(line);
+    }
+
+    uint64_t line = env.line_of(0, round);
+    uint64_t other = env.line_of(5, round);
+    bool by_load = round % 2 == 0;
+    env.stall_installs = true;
+    if (by_load) {
+      env.remote_get(3, line, coh::kGetS, 0);
+      env.run(2);
+      env.issue_load(line);
+    }
+    env.push_store(line);
+    if (!run_until(env, [&] { return env.grant_delivered(line); }, 2000, "grant delivery")) return false;
+
+    // The four SnoopData answers enter the update pipe ahead of the install
+    for (int index = 0; index < 4; index++) env.remote_get(1 + index % 3, owned[index], coh::kGetS, 0);
+    if (!env.run(3)) return false;
+    env.stall_installs = false;
+    if (!run_until(env, [&] { return env.compack_push_cycle.count(line) != 0; }, 200, "CompAck queued"))
+      return false;
+    env.push_store(other);
+    if (!run_until(env, [&] { return env.compack_cycle.count(line) != 0; }, 200, "CompAck sent")) return false;
+    uint64_t waited = env.compack_cycle[line] - env.compack_push_cycle[line];
+    env.trace("CompAck of line %llx sent %llu cycles after U5", static_cast<unsigned long long>(line),
+              static_cast<unsigned long long>(waited));
+    if (!expect(env, waited >= 3, "CompAck did not wait behind the snoop answers")) return false;
+    if (!run_until(env, [&] { return env.sb_empty(); }, 3000, "stores performed")) return false;
+    if (!expect(env, env.array_state(line) == coh::kStateM && env.array_state(other) == coh::kStateM,
+                "stores not performed in M"))
+      return false;
+    if (!env.drain_out(5000)) return false;
+    env.compack_cycle.clear();
+    env.compack_push_cycle.clear();
+  }
+  const coh::Stats& stats = env.stats();
+  printf("compack_wait   wait_max=%llu owed_line_requests=%llu allocs_while_owed=%llu\n",
+         static_cast<unsigned long long>(stats.compack_wait_max),
+         static_cast<unsigned long long>(stats.requests_on_owed_line),
+         static_cast<unsigned long long>(stats.allocs_with_compack_owed));
+  return expect(env, stats.requests_on_owed_line > 0, "no request met a line whose CompAck was owed") &&
+         expect(env, stats.allocs_with_compack_owed > 0, "no entry opened while a CompAck was owed");
+}
+
+// Sixteen primary misses. Sixty loads, one in five to the line of an
+// earlier one, hold fifteen entries and are never refused for room while
+// two are free. The SB head's GetM, asked for while the loads still come,
+// takes the sixteenth.
+bool test_sixteen_misses(Env& env) {
+  env.reset(6);
+  env.random_stimulus = false;
+  for (int round = 0; round < 4; round++) {
+    std::vector<uint64_t> lines;
+    for (int index = 0; index < 60; index++) {
+      uint64_t line = index % 5 == 4 ? lines[index - 3] : env.line_of(8 + index % 40, 2 * round + index / 40);
+      lines.push_back(line);
+      if (!expect(env, env.issue_load(line), "no free LQ entry for a load")) return false;
+    }
+    if (!run_until(env, [&] { return env.mshr_count() == coh::kMshrs - 1; }, 60, "fifteen load misses"))
+      return false;
+    uint64_t store = env.line_of(50 + round, 1);
+    env.push_store(store);
+    if (!run_until(env, [&] { return env.has_mshr(store); }, 3, "SB head request accepted")) return false;
+    for (int cycle = 0; cycle < 40; cycle++) {
+      if (!expect(env, env.mshr_count() == coh::kMshrs, "sixteen entries not busy")) return false;
+      if (!env.run(1)) return false;
+    }
+    if (!expect(env, env.home_saw_get(store), "GetM not outstanding at the home")) return false;
+    std::set<uint64_t> asked;
+    for (uint64_t line : lines)
+      if (env.home_saw_get(line)) asked.insert(line);
+    if (!expect(env, asked.size() == coh::kMshrs - 1, "fifteen GetS not outstanding at the home")) return false;
+    if (!env.drain_out(8000)) return false;
+  }
+  return true;
+}
+
 // AMO takeover of an SB prefetch whose data is still at the home
 bool test_amo_takeover(Env& env) {
   env.reset(6);
@@ -561,6 +652,25 @@ std::vector<Test> tests() {
                      return config;
                    },
                    [](Env& env, const Config&) { return test_amo_last_entries(env); }, nullptr});
+  table.push_back({"compack_wait",
+                   [] {
+                     Config config = quiet_config("compack_wait");
+                     config.install_rate = 100;
+                     config.credit_lat_min = 1;
+                     config.credit_lat_max = 2;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_compack_wait(env); }, nullptr});
+  table.push_back({"sixteen_misses",
+                   [] {
+                     Config config = quiet_config("sixteen_misses");
+                     config.get_lat_min = 300;
+                     config.get_lat_max = 300;
+                     config.depth_get = 16;
+                     config.pipe0_idle_rate = 30;
+                     return config;
+                   },
+                   [](Env& env, const Config&) { return test_sixteen_misses(env); }, nullptr});
   table.push_back({"amo_takeover",
                    [] {
                      Config config = quiet_config("amo_takeover");

@@ -65,6 +65,7 @@ module lgh_coh_tb
     input  logic              sb_req_head_i,
     input  logic [       8:0] sb_req_utag_i,
     output logic              sb_req_ready_o,
+    output logic              sb_retry_o,
     input  logic              sb_head_valid_i,
     input  logic [LINE_W-1:0] sb_head_line_i,
 
@@ -180,6 +181,7 @@ module lgh_coh_tb
   logic                     coh_mshr_req_ready;
   logic                     coh_mshr_rspi_valid;
   home_rspi_t               coh_mshr_rspi;
+  mshr_event_t              coh_mshr_compack;
   mshr_install_t            mshr_up_install;
   mshr_event_t              up_installed_u4;
   fill_update_t             up_mshr_fill_upd_u4;
@@ -354,6 +356,7 @@ module lgh_coh_tb
       .sb_mshr_req_valid_i    (sb_req_valid_i),
       .sb_mshr_req_i          (sb_mshr_req),
       .mshr_sb_req_ready_o    (sb_req_ready_o),
+      .mshr_sb_retry_o        (sb_retry_o),
       .sb_mshr_head_valid_i   (sb_head_valid_i),
       .sb_mshr_head_line_i    (sb_head_line_i),
       .amo_mshr_req_valid_i   (amo_req_valid_i),
@@ -369,6 +372,7 @@ module lgh_coh_tb
       .coh_mshr_req_ready_i   (coh_mshr_req_ready),
       .coh_mshr_rspi_valid_i  (coh_mshr_rspi_valid),
       .coh_mshr_rspi_i        (coh_mshr_rspi),
+      .coh_mshr_compack_i     (coh_mshr_compack),
       .mshr_up_install_valid_o(inst_valid_o),
       .mshr_up_install_o      (mshr_up_install),
       .up_mshr_install_ready_i(inst_ready_i),
@@ -408,6 +412,7 @@ module lgh_coh_tb
       .coh_mshr_req_ready_o  (coh_mshr_req_ready),
       .coh_mshr_rspi_valid_o (coh_mshr_rspi_valid),
       .coh_mshr_rspi_o       (coh_mshr_rspi),
+      .coh_mshr_compack_o    (coh_mshr_compack),
       .coh_up_snp_valid_o    (up_snp_valid_o),
       .coh_up_snp_o          (coh_up_snp),
       .up_coh_snp_ready_i    (up_snp_ready_i),

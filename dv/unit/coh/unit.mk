@@ -8,11 +8,14 @@ COH_BUILD_DIR := build/unit-coh
 COH_SEEDS     ?= 1 2 3
 COH_RANDOM    := random slow_credit slow_putack lr_hold r23 pf_random
 COH_DIRECTED  := compack_credit fwdgetm_grant get_after_put upgrade_inv upgrade_tag_lost victim_request all_ways_sm_a reset_mid \
-                 compack_slots amo_last_entries amo_takeover pf_one_credit pf_reserve pf_held
+                 compack_slots compack_wait sixteen_misses amo_last_entries amo_takeover pf_one_credit \
+                 pf_reserve pf_held
 COH_RTL       := $(filter rtl/lgh_mshr% rtl/lgh_coh%,$(shell cat rtl/lgh_lsu.f))
 COH_SOURCES   := rtl/lgh_pkg.sv \
                  $(COH_RTL) \
                  rtl/chk/lgh_mshr_chk.sv \
+                 rtl/chk/lgh_mshr_alloc_chk.sv \
+                 rtl/chk/lgh_mshr_proof_sva.sv \
                  rtl/chk/lgh_coh_chk.sv \
                  rtl/chk/lgh_coh_snoop_credit_sva.sv \
                  rtl/chk/lgh_coh_rspo_credit_sva.sv \
