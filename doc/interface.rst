@@ -698,6 +698,10 @@ and the line of its snoop. CompAck carries the MSHR index in ``tag`` and the
 line. WbData carries the writeback-buffer index in ``tag`` and the line. The
 line address is PA[55:6].
 
+A Get's transaction lasts until its CompAck has been sent. An MSHR index is
+given to a new Get only after the CompAck of its previous grant has been sent,
+and no Get or Upgrade is sent for the line of a grant before that CompAck.
+
 6.3 Beats
 ---------
 
@@ -1731,9 +1735,17 @@ reserve kept for demand misses is listed below.
 =======================  ======================================================
 Resource                 Rule
 =======================  ======================================================
-MSHRs                    A prefetch or probe opens an MSHR only while at least
-                         four are free, so three stay for the load pipes and
-                         the SB head or an atomic
+MSHRs                    A load miss opens an MSHR only while at least two
+                         are free, so the last free MSHR stays for the SB head
+                         or an atomic. A load miss is refused for room only
+                         when fewer than two are free, counted after the MSHR
+                         that pipe 0 opens in the same cycle. The SB head or
+                         an atomic opens an MSHR whenever one is free, and a
+                         head refused for room asks again as soon as one is.
+                         A prefetch or probe opens an MSHR only while at least
+                         four are free. Loads alone therefore hold 15 misses,
+                         and the miss of the SB head or an atomic takes the
+                         16th
 Get credits              A non-binding Get is sent only while no demand Get
                          waits and the block holds at least two Get credits,
                          so one credit stays for a demand miss. No credit is

@@ -49,9 +49,9 @@ completion) of the three cycles before LE are also applied, because the
 condition that parked the load was sampled in its LT or LM cycle.
 
 ``lq_mshr_free_o`` is registered and pulses in the cycle after an entry is
-freed. The SB wakes a refused ownership request on an MSHR retirement or a
-writeback-buffer retirement, which reach it as one bit,
-``mshr_sb_retire_valid_i``.
+freed. The SB wakes a refused ownership request on an MSHR retirement, a
+writeback-buffer retirement or a retry pulse of the MSHR file
+(``mshr_sb_retry``), which reach it as one bit, ``mshr_sb_retire_valid_i``.
 
 1.4 Sizes and operations
 ------------------------
@@ -204,13 +204,13 @@ WAKE_ORDER        none         Any ordering-operation completion
 
 ``lp_mshr_req_lw_o`` allocates or merges. ``accepted`` parks the load with
 ``WAKE_FILL`` on the returned MSHR. Otherwise the load parks with
-``WAKE_MSHR_FREE``. Each pipe is answered from its own request and the MSHR
-file's flops, never from the other pipe's answer, so a request that could
-collide with the other pipe's allocation is refused and waits for a
-retirement. The MSHR file refuses a merge into an entry whose install
-has entered the update pipe. From the install on, the LQ treats every load
-merged on that MSHR as executed on the MSHR's line (rule 3 of the ordering
-rules), and the replay reads the fill buffer.
+``WAKE_MSHR_FREE``. Each pipe is answered from its own request, the MSHR
+file's flops and, for pipe 1, whether pipe 0's request opens an entry. A miss
+to a new line is refused for room only when fewer than two entries are free
+after pipe 0's allocation. The MSHR file refuses a merge into an entry whose
+install has entered the update pipe. From the install on, the LQ treats every
+load merged on that MSHR as executed on the MSHR's line (rule 3 of the
+ordering rules), and the replay reads the fill buffer.
 
 3.5 Squash marks
 ----------------
@@ -785,9 +785,16 @@ head's line and the line held by ``lgh_amo``. The MSHR file refuses an Upgrade
 or GetM when the barred entries of its set, the SB head's line and the held
 line in that set would reach WAYS-1, and opens none in the set of an install
 accepted in the previous cycle, whose victim is chosen from the list before
-the new entry shows. It retires an entry when the install is done and every
-LQ entry merged on it has been released on ``lq_mshr_free``, and pulses
-``mshr_retire_o``. The LQ releases an entry when it is freed and when its
+the new entry shows. It retires an entry when the install is done, its
+CompAck has been on the response-out wires (``coh_mshr_compack``, decoded
+from the output register of the controller and registered in the entry) and
+every LQ entry merged on it has been released on ``lq_mshr_free``, and pulses
+``mshr_retire_o``. Until then the entry keeps its index and its line busy, so
+no Get or Upgrade for the line and no Get on the index can leave while the
+CompAck waits behind snoop answers. A load, SB head or atomic refused for the
+line waits for this retirement, which is pulsed at the earliest in the cycle
+after the CompAck. The retirement only reads the wires, so no snoop answer
+waits for it. The LQ releases an entry when it is freed and when its
 load finishes or parks after reading the fill buffer, so a merged load never
 holds an MSHR until it commits. A load that parks there (for example behind an
 older SC to its bytes) gives the fill up and reads the cache when it replays.
@@ -796,28 +803,31 @@ same line, could wait on the SC, which waits on the SB through a FENCE.
 ``coh_wb_lines_o`` lists the writeback buffer, and every requester waits for a
 matching entry to retire before it allocates an MSHR for the line.
 
-The answers to the load pipes are decoded from flops. The entries offered
-in a cycle are chosen at the end of the previous one and registered as the
-lowest, the highest and a third offered entry, with the counts of one to four
-offered entries. An entry offered to a requester that is present may be taken
-in that cycle, so it is not offered in the next, whether or not it was taken,
-and an entry that retires is offered in the next cycle. The choice therefore
-reads flops and request valids only. A load's answer compares its line with
-the entry lines and the writeback lines and selects a registered entry. It
-reads no other requester's answer, and pipe 1 reads only the valid and the
-line of pipe 0's request. Pipe 0 takes the lowest offered entry and needs two
-offered. Pipe 1 takes the highest when three are offered, and the lowest when
-two are offered and pipe 0 has no request. On pipe 0's line it merges into
-the entry that pipe 0 finds or opens, and it needs room for two merged loads
-when the entry exists. The store side takes the third entry, or the highest
-when fewer than three are offered. An atomic, SB or prefetch request for a
-line that a load pipe asks for in the same cycle is refused, whatever the
-load's answer. A prefetch, a probe and an SB or atomic request that is not
-for the SB head open an entry only while at least ``PF_MSHR_FREE`` entries
-are free (four at the full size). The count takes every entry that is not
-busy, offered or not, because an entry offered in the previous cycle and not
-taken is free again. Counting only the
-offered entries would hold back a prefetch after every cycle with a request.
+The answers to the load pipes are decoded from flops. The entries offered in a
+cycle are chosen at the end of the previous one from the entries that its
+allocations leave free, with the entry that retires added, and are registered
+as the lowest, the highest and a third free entry, with the counts of one to
+three free entries. Offers and counts are therefore exact. The choice reads
+the allocation decisions of the cycle, and in the unit synthesis of
+``lgh_mshr`` the registered picks close with +487 ps. A load's answer compares
+its line with the entry lines and the writeback lines and selects a registered
+entry. Pipe 1 also reads the valid and the line of pipe 0's request and
+whether pipe 0 opens an entry. Pipe 0 takes the lowest entry and needs two
+free. Pipe 1 takes the highest, with three free, or with two free when pipe 0
+opens none. On pipe 0's line it merges into the entry that pipe 0 finds or
+opens, and it needs room for two merged loads when the entry exists. The store
+side takes the third entry, and with two free the one that pipe 1 does not
+take, so the SB head or an atomic opens an entry whenever one is free. An
+atomic, SB or prefetch request for a line that a load pipe asks for in the
+same cycle is refused, whatever the load's answer. A prefetch, a probe and an
+SB or atomic request that is not for the SB head open an entry only while at
+least ``PF_MSHR_FREE`` entries are free (four at the full size).
+
+A head request refused while an entry is free, because of the atomic's
+request, a load pipe's request for its line or an install in U1 on its set,
+is followed in the next cycle by a pulse on ``mshr_sb_retry``, and the SB
+drains the head again. A head refused for its line, its set or a lack of
+room waits for a retirement, since only a retirement removes that cause.
 
 The update pipe is built from ``lgh_update_pipe_arb`` (U0 and the scrub
 queue), ``lgh_update_pipe_lookup`` (U1), ``lgh_update_pipe_check`` (U2),
@@ -1127,10 +1137,12 @@ ssp_regs_stat               Registers       Decode. Counter flops and the
                                             registered violation
 MSHR file (``lgh_mshr``), section 8
 ----------------------------------------------------------------------------------
-mshr_lp_rsp_lw              Load pipes      Crossing, 1,383 / 970 ps. A miss
+mshr_lp_rsp_lw              Load pipes      Crossing, 1,406 / 947 ps. A miss
                                             learns in LW whether it is accepted,
                                             from its request and the registered
-                                            offers, and parks in LE.
+                                            offers, and parks in LE. Pipe 1's
+                                            answer also reads whether pipe 0's
+                                            request opens an entry.
 mshr_lp_fill_data_lm        Load pipes      Crossing, 1,227 / 1,126 ps. A fill
                                             replay takes the fill-buffer word in
                                             LM in place of the cache data.
@@ -1145,6 +1157,8 @@ mshr_amo_req_ready          Atomics         Crossing, 1,362 / 991 ps. As
 mshr_up_pf_ready            Prefetcher      Crossing, 1,474 / 879 ps. As
                                             mshr_sb_req_ready, for the Get asked
                                             for in U2.
+mshr_sb_retry               SB              Flop. Head request refused for a
+                                            cause of its own cycle
 mshr_up_install_valid       Update pipe     Decode. OR of the ready entries
 mshr_up_install             Update pipe     Not yet registered, 821 / 1,532 ps,
                                             accepted up to 1,146 ps. Lowest
@@ -1277,6 +1291,9 @@ coh_mshr_req_ready          MSHR file       Decode. Get credit and Put turn
 coh_mshr_rspi_valid         MSHR file       Decode. Response flop and a message
                                             decode
 coh_mshr_rspi               MSHR file       Flop
+coh_mshr_compack            MSHR file       Decode. Response-out register and a
+                                            message compare, registered in the
+                                            MSHR entry
 coh_amo_snp_wait            Atomics         Not yet registered, 1,041 / 1,312 ps
                                             with amo_coh_hold at 706 ps. Search
                                             of the waiting snoops for the
@@ -1305,9 +1322,10 @@ lsu_pf_access               Prefetcher      Decode. LE writeback registers of
                                             registers of every store pipe, with
                                             their valid gates. The prefetcher
                                             registers it before use.
-mshr_sb_retire_valid        SB              Decode. OR of coh_wb_retire and the
-                                            valid of mshr_lq_retire, which is an
-                                            OR of MSHR state flops
+mshr_sb_retire_valid        SB              Decode. OR of coh_wb_retire,
+                                            mshr_sb_retry and the valid of
+                                            mshr_lq_retire, which is an OR of
+                                            MSHR state flops
 ==========================  ==============  ======================================
 
 Two crossings do not close on these figures. The chain from up_coh_victim_u2
