@@ -739,6 +739,17 @@ ECC                          Single-bit tag error in the update pipe's copy of
                              an M line, then a FwdGetM (S4, ``ecc_tag_update``
                              and ``unit-up``), and in a load-pipe copy
                              (``ecc_tag_load``)
+ECC                          Two flipped tag bits (5 and 30) injected into load
+                             pipe 0's copy by an install, found by a load of
+                             that pipe in its own way, which parks without a
+                             Get until the scrub, and in another valid way of
+                             the set of a hit. The scrub must log an
+                             uncorrectable error (ECC_STATUS bit 1 alone,
+                             ECC_UCOUNT 1, ECC_COUNT 0, ECC_INFO array 2 with
+                             the syndrome of the two bits), the interrupt must
+                             follow CONTROL bit 3, and every load must return
+                             the reference value (``ecc_tag_double``, default
+                             build)
 ECC                          Poisoned fill on both builds (``ecc_poison_fill``)
 ECC                          Random single-bit injections under multi-hart TSO
                              traffic (``ecc_random_tso``)

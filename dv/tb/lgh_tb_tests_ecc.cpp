@@ -359,6 +359,89 @@ bool TestTagLoad(TestRun* run) {
   return Finish(run, &harness, &report, ok);
 }
 
+// Two flipped bits in load pipe 0's copy of a tag, an uncorrectable error
+// that the pipe's load reports and the scrub logs. First the load's own way,
+// which it then fails to hit and parks without a Get, then another valid way
+// of the set of a hit. The tags of the update pipe's copy stay clean, so the
+// scrub rewrites the three copies and no way is lost.
+bool TestTagDouble(TestRun* run) {
+  if (!EccBuilt()) return RunNotBuilt(run);
+  Report     report;
+  TestConfig config        = BaseConfig(run, 1);
+  config.core.issue_chance = 1.0;  // a load alone in its phase takes pipe 0
+  Harness    harness(config, run->context, &report);
+  Random     random(run->seed);
+  FillLines(&harness, &random, kData, 64);
+  const uint64_t own     = kData + 0x240 + 8 * random.Range(0, 7);
+  const uint64_t hit     = kData + 0x380 + 8 * random.Range(0, 7);
+  const uint64_t other   = (hit & ~63ull) + kSetStride + 8 * random.Range(0, 7);
+  const uint64_t flips   = 1ull << 5 | 1ull << 30;
+  const uint64_t info    = Info(kArrayTagLoad0, CodePosition(5) ^ CodePosition(30));
+  const uint64_t control = QuietControl();
+  FillLines(&harness, &random, other & ~63ull, 1);
+
+  unsigned checks = 0;
+  auto     irq    = [&](bool level, const char* when) {
+    return [&harness, &report, &checks, level, when]() {
+      checks++;
+      if (harness.Irq(0) != level)
+        report.Fail(harness.Cycle(), std::string("error interrupt ") + (level ? "low" : "high") +
+                                         " " + when);
+    };
+  };
+  const std::vector<RegAccess> logged = {Read(kRegEccStatus, kStatusUnfix, kStatusAll),
+                                         Read(kRegEccUcount, 1), Read(kRegEccCount, 0),
+                                         Read(kRegEccInfo, info, kInfoMask)};
+
+  // The scrub asked for by a hit runs after the load completes
+  ProgOp scrubbed       = FenceOp();
+  scrubbed.commit_delay = 200;
+
+  harness.CoreOf(0).SetProgram(
+      {Quiet(&harness),
+
+       // Own way
+       Registers(&harness, {Write(kRegEccFlip, flips), Arm(kArrayTagLoad0)}),
+       MakePhase(Bare(), {LoadOp(own, 8), FenceOp()}, harness.Tables()),
+       Registers(&harness, {Read(kRegEccInject, 0, 1), Read(kRegEccStatus, 0)}),
+       MakePhase(Bare(), {LoadOp(own, 8), scrubbed}, harness.Tables()),
+       Registers(&harness, logged),
+       Registers(&harness, {Write(kRegControl, control & ~8ull)},
+                 irq(true, "after an uncorrectable tag error in a load pipe's copy")),
+       Registers(&harness, {Write(kRegControl, control)}, irq(false, "with CONTROL bit 3 clear")),
+       Registers(&harness,
+                 {Write(kRegEccStatus, kStatusAll), Write(kRegEccCount, ~0ull),
+                  Write(kRegEccUcount, ~0ull), Read(kRegEccStatus, 0)},
+                 irq(true, "with CONTROL bit 3 set again")),
+
+       // Another way of the set of a hit
+       MakePhase(Bare(), {LoadOp(hit, 8), FenceOp()}, harness.Tables()),
+       Registers(&harness, {Write(kRegEccFlip, flips), Arm(kArrayTagLoad0)},
+                 irq(false, "after ECC_STATUS was cleared")),
+       MakePhase(Bare(), {LoadOp(other, 8), FenceOp()}, harness.Tables()),
+       Registers(&harness, {Read(kRegEccInject, 0, 1), Read(kRegEccStatus, 0)}),
+       MakePhase(Bare(), {LoadOp(hit, 8), scrubbed}, harness.Tables()),
+       Registers(&harness, logged),
+       Registers(&harness, {}, irq(true, "after an uncorrectable tag error in another way")),
+       MakePhase(Bare(), {LoadOp(other, 8), LoadOp(hit, 8), LoadOp(own, 8), FenceOp()},
+                 harness.Tables())});
+  bool ok = harness.Run();
+
+  Home& home = harness.HomeNode();
+  ExpectLoads(&report, harness, 0, own, 3, home.ReadMemory(own, 8));
+  ExpectLoads(&report, harness, 0, hit, 3, home.ReadMemory(hit, 8));
+  ExpectLoads(&report, harness, 0, other, 2, home.ReadMemory(other, 8));
+  for (uint64_t line : {own >> 6, hit >> 6, other >> 6}) {
+    const unsigned gets = CountRequests(harness, 0, line, kGetS);
+    if (gets != 1)
+      report.Fail(harness.Cycle(), std::to_string(gets) + " GetS sent for " + Hex(line << 6) +
+                                       ", which stayed valid after the first");
+  }
+  if (checks != 5)
+    report.Fail(harness.Cycle(), "interrupt checked " + std::to_string(checks) + " times");
+  return Finish(run, &harness, &report, ok);
+}
+
 // ----------------------------------------------------------------------------
 // Poison from the home
 // ----------------------------------------------------------------------------
@@ -759,6 +842,7 @@ const TestTable kTable({
     {"ecc_double_dirty", TestDoubleDirty},
     {"ecc_tag_update", TestTagUpdate},
     {"ecc_tag_load", TestTagLoad},
+    {"ecc_tag_double", TestTagDouble},
     {"ecc_poison_fill", TestPoisonFill},
     {"ecc_irq", TestIrq},
     {"ecc_random_tso", TestRandomInjections},
