@@ -114,6 +114,15 @@ faults                  Page and access faults on loads and stores (R10)
 permissions             Permission matrix and bare mode (R18)
 sfence                  PTE change, SFENCE.VMA, access, refetch (R20, S3)
 sq_full, lq_full        Full queues and the wrap bit (R11)
+disp_not_ready          Slots load, store, load, store presented while ready
+                        is low and no flush is presented, three times with
+                        the LQ full of 61 misses (home answering after about
+                        100 cycles) and three times with the SQ full behind a
+                        store held at commit. The block must allocate none of
+                        them (specification section 2.2). The positions of
+                        slot 0 must stay at the core model's own tails, every
+                        later dispatch must get the positions of that count,
+                        and every value must match the reference model
 fence_full_sb           FENCE behind a store buffer full of misses, one hart
 fence_full_sb_4         The same, contended on four harts (R22)
 inv_race                Invalidations in the cycle a load reads the array (S5)

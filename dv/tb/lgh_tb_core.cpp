@@ -473,6 +473,18 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
     }
   }
 
+  // Slots against the rule, only where a test asks for them
+  if (blocked_slots_ && !view.disp_ready && !drive->flush_valid && !starting) {
+    const std::vector<uint8_t> codes = blocked_slots_(cycle, view, lq_tail_, sq_tail_);
+    for (unsigned slot = 0; slot < codes.size() && slot < kDispSlots; slot++) {
+      drive->disp_valid[slot]  = true;
+      drive->disp[slot]        = DispSlot{};
+      drive->disp[slot].op     = codes[slot];
+      drive->disp[slot].rob_id = static_cast<uint8_t>(next_rob_id_ + slot);
+      drive->disp[slot].pc     = static_cast<uint16_t>(kPcBase >> 1);
+    }
+  }
+
   // Load issue, out of order
   for (unsigned pipe = 0; pipe < kLoadPipes; pipe++) {
     int index = -1;

@@ -196,6 +196,15 @@ class Core {
   const std::vector<std::pair<uint64_t, Ctx>>& Contexts() const { return contexts_; }
   bool RanRvwmo() const { return ran_rvwmo_; }
 
+  // Slots that a test presents while ready is low and no flush is presented,
+  // against the dispatch rule, to check that the block ignores them. The
+  // hook sees the view and the model's own tails and returns the operation
+  // code of each slot from slot 0, or nothing. The model allocates nothing
+  // for them.
+  using BlockedSlots =
+      std::function<std::vector<uint8_t>(uint64_t, const CoreView&, const Pos&, const Pos&)>;
+  void SetBlockedSlots(BlockedSlots hook) { blocked_slots_ = std::move(hook); }
+
   bool Done() const;
   std::string HeadState() const;
   bool PhaseIdle() const { return rob_.empty(); }
@@ -305,6 +314,7 @@ class Core {
   std::vector<std::pair<uint64_t, Ctx>> contexts_;
   bool                    ran_rvwmo_ = false;
   CoreStats               stats_;
+  BlockedSlots            blocked_slots_;
 
   // Result cycle of each LQ position since its dispatch, for the commit rule
   static constexpr uint64_t kNoResult = ~0ull;
