@@ -378,3 +378,60 @@ report to ``build/ref/test_ref.log``. The self-test covers the following:
   under TSO and pass under RVWMO. One AMOCAS.Q that reads the halves of two
   writes gets ``Atomicity``. The coherence of 16-byte locations is derived from
   epochs, and an epoch that ends with a torn pair is refused.
+
+7. Home Node Checks
+-------------------
+
+The home node of the top-level testbench (``dv/tb/lgh_tb_home.cpp``) keeps
+the directory and memory of every run and checks each block against the
+coherence port of the specification (section 6). A failed check fails the
+run and names the cycle, the hart and the messages involved. The checks are
+listed below.
+
+========================  ====================================================
+Check                     Rule
+========================  ====================================================
+Credits                   Every message is sent with a credit of its class.
+                          Each block returns exactly 4 snoop and 8
+                          response-in credits after reset, and never more
+Encodings                 Every request and response-out message is defined
+Transactions              One transaction per line and per index, as given
+                          below. Transaction indices are in range
+Beats                     The second beat of a message matches its first, and
+                          a class never starts a message before its last one
+                          is complete
+Snoop answers             An answer carries the tag and line of an open
+                          snoop. Inv is answered with InvAck, a forward never
+                          is, and the recorded owner answers a forward with
+                          SnoopData. Clean SnoopData equals memory
+Snoop latency             The first beat of every answer within 48 cycles of
+                          the snoop's arrival, and an LR hold-off only in
+                          cycles 1 to 32 after it
+CompAck                   A CompAck names a granted Get of its hart by MSHR
+                          index and line, and follows the last beat of the
+                          grant
+Writebacks                WbData carries the dirty flag, once per writeback
+                          index, for the line of its PutM. PutS never comes
+                          from the owner
+Poison                    Both beats of a message carry the same poison bit,
+                          and only lines that were poisoned, or that the test
+                          allows, carry it
+End of run                Every Get and Put has finished, every snoop has been
+                          answered and no message is left half sent
+========================  ====================================================
+
+A Get holds its line and its MSHR index from the request until its CompAck
+arrives, which carries that index in ``tag`` and the line (sections 6.2 and
+6.4). From the first beat of the grant (Data or UpgradeAck) to that CompAck,
+the home also holds the line for the requester (section 6.5 item 1). In this
+window the home fails the run on a GetS, GetM or Upgrade of the same hart for
+the same line, and on a GetS, GetM or Upgrade that carries the same index for
+any line. A request sent in the cycle of the CompAck fails as well, because
+the index may be given again only after the CompAck has been sent. A Put of
+the line is refused only before the grant has left, because a Put may wait
+at the home for a CompAck that the block still owes (section 6.5 item 2).
+The message names the cycle, the line and index of the new request, and the
+open Get or grant with its state and the cycle of its first beat.
+
+The home also counts the open Gets of each hart, from the request to its
+CompAck, which a test reads as the number of MSHRs in use at the port.

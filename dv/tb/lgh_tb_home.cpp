@@ -57,6 +57,20 @@ int RspoClassOf(uint8_t msg) {
 
 std::string LineName(uint64_t line) { return Hex(line << 6); }
 
+const char* RspiName(uint8_t msg) {
+  switch (msg) {
+    case kLineData:   return "Data";
+    case kUpgradeAck: return "UpgradeAck";
+    case kPutAck:     return "PutAck";
+  }
+  return "bad response";
+}
+
+const char* StateName(uint8_t state) {
+  static const char* const kNames[] = {"I", "S", "E", "M"};
+  return state < 4 ? kNames[state] : "?";
+}
+
 }  // namespace
 
 Home::Home(unsigned harts, const HomeConfig& config, uint64_t seed, Report* report)
@@ -209,12 +223,13 @@ void Home::Drive(uint64_t cycle, std::vector<HomeOutputs>* outputs) {
       if (message.next_beat == 0 && port.rspi_credits == 0) continue;
       candidates.push_back(i);
     }
-    if (!candidates.empty() && random_.Chance(0.85)) {
+    if (!candidates.empty() && random_.Chance(config_.beat_chance)) {
       const size_t index   = random_.Pick(candidates);
       Message&     message = port.responses[index];
       if (message.next_beat == 0) {
         port.rspi_credits--;
         port.rspi_used++;
+        if (message.is_grant) MarkGranted(hart, message);
       }
       HomeRspi beat = message.head;
       beat.beat     = message.next_beat == 1;
@@ -238,7 +253,8 @@ void Home::Drive(uint64_t cycle, std::vector<HomeOutputs>* outputs) {
                     beat.beat, LineName(message.line).c_str());
       message.next_beat++;
       // A later beat waits at least one cycle
-      message.ready = cycle_ + 1 + (random_.Chance(0.3) ? random_.Range(0, 3) : 0);
+      const bool gap = random_.Chance(config_.beat_gap_chance);
+      message.ready  = cycle_ + 1 + (gap ? random_.Range(0, 3) : 0);
       if (message.next_beat == message.beats) {
         if (message.is_grant) {
           Line& line = LineAt(message.line);
@@ -323,11 +339,14 @@ void Home::AcceptRequest(unsigned hart, const HomeReq& req) {
   if (held == 0) Fail(who + ": sent without a credit");
   else held--;
 
-  // One transaction per line and per index. A Get whose grant has left
-  // waits only for its CompAck, so its index and line may be reused.
-  for (const auto& [txn, line] : port.open_gets)
-    if (line == req.line && !GrantSent(hart, line))
-      Fail(who + ": line already has Get txn " + std::to_string(txn));
+  // One transaction per line and per index. A Get holds its line and its
+  // index until its CompAck arrives. A Put of the line may follow the grant
+  // before that CompAck, because the home makes it wait for the CompAck.
+  for (const auto& [txn, open] : port.open_gets) {
+    const bool same_line = open.line == req.line;
+    if (put ? same_line && !GrantSent(hart, open.line) : same_line || txn == req.txn)
+      Fail(who + " while " + DescribeOpen(txn, open));
+  }
   for (const auto& [txn, line] : port.open_puts)
     if (line == req.line) Fail(who + ": line already has Put txn " + std::to_string(txn));
   if (put) {
@@ -337,11 +356,14 @@ void Home::AcceptRequest(unsigned hart, const HomeReq& req) {
     port.put_buffer.push_back({Later(config_.latency_min, config_.latency_max), req});
   } else {
     if (req.txn >= kMshrs) Fail(who + ": MSHR index out of range");
-    const auto same = port.open_gets.find(req.txn);
-    if (same != port.open_gets.end() && !GrantSent(hart, same->second))
-      Fail(who + ": MSHR index still in use");
-    port.open_gets.emplace(req.txn, req.line);
-    port.get_buffer.push_back({Later(config_.latency_min, config_.latency_max), req});
+    OpenGet open;
+    open.line = req.line;
+    open.msg  = req.msg;
+    open.sent = cycle_;
+    port.open_gets.emplace(req.txn, open);
+    const uint64_t ready =
+        config_.grant_delay ? cycle_ : Later(config_.latency_min, config_.latency_max);
+    port.get_buffer.push_back({ready, req});
   }
 }
 
@@ -511,7 +533,7 @@ void Home::HandleCompAck(unsigned hart, const HomeRspo& first) {
   if (!txn.grant_done) Fail(who + ": CompAck before the whole grant was sent");
   CloseRequest(hart, first.line, first.tag, false);
   for (auto it = port.open_gets.begin(); it != port.open_gets.end(); ++it)
-    if (it->first == first.tag && it->second == first.line) {
+    if (it->first == first.tag && it->second.line == first.line) {
       port.open_gets.erase(it);
       break;
     }
@@ -526,9 +548,10 @@ void Home::Step() {
   for (unsigned hart = 0; hart < harts_; hart++) {
     Port& port = ports_[hart];
     while (!port.get_buffer.empty() && port.get_buffer.front().ready <= cycle_) {
-      const HomeReq req = port.get_buffer.front().req;
+      const HomeReq  req   = port.get_buffer.front().req;
+      const uint64_t taken = port.get_buffer.front().ready;
       port.get_buffer.pop_front();
-      LineAt(req.line).waiting.push_back({hart, req.msg, req.txn});
+      LineAt(req.line).waiting.push_back({hart, req.msg, req.txn, taken});
       port.get_credit_returns.push_back(cycle_ + random_.Range(0, config_.credit_delay_max));
     }
     while (!port.put_buffer.empty() && port.put_buffer.front().ready <= cycle_) {
@@ -566,6 +589,7 @@ void Home::StartGet(uint64_t address, Line& line, const Get& get) {
   txn.active = true;
   txn.hart   = hart;
   txn.mshr   = get.txn;
+  txn.taken  = get.taken;
 
   if (line.owner == static_cast<int>(hart)) {
     if (config_.lost_lines >> hart & 1) DropLostOwner(address, line, who);
@@ -661,9 +685,17 @@ void Home::Grant(uint64_t address, Line& line) {
       break;
   }
   txn.granted = true;
+  unsigned delay_min = config_.latency_min;
+  unsigned delay_max = config_.latency_max;
+  if (config_.grant_delay) {
+    const uint64_t due = txn.taken + config_.grant_delay;
+    delay_min = delay_max = due > cycle_ ? static_cast<unsigned>(due - cycle_) : 0;
+  }
   SendResponse(hart, msg, txn.mshr, grant, address, msg == kLineData ? &line.data : nullptr,
-               config_.latency_min, config_.latency_max);
-  if (msg == kLineData) ports_[hart].responses.back().poison = line.poison;
+               delay_min, delay_max);
+  Message& queued = ports_[hart].responses.back();
+  if (msg == kLineData) queued.poison = line.poison;
+  if (grant_hook_) grant_hook_(hart, address, queued.ready);
 }
 
 bool Home::GrantSent(unsigned hart, uint64_t address) const {
@@ -862,6 +894,35 @@ void Home::CloseRequest(unsigned hart, uint64_t line, uint8_t txn, bool put) {
     }
 }
 
+// The first beat of a grant
+void Home::MarkGranted(unsigned hart, const Message& message) {
+  Port& port = ports_[hart];
+  for (auto& [txn, open] : port.open_gets)
+    if (txn == message.head.txn && open.line == message.line && !open.granted) {
+      open.granted     = true;
+      open.grant_msg   = message.head.msg;
+      open.grant       = message.head.grant;
+      open.grant_cycle = cycle_;
+      break;
+    }
+  for (auto record = requests_.rbegin(); record != requests_.rend(); ++record)
+    if (record->hart == hart && record->line == message.line && record->txn == message.head.txn &&
+        (record->msg & 4) == 0 && record->closed == 0) {
+      if (record->granted == 0) record->granted = cycle_;
+      break;
+    }
+}
+
+std::string Home::DescribeOpen(uint8_t txn, const OpenGet& open) const {
+  if (!open.granted)
+    return std::string(ReqName(open.msg)) + " txn " + std::to_string(txn) + " for " +
+           LineName(open.line) + " (sent in cycle " + std::to_string(open.sent) +
+           ") is not yet granted";
+  return std::string(RspiName(open.grant_msg)) + " txn " + std::to_string(txn) + " for " +
+         LineName(open.line) + " (grant " + StateName(open.grant) + ", first beat in cycle " +
+         std::to_string(open.grant_cycle) + ") waits for its CompAck";
+}
+
 bool Home::LineOwned(uint64_t line) const {
   const auto found = lines_.find(line);
   return found != lines_.end() && found->second.owner >= 0;
@@ -899,8 +960,9 @@ void Home::Finish(uint64_t cycle) {
   for (unsigned hart = 0; hart < harts_; hart++) {
     const Port&       port = ports_[hart];
     const std::string who  = "hart " + std::to_string(hart);
-    for (const auto& [txn, line] : port.open_gets)
-      Fail(who + " Get txn " + std::to_string(txn) + " for " + LineName(line) + " never finished");
+    for (const auto& [txn, open] : port.open_gets)
+      Fail(who + " Get txn " + std::to_string(txn) + " for " + LineName(open.line) +
+           " never finished");
     for (const auto& [txn, line] : port.open_puts)
       Fail(who + " Put txn " + std::to_string(txn) + " for " + LineName(line) + " never finished");
     for (const auto& [tag, data] : port.wb_data)

@@ -32,6 +32,13 @@ struct HomeConfig {
   unsigned putack_delay_max = 0;
   double   recall_rate      = 0.0;
   double   stray_rate       = 0.0;
+  // Cycles from taking a Get to the first beat of its grant, or 0 for the
+  // random latencies
+  unsigned grant_delay      = 0;
+  // A ready response-in beat leaves with beat_chance in each cycle, and a
+  // second beat waits more than one cycle with beat_gap_chance
+  double   beat_chance      = 0.85;
+  double   beat_gap_chance  = 0.3;
   // Harts whose blocks may lose clean lines to uncorrectable tag errors, so
   // that a Get or a SnoopAck from the recorded owner is legal for them
   uint32_t lost_lines       = 0;
@@ -96,13 +103,15 @@ struct SnoopRecord {
 };
 
 // A request of a block, with the cycle its transaction closed (0 while open)
+// and the cycle of the first beat of a Get's grant (0 until it leaves)
 struct RequestRecord {
-  uint64_t cycle  = 0;
-  unsigned hart   = 0;
-  uint8_t  msg    = 0;
-  uint64_t line   = 0;
-  uint8_t  txn    = 0;
-  uint64_t closed = 0;
+  uint64_t cycle   = 0;
+  unsigned hart    = 0;
+  uint8_t  msg     = 0;
+  uint64_t line    = 0;
+  uint8_t  txn     = 0;
+  uint64_t closed  = 0;
+  uint64_t granted = 0;
 };
 
 class Home {
@@ -128,6 +137,11 @@ class Home {
   void SetLineLostHook(std::function<void(unsigned, uint64_t, uint64_t)> hook) {
     line_lost_ = std::move(hook);
   }
+  // Called when a grant is queued, with the hart, the line and the first
+  // cycle in which its first beat may leave
+  void SetGrantHook(std::function<void(unsigned, uint64_t, uint64_t)> hook) {
+    grant_hook_ = std::move(hook);
+  }
 
   // Poison of the Data grants of a line: bit 0 beat 0, bit 1 beat 1, kept
   // until set again. A poisoned answer of a block poisons the line as well.
@@ -138,6 +152,10 @@ class Home {
   const std::vector<DataAnswer>& DataAnswers() const { return data_answers_; }
   const std::vector<RequestRecord>& Requests() const { return requests_; }
   const std::vector<SnoopRecord>& SnoopRecords() const { return snoop_records_; }
+  // Gets of a hart from the request to the CompAck
+  unsigned OpenGets(unsigned hart) const {
+    return static_cast<unsigned>(ports_.at(hart).open_gets.size());
+  }
   // Lines given up by their recorded owner with SnoopAck or a fresh Get
   uint64_t LostLines() const { return lost_lines_; }
 
@@ -161,6 +179,7 @@ class Home {
     unsigned hart;
     uint8_t  msg;
     uint8_t  txn;
+    uint64_t taken;
   };
 
   struct Txn {
@@ -169,6 +188,7 @@ class Home {
     RecallKind recall = RecallKind::InvSharers;
     unsigned   hart   = 0;
     uint8_t    mshr   = 0;
+    uint64_t   taken  = 0;
     uint32_t   owing  = 0;  // harts that owe a snoop answer
     bool       granted = false;
     bool       grant_done = false;  // every beat of the grant has left
@@ -227,6 +247,17 @@ class Home {
     HomeRspo first;
   };
 
+  // A Get from its request to its CompAck, with its grant once it leaves
+  struct OpenGet {
+    uint64_t line        = 0;
+    uint8_t  msg         = 0;
+    uint64_t sent        = 0;
+    bool     granted     = false;
+    uint8_t  grant_msg   = 0;
+    uint8_t  grant       = 0;
+    uint64_t grant_cycle = 0;
+  };
+
   struct Port {
     std::deque<Queued>               get_buffer;
     std::deque<Queued>               put_buffer;
@@ -249,7 +280,7 @@ class Home {
     int                              current = -1;  // response with a beat pending
     std::array<Partial, 3>           partial;
     std::map<uint8_t, std::pair<uint64_t, LineData>> wb_data;  // by writeback index
-    std::multimap<uint8_t, uint64_t> open_gets;  // MSHR index to line
+    std::multimap<uint8_t, OpenGet>  open_gets;  // by MSHR index
     std::map<uint8_t, uint64_t>      open_puts;  // writeback index to line
   };
 
@@ -274,6 +305,8 @@ class Home {
   void CloseEpoch(Line& line, unsigned hart);
   void DropLostOwner(uint64_t address, Line& line, const std::string& who);
   void CloseRequest(unsigned hart, uint64_t line, uint8_t txn, bool put);
+  void MarkGranted(unsigned hart, const Message& message);
+  std::string DescribeOpen(uint8_t txn, const OpenGet& open) const;
   bool Owes(unsigned hart, uint64_t address) const;
   bool GrantSent(unsigned hart, uint64_t address) const;
   void InjectRecalls();
@@ -292,6 +325,7 @@ class Home {
   std::vector<Put>          puts_;
   std::vector<uint64_t>     recall_lines_;
   std::function<void(unsigned, uint64_t, uint64_t)> line_lost_;
+  std::function<void(unsigned, uint64_t, uint64_t)> grant_hook_;
   unsigned                  max_snoop_latency_ = 0;
   unsigned                  max_lr_hold_       = 0;
   uint64_t                  lr_held_snoops_    = 0;
