@@ -576,6 +576,51 @@ wp_ecc_pred                A correctable and an uncorrectable data error, a
                            build)
 =========================  ====================================================
 
+3.5 MSHRs and CompAck
+---------------------
+
+The home node of every top-level run fails a GetS, GetM or Upgrade that
+meets an open Get of the same hart on its line or on its MSHR index, from the
+request until the CompAck arrives (the Lagginhorn-LSU TSO and RVWMO Reference
+Model and Checkers, section 7). The tests below drive the two cases in which
+a block can reach that rule or the MSHR count of specification section 1.1.
+The home can answer every Get a fixed number of cycles after taking it and
+count the Gets open at once, which is the number of MSHRs in use seen at
+the port.
+
+=========================  ====================================================
+Test                       Cases and checks
+=========================  ====================================================
+compack_pending            Hart 0 holds four lines in M and two in S. A load's
+                           GetS for a new line X goes out while hart 1 holds
+                           X, so X is granted S, and an older store to X
+                           waits at the SB head. The home grants each Get 70
+                           cycles after taking it and then sends FwdGetM for
+                           the four M lines and Inv for the two S lines, so
+                           that the answers hold the response-out wires
+                           while the install's CompAck waits, behind the
+                           CompAcks of two more lines loaded beside X. The
+                           store's commit is swept over 25 cycles across the
+                           grant and the snoops over 20 offsets from 5 cycles
+                           before the first Data beat. The Upgrade or GetM
+                           for X must follow the CompAck of its grant in a
+                           later cycle, and at least 5 rounds must send the
+                           CompAck right behind a snoop answer. A random run
+                           of two harts on 4 lines with recalls at a rate of
+                           0.1 a cycle follows
+mshr_sixteen               Prefetcher off, 16 Get credits, every Get granted
+                           300 cycles after the home takes it. A store to
+                           line S and 60 loads of other lines are dispatched
+                           four a cycle, each load issued 1 to 3 cycles after
+                           its dispatch, and the store's address and data at
+                           cycle 40. The store's GetM must leave before the
+                           first grant, and 16 Gets must be open at once.
+                           Then 60 loads alone must reach 15 open Gets and
+                           never exceed 15 (specification section 15.5).
+                           Four rounds of fresh lines draw their own issue
+                           delays
+=========================  ====================================================
+
 4. Cover Points
 ===============
 
