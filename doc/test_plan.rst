@@ -581,12 +581,13 @@ wp_ecc_pred                A correctable and an uncorrectable data error, a
 
 The home node of every top-level run fails a GetS, GetM or Upgrade that
 meets an open Get of the same hart on its line or on its MSHR index, from the
-request until the CompAck arrives (the Lagginhorn-LSU TSO and RVWMO Reference
-Model and Checkers, section 7). The tests below drive the two cases in which
-a block can reach that rule or the MSHR count of specification section 1.1.
-The home can answer every Get a fixed number of cycles after taking it and
-count the Gets open at once, which is the number of MSHRs in use seen at
-the port.
+request until the CompAck arrives (TSO and RVWMO Reference Model and
+Checkers, section 7). The tests below drive an ownership request close
+behind a grant whose CompAck is held up, and the 16 MSHRs of specification
+section 1.1. The home can grant every Get a fixed number of cycles after
+taking it and counts the Gets open at once, which is the number of MSHRs in
+use seen at the port. Both tests switch the prefetcher off where it is
+built.
 
 =========================  ====================================================
 Test                       Cases and checks
@@ -608,11 +609,11 @@ compack_pending            Hart 0 holds four lines in M and two in S. A load's
                            CompAck right behind a snoop answer. A random run
                            of two harts on 4 lines with recalls at a rate of
                            0.1 a cycle follows
-mshr_sixteen               Prefetcher off, 16 Get credits, every Get granted
-                           300 cycles after the home takes it. A store to
-                           line S and 60 loads of other lines are dispatched
-                           four a cycle, each load issued 1 to 3 cycles after
-                           its dispatch, and the store's address and data at
+mshr_sixteen               16 Get credits and every Get granted 300 cycles
+                           after the home takes it. A store to line S and 60
+                           loads of other lines are dispatched four a cycle,
+                           each load issued 1 to 3 cycles after its
+                           dispatch, and the store's address and data at
                            cycle 40. The store's GetM must leave before the
                            first grant, and 16 Gets must be open at once.
                            Then 60 loads alone must reach 15 open Gets and
