@@ -77,8 +77,10 @@ is an ordinary ``MOP_AMO`` operation of size B or H.
 2. Dispatch, Commit and Flush
 =============================
 
-The LQ and the SQ each take the dispatch vector and compute the position of
-every slot. The table lists the signals.
+The LQ and the SQ each take the dispatch vector, with every slot valid gated
+by ``lsu_core_disp_ready_o``, and compute the position of every slot. A slot
+presented while ready is low therefore allocates nothing. The table lists
+the signals.
 
 ======================  =========  ==========================================
 Signal                  Direction  Meaning
@@ -1316,8 +1318,9 @@ regs_pf_cfg                 Prefetcher      Flop
 regs_ctrl.wp_off            Load pipes      Flop. CONTROL bit 4
 Top level (``lgh_lsu``)
 ----------------------------------------------------------------------------------
-lsu_core_disp_ready_o       SSP, core       Decode. AND of lq_disp_ready and
-                                            sq_disp_ready
+lsu_core_disp_ready_o       LQ, SQ, SSP,    Decode. AND of lq_disp_ready and
+                            core            sq_disp_ready, which also gates the
+                                            slot valids of the LQ and the SQ
 lsu_pf_access               Prefetcher      Decode. LE writeback registers of
                                             both load pipes and SM violation
                                             registers of every store pipe, with
