@@ -264,8 +264,8 @@ module lgh_coh_chk
   for (genvar mshr = 0; mshr < MSHR_N; mshr++) begin : g_get
     a_compack_owed_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     up_coh_compack_u5_i.valid && (up_coh_compack_u5_i.mshr == mshr_idx_t'(mshr)) |->
-                     !compack_owed_q[mshr]);
+                     up_coh_compack_u5_i.valid &&
+                     (up_coh_compack_u5_i.mshr == mshr_idx_t'(mshr)) |-> !compack_owed_q[mshr]);
 
     a_get_after_compack_index :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -273,7 +273,8 @@ module lgh_coh_chk
 
     a_get_after_compack_line :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     get_send && compack_owed_q[mshr] |-> mshr_coh_req_i.line != compack_line_q[mshr]);
+                     get_send && compack_owed_q[mshr] |->
+                     mshr_coh_req_i.line != compack_line_q[mshr]);
 
     a_get_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
