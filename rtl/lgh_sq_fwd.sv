@@ -39,6 +39,8 @@ module lgh_sq_fwd
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  localparam int unsigned PAGE_WORD_W = PAGE_OFF_W - WORD_OFF_W;
+
   typedef logic [SQ_IDX_W-1:0] sq_idx_t;
 
   // Highest set index of a vector
@@ -126,31 +128,34 @@ module lgh_sq_fwd
   // LT to LM register
   // --------------------------------------------------------------------------
 
-  logic    [      SQ_N-1:0] va_hit_lm_q;
-  logic    [      SQ_N-1:0] second_hit_lm_q;
-  logic    [      SQ_N-1:0] store_cand_lm_q;
-  logic    [      SQ_N-1:0] second_cand_lm_q;
-  logic    [      SQ_N-1:0] atomic_cand_lm_q;
-  sq_idx_t [WORD_BYTES-1:0] sel_idx_lm_q;
-  logic    [WORD_BYTES-1:0] sel_valid_lm_q;
+  logic    [       SQ_N-1:0] va_hit_lm_q;
+  logic    [       SQ_N-1:0] second_hit_lm_q;
+  logic    [       SQ_N-1:0] alias_cand_lm_q;
+  logic    [       SQ_N-1:0] second_alias_cand_lm_q;
+  logic    [       SQ_N-1:0] atomic_cand_lm_q;
+  sq_idx_t [ WORD_BYTES-1:0] sel_idx_lm_q;
+  logic    [ WORD_BYTES-1:0] sel_valid_lm_q;
+  logic    [PAGE_WORD_W-1:0] page_word_lm_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      va_hit_lm_q      <= '0;
-      second_hit_lm_q  <= '0;
-      store_cand_lm_q  <= '0;
-      second_cand_lm_q <= '0;
-      atomic_cand_lm_q <= '0;
-      sel_idx_lm_q     <= '0;
-      sel_valid_lm_q   <= '0;
+      va_hit_lm_q            <= '0;
+      second_hit_lm_q        <= '0;
+      alias_cand_lm_q        <= '0;
+      second_alias_cand_lm_q <= '0;
+      atomic_cand_lm_q       <= '0;
+      sel_idx_lm_q           <= '0;
+      sel_valid_lm_q         <= '0;
+      page_word_lm_q         <= '0;
     end else if (lp_fwd_lt_i.valid) begin
-      va_hit_lm_q      <= va_hit_lt;
-      second_hit_lm_q  <= second_hit_lt;
-      store_cand_lm_q  <= store_cand_lt;
-      second_cand_lm_q <= second_cand_lt;
-      atomic_cand_lm_q <= atomic_cand_lt;
-      sel_idx_lm_q     <= sel_idx_lt;
-      sel_valid_lm_q   <= sel_valid_lt;
+      va_hit_lm_q            <= va_hit_lt;
+      second_hit_lm_q        <= second_hit_lt;
+      alias_cand_lm_q        <= store_cand_lt & ~va_hit_lt;
+      second_alias_cand_lm_q <= second_cand_lt & ~second_hit_lt;
+      atomic_cand_lm_q       <= atomic_cand_lt;
+      sel_idx_lm_q           <= sel_idx_lt;
+      sel_valid_lm_q         <= sel_valid_lt;
+      page_word_lm_q         <= lp_fwd_lt_i.va[PAGE_WORD_W-1:0];
     end
   end
 
@@ -158,33 +163,63 @@ module lgh_sq_fwd
   // LM: confirm on PA and select data
   // --------------------------------------------------------------------------
 
-  logic    [      SQ_N-1:0] pa_eq_lm;
-  logic    [      SQ_N-1:0] atomic_pa_eq_lm;
-  logic    [      SQ_N-1:0] second_pa_eq_lm;
+  logic    [      SQ_N-1:0] word_eq_lm;
+  logic    [      SQ_N-1:0] second_word_eq_lm;
+  logic    [      SQ_N-1:0] atomic_word_eq_lm;
+  logic    [      SQ_N-1:0] page_eq_lm;
+  logic    [      SQ_N-1:0] second_page_eq_lm;
+  logic    [      SQ_N-1:0] word_disagree_lm;
+  logic    [      SQ_N-1:0] page_confirm_lm;
+  logic    [      SQ_N-1:0] page_alias_lm;
+  logic    [      SQ_N-1:0] second_page_confirm_lm;
+  logic    [      SQ_N-1:0] second_page_alias_lm;
+  logic    [      SQ_N-1:0] atomic_page_lm;
   logic                     disagree_lm;
   logic                     order_lm;
   logic    [WORD_BYTES-1:0] data_miss_lm;
   sq_idx_t                  data_tag_lm;
   logic                     data_now_lm;
 
+  // Translation keeps the page offset, so the load's PA word within its page
+  // is the registered VA word. Only the page number waits for the PA of LM,
+  // and every other term is decoded from flops.
   always_comb begin
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
-      pa_eq_lm[entry] = sq_fwd_pa_i[entry] == lp_fwd_lm_i.pa;
-      second_pa_eq_lm[entry] = sq_fwd_second_pa_i[entry] == lp_fwd_lm_i.pa;
+      word_eq_lm[entry] = sq_fwd_pa_i[entry][PAGE_WORD_W-1:0] == page_word_lm_q;
+      second_word_eq_lm[entry] = sq_fwd_second_pa_i[entry][PAGE_WORD_W-1:0] == page_word_lm_q;
 
       // A 16-byte atomic is confirmed on PA[55:4]
-      atomic_pa_eq_lm[entry] = (sq_fwd_pa_i[entry][WORD_ADDR_W-1:1] ==
-                                lp_fwd_lm_i.pa[WORD_ADDR_W-1:1]) &&
-          (sq_fwd_quad_i[entry] || (sq_fwd_pa_i[entry][0] == lp_fwd_lm_i.pa[0]));
+      atomic_word_eq_lm[entry] = (sq_fwd_pa_i[entry][PAGE_WORD_W-1:1] ==
+                                  page_word_lm_q[PAGE_WORD_W-1:1]) &&
+          (sq_fwd_quad_i[entry] || (sq_fwd_pa_i[entry][0] == page_word_lm_q[0]));
+
+      word_disagree_lm[entry] = (va_hit_lm_q[entry] && !word_eq_lm[entry]) ||
+          (second_hit_lm_q[entry] && !second_word_eq_lm[entry]);
+      page_confirm_lm[entry] = va_hit_lm_q[entry] && word_eq_lm[entry];
+      page_alias_lm[entry] = alias_cand_lm_q[entry] && word_eq_lm[entry];
+      second_page_confirm_lm[entry] = second_hit_lm_q[entry] && second_word_eq_lm[entry];
+      second_page_alias_lm[entry] = second_alias_cand_lm_q[entry] && second_word_eq_lm[entry];
+      atomic_page_lm[entry] = atomic_cand_lm_q[entry] && atomic_word_eq_lm[entry] &&
+          sq_fwd_valid_i[entry];
+    end
+  end
+
+  // Page compare
+  always_comb begin
+    for (int unsigned entry = 0; entry < SQ_N; entry++) begin
+      page_eq_lm[entry] = sq_fwd_pa_i[entry][WORD_ADDR_W-1:PAGE_WORD_W] ==
+          lp_fwd_lm_i.pa[WORD_ADDR_W-1:PAGE_WORD_W];
+      second_page_eq_lm[entry] = sq_fwd_second_pa_i[entry][WORD_ADDR_W-1:PAGE_WORD_W] ==
+          lp_fwd_lm_i.pa[WORD_ADDR_W-1:PAGE_WORD_W];
     end
   end
 
   // A departed entry keeps its contents for this cycle, and its valid bit has
   // dropped, so an atomic that completed is no longer waited for.
-  assign disagree_lm = |(va_hit_lm_q & ~pa_eq_lm) || |(store_cand_lm_q & pa_eq_lm & ~va_hit_lm_q) ||
-      |(second_hit_lm_q & ~second_pa_eq_lm) ||
-      |(second_cand_lm_q & second_pa_eq_lm & ~second_hit_lm_q);
-  assign order_lm = |(atomic_cand_lm_q & atomic_pa_eq_lm & sq_fwd_valid_i);
+  assign disagree_lm = |word_disagree_lm || |(page_confirm_lm & ~page_eq_lm) ||
+      |(page_alias_lm & page_eq_lm) || |(second_page_confirm_lm & ~second_page_eq_lm) ||
+      |(second_page_alias_lm & second_page_eq_lm);
+  assign order_lm = |(atomic_page_lm & page_eq_lm);
 
   always_comb begin
     data_tag_lm = '0;
@@ -223,10 +258,11 @@ module lgh_sq_fwd
     end
   end
 
-  // The confirm answers whenever asked, so the LM valid is not needed here
+  // The confirm answers whenever asked, so the LM valid is not needed here,
+  // and the PA word within its page is taken from the LT register
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_lm;
-  assign unused_lm = lp_fwd_lm_i.valid ^ (^lp_fwd_lt_i.lq);
+  assign unused_lm = lp_fwd_lm_i.valid ^ (^lp_fwd_lm_i.pa[PAGE_WORD_W-1:0]) ^ (^lp_fwd_lt_i.lq);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -47,6 +47,9 @@ module lgh_sq_chk
     input logic [LP_N-1:0][SQ_N-1:0] fwd_second_cand_lt,
     input logic [LP_N-1:0][SQ_N-1:0] fwd_atomic_cand_lt,
 
+    // Load's VA word within its page, registered for the LM confirm
+    input logic [LP_N-1:0][PAGE_OFF_W-WORD_OFF_W-1:0] fwd_page_word_lm,
+
     input sq_pos_t             head_q,
     input sq_pos_t             tail_q,
     input sq_pos_t             commit_q,
@@ -458,6 +461,12 @@ module lgh_sq_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lp_sq_fwd_lt_i[pipe].valid |-> ((fwd_store_cand_lt[pipe] | fwd_second_cand_lt[pipe] |
         fwd_atomic_cand_lt[pipe]) & opnd_entry) == '0);
+
+    // The confirm compares only the page number with the PA of LM
+    a_fwd_page_word :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lp_sq_fwd_lm_i[pipe].valid |->
+        lp_sq_fwd_lm_i[pipe].pa[PAGE_OFF_W-WORD_OFF_W-1:0] == fwd_page_word_lm[pipe]);
   end
 
   // The operand port sends slot 0 in the cycle after the hand-off and one
@@ -624,6 +633,7 @@ bind lgh_sq lgh_sq_chk #(
     .fwd_store_cand_lt       ({g_fwd[1].u_fwd.store_cand_lt, g_fwd[0].u_fwd.store_cand_lt}),
     .fwd_second_cand_lt      ({g_fwd[1].u_fwd.second_cand_lt, g_fwd[0].u_fwd.second_cand_lt}),
     .fwd_atomic_cand_lt      ({g_fwd[1].u_fwd.atomic_cand_lt, g_fwd[0].u_fwd.atomic_cand_lt}),
+    .fwd_page_word_lm        ({g_fwd[1].u_fwd.page_word_lm_q, g_fwd[0].u_fwd.page_word_lm_q}),
     .head_q                  (head_q),
     .tail_q                  (tail_q),
     .commit_q                (commit_q),

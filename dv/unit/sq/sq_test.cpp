@@ -33,7 +33,7 @@ constexpr bool     kTwoPipes    = true;
 constexpr unsigned kWalkSlots   = 8;
 constexpr unsigned kCycles      = 40000;
 constexpr unsigned kWords       = 6;
-constexpr unsigned kAllWords    = 7;
+constexpr unsigned kAllWords    = 9;
 constexpr uint64_t kVaBase      = 0x0000'1234'5670'0000ull;
 constexpr uint64_t kPaBase      = 0x0000'0089'abc0'0000ull;
 constexpr uint64_t kPpnMask     = (1ull << 44) - 1;
@@ -50,9 +50,18 @@ constexpr unsigned kAmoCas  = 9;
 constexpr unsigned kSizeQ   = 4;
 enum Wake : uint8_t { kWakeNext = 0, kWakeStoreData = 4, kWakeDrain = 6, kWakeOrder = 8 };
 
-// VA word 3 is a synonym of word 0, so the PA confirm must catch it. Word 6
-// holds only second halves of stores that start in word 5.
-constexpr std::array<unsigned, kAllWords> kPaWordOf = {0, 1, 2, 0, 3, 4, 5};
+// Words are counted from kVaBase and kPaBase, and stores take words 0 to 5.
+// Translation keeps the page offset, so a synonym sits at the same offset in
+// another VA page. Loads also read word 7, a synonym of word 0, and word 8, a
+// synonym of word 6, which holds only second halves of stores that start in
+// word 5, so the PA confirm must catch both.
+constexpr uint64_t kPageWords = 512;
+constexpr std::array<uint64_t, kAllWords> kVaWordOf = {0, 1, 2, 3, 4, 5, 6, kPageWords, kPageWords + 6};
+
+uint64_t PaWordOf(uint64_t va_word) { return va_word >= kPageWords ? va_word - kPageWords : va_word; }
+
+// A far store moves by whole pages, outside every word above
+constexpr uint64_t kFarBytes = 0x10'0000;
 
 // ----------------------------------------------------------------------------
 // Positions
@@ -453,12 +462,12 @@ AddrWrite Test::PickWrite(const std::vector<unsigned>& candidates) {
   const bool     odd  = !wr.again && entry.op == kStore && Chance(35);
   const bool     quad = wr.valid && entry.cas && entry.operands == 3;
   wr.size             = wr.again ? entry.size : quad ? kSizeQ : Pick(4);
-  const unsigned word = wr.again ? static_cast<unsigned>((entry.va - kVaBase) >> 3) : quad ? 0 : Pick(kWords);
+  const uint64_t word = wr.again ? (entry.va - kVaBase) >> 3 : kVaWordOf[quad ? 0 : Pick(kWords)];
   const unsigned off  = wr.again ? static_cast<unsigned>(entry.va & 7)
                         : odd    ? Pick(8)
                                  : (Pick(8 >> wr.size) << wr.size) & 7;
   wr.va               = kVaBase + 8 * word + off;
-  wr.pa               = kPaBase + 8 * kPaWordOf[word] + off;
+  wr.pa               = kPaBase + 8 * PaWordOf(word) + off;
   const uint16_t span = static_cast<uint16_t>(((1u << (1u << wr.size)) - 1) << off);
   wr.mask             = static_cast<uint8_t>(span);
   wr.mask2            = static_cast<uint8_t>(span >> 8);
@@ -470,12 +479,12 @@ AddrWrite Test::PickWrite(const std::vector<unsigned>& candidates) {
   // the predictor's wait for it is dropped at random later
   wr.hold             = wr.valid && !wr.park && entry.op == kStore && Chance(15);
   wr.pending          = wr.valid && wr.two && !wr.second && !wr.park && !wr.hold;
-  wr.pa2              = (kPaBase >> 3) + kPaWordOf[word + 1];
+  wr.pa2              = (kPaBase >> 3) + PaWordOf(word + 1);
   wr.walk             = Pick(kWalkSlots);
   if (wr.valid && entry.op == kStore && !wr.again && !wr.split && !wr.park && !wr.hold && Chance(20)) {
     const unsigned far = Pick(3);
-    if (far != 1) wr.va += 64;
-    if (far != 2) wr.pa += 64;
+    if (far != 1) wr.va += kFarBytes;
+    if (far != 2) wr.pa += kFarBytes;
     count_.far_stores++;
   }
   return wr;
@@ -720,8 +729,8 @@ void Test::Cycle(unsigned cycle) {
     const uint8_t  run   = static_cast<uint8_t>(((2u << high) - 1) & ~((1u << low) - 1));
     const uint8_t  mask  = Chance(30) ? run : static_cast<uint8_t>(((1u << (1u << size)) - 1) << off);
     const Pos      older = (in_use == kEntries && Chance(50)) ? tail_ : head_.Add(Pick(in_use + 1));
-    lt_va[pipe] = kVaBase + 8 * word + off;
-    in_lt[pipe] = StartSearch(lt_va[pipe] >> 3, (kPaBase >> 3) + kPaWordOf[word], mask, older);
+    lt_va[pipe] = kVaBase + 8 * kVaWordOf[word] + off;
+    in_lt[pipe] = StartSearch(lt_va[pipe] >> 3, (kPaBase >> 3) + PaWordOf(kVaWordOf[word]), mask, older);
   }
 
   // --------------------------------------------------------------------------
