@@ -358,6 +358,13 @@ disagrees: a picked entry's PA differs from the load's, or an older entry
 matches on PA without having matched on VA. A store whose address is not
 known is not waited for. The store-to-load check of the store pipe covers it.
 
+The LM confirm of the SQ compares only the page number with the PA of
+``lp_fwd_lm_o``. Translation keeps the page offset, so the load's PA word
+within its page equals its VA word of LT, which the SQ registers, and the
+entries' word bits are compared against that register. The two halves of a
+split store lie in consecutive words, so the load's word matches at most one
+of them, and each entry compares the page number of that half alone.
+
 The operand entries of an AMOCAS group take no part in the search. An
 AMOCAS.Q entry covers 16 bytes. In LT the load's byte mask is tested against
 the half of the entry (``mask`` or ``second_mask``) that the load's address
@@ -978,9 +985,12 @@ sq_sp_info_sa               Store pipe      Crossing, 1,179 / 1,174 ps. The
                                             operation of an issued store is
                                             known only in the SQ, and the AGU
                                             needs it in SA.
-sq_lp_fwd_lm                Load pipes      Crossing, 1,596 / 757 ps. PA
+sq_lp_fwd_lm                Load pipes      Crossing, 1,572 / 781 ps. PA
                                             confirm and data select of the
                                             forwarding search (section 4).
+                                            Only the page number of the PA
+                                            enters the confirm, with one
+                                            compare per entry.
                                             The confirm also feeds the fast
                                             result's valid flop in LM, which
                                             the pipe accepts up to 2,096 ps

@@ -166,14 +166,13 @@ module lgh_sq_fwd
   logic    [      SQ_N-1:0] word_eq_lm;
   logic    [      SQ_N-1:0] second_word_eq_lm;
   logic    [      SQ_N-1:0] atomic_word_eq_lm;
-  logic    [      SQ_N-1:0] page_eq_lm;
-  logic    [      SQ_N-1:0] second_page_eq_lm;
   logic    [      SQ_N-1:0] word_disagree_lm;
   logic    [      SQ_N-1:0] page_confirm_lm;
   logic    [      SQ_N-1:0] page_alias_lm;
-  logic    [      SQ_N-1:0] second_page_confirm_lm;
-  logic    [      SQ_N-1:0] second_page_alias_lm;
   logic    [      SQ_N-1:0] atomic_page_lm;
+  logic    [      SQ_N-1:0] second_page_lm;
+  ppn_t    [      SQ_N-1:0] entry_page_lm;
+  logic    [      SQ_N-1:0] page_eq_lm;
   logic                     disagree_lm;
   logic                     order_lm;
   logic    [WORD_BYTES-1:0] data_miss_lm;
@@ -195,30 +194,33 @@ module lgh_sq_fwd
 
       word_disagree_lm[entry] = (va_hit_lm_q[entry] && !word_eq_lm[entry]) ||
           (second_hit_lm_q[entry] && !second_word_eq_lm[entry]);
-      page_confirm_lm[entry] = va_hit_lm_q[entry] && word_eq_lm[entry];
-      page_alias_lm[entry] = alias_cand_lm_q[entry] && word_eq_lm[entry];
-      second_page_confirm_lm[entry] = second_hit_lm_q[entry] && second_word_eq_lm[entry];
-      second_page_alias_lm[entry] = second_alias_cand_lm_q[entry] && second_word_eq_lm[entry];
+      page_confirm_lm[entry] = (va_hit_lm_q[entry] && word_eq_lm[entry]) ||
+          (second_hit_lm_q[entry] && second_word_eq_lm[entry]);
+      page_alias_lm[entry] = (alias_cand_lm_q[entry] && word_eq_lm[entry]) ||
+          (second_alias_cand_lm_q[entry] && second_word_eq_lm[entry]);
       atomic_page_lm[entry] = atomic_cand_lm_q[entry] && atomic_word_eq_lm[entry] &&
           sq_fwd_valid_i[entry];
     end
   end
 
-  // Page compare
+  // A split store's halves lie in consecutive words, so the load's word
+  // matches at most one of them, and each entry compares one page number
+  // with the load's. This halves the load of every PA input bit.
   always_comb begin
     for (int unsigned entry = 0; entry < SQ_N; entry++) begin
-      page_eq_lm[entry] = sq_fwd_pa_i[entry][WORD_ADDR_W-1:PAGE_WORD_W] ==
-          lp_fwd_lm_i.pa[WORD_ADDR_W-1:PAGE_WORD_W];
-      second_page_eq_lm[entry] = sq_fwd_second_pa_i[entry][WORD_ADDR_W-1:PAGE_WORD_W] ==
-          lp_fwd_lm_i.pa[WORD_ADDR_W-1:PAGE_WORD_W];
+      second_page_lm[entry] = (second_hit_lm_q[entry] || second_alias_cand_lm_q[entry]) &&
+          second_word_eq_lm[entry];
+      entry_page_lm[entry] = second_page_lm[entry] ?
+          sq_fwd_second_pa_i[entry][WORD_ADDR_W-1:PAGE_WORD_W] :
+          sq_fwd_pa_i[entry][WORD_ADDR_W-1:PAGE_WORD_W];
+      page_eq_lm[entry] = entry_page_lm[entry] == lp_fwd_lm_i.pa[WORD_ADDR_W-1:PAGE_WORD_W];
     end
   end
 
   // A departed entry keeps its contents for this cycle, and its valid bit has
   // dropped, so an atomic that completed is no longer waited for.
   assign disagree_lm = |word_disagree_lm || |(page_confirm_lm & ~page_eq_lm) ||
-      |(page_alias_lm & page_eq_lm) || |(second_page_confirm_lm & ~second_page_eq_lm) ||
-      |(second_page_alias_lm & second_page_eq_lm);
+      |(page_alias_lm & page_eq_lm);
   assign order_lm = |(atomic_page_lm & page_eq_lm);
 
   always_comb begin

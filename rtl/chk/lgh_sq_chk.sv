@@ -47,8 +47,13 @@ module lgh_sq_chk
     input logic [LP_N-1:0][SQ_N-1:0] fwd_second_cand_lt,
     input logic [LP_N-1:0][SQ_N-1:0] fwd_atomic_cand_lt,
 
-    // Load's VA word within its page, registered for the LM confirm
+    // LM confirm of each forwarding search
     input logic [LP_N-1:0][PAGE_OFF_W-WORD_OFF_W-1:0] fwd_page_word_lm,
+    input logic [LP_N-1:0][SQ_N-1:0] fwd_va_hit_lm,
+    input logic [LP_N-1:0][SQ_N-1:0] fwd_alias_cand_lm,
+    input logic [LP_N-1:0][SQ_N-1:0] fwd_word_eq_lm,
+    input logic [LP_N-1:0][SQ_N-1:0] fwd_atomic_page_lm,
+    input logic [LP_N-1:0][SQ_N-1:0] fwd_second_page_lm,
 
     input sq_pos_t             head_q,
     input sq_pos_t             tail_q,
@@ -467,6 +472,13 @@ module lgh_sq_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lp_sq_fwd_lm_i[pipe].valid |->
         lp_sq_fwd_lm_i[pipe].pa[PAGE_OFF_W-WORD_OFF_W-1:0] == fwd_page_word_lm[pipe]);
+
+    // Each entry compares one page number, of the half that the load's word
+    // names, and the first half is never needed when the second is taken
+    a_fwd_one_page :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (fwd_second_page_lm[pipe] & (((fwd_va_hit_lm[pipe] | fwd_alias_cand_lm[pipe]) &
+        fwd_word_eq_lm[pipe]) | fwd_atomic_page_lm[pipe])) == '0);
   end
 
   // The operand port sends slot 0 in the cycle after the hand-off and one
@@ -634,6 +646,11 @@ bind lgh_sq lgh_sq_chk #(
     .fwd_second_cand_lt      ({g_fwd[1].u_fwd.second_cand_lt, g_fwd[0].u_fwd.second_cand_lt}),
     .fwd_atomic_cand_lt      ({g_fwd[1].u_fwd.atomic_cand_lt, g_fwd[0].u_fwd.atomic_cand_lt}),
     .fwd_page_word_lm        ({g_fwd[1].u_fwd.page_word_lm_q, g_fwd[0].u_fwd.page_word_lm_q}),
+    .fwd_va_hit_lm           ({g_fwd[1].u_fwd.va_hit_lm_q, g_fwd[0].u_fwd.va_hit_lm_q}),
+    .fwd_alias_cand_lm       ({g_fwd[1].u_fwd.alias_cand_lm_q, g_fwd[0].u_fwd.alias_cand_lm_q}),
+    .fwd_word_eq_lm          ({g_fwd[1].u_fwd.word_eq_lm, g_fwd[0].u_fwd.word_eq_lm}),
+    .fwd_atomic_page_lm      ({g_fwd[1].u_fwd.atomic_page_lm, g_fwd[0].u_fwd.atomic_page_lm}),
+    .fwd_second_page_lm      ({g_fwd[1].u_fwd.second_page_lm, g_fwd[0].u_fwd.second_page_lm}),
     .head_q                  (head_q),
     .tail_q                  (tail_q),
     .commit_q                (commit_q),
