@@ -139,6 +139,7 @@ module lgh_lq
   // --------------------------------------------------------------------------
 
   logic [LQ_N-1:0] commit_free;
+  logic [LQ_N-1:0] flush_from;
   logic [LQ_N-1:0] flush_free;
   logic [LQ_N-1:0] free;
   ptr_t            head_d;
@@ -146,19 +147,20 @@ module lgh_lq
   ptr_t            used_d;
 
   idx_t [LQ_N-1:0] head_offset;
-  ptr_t            flush_offset;
 
-  // Ages are compared as distances from the head, because a flush at the
-  // tail of a full queue names the index of the head with the other wrap bit.
-  assign flush_offset = ptr_t'(core_lq_flush_i.lq) - head_q;
-
+  // The flush position is compared with the position of each entry rather
+  // than as a distance from the head, to keep a subtraction off the flush
+  // port. The flush lies between the head and the tail, so an entry is
+  // flushed at or above the flushed index when its wrap bit matches, and
+  // below it otherwise.
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
       head_offset[entry] = idx_t'(entry) - head_q[LQ_IDX_W-1:0];
       commit_free[entry] = valid_q[entry] &&
           {1'b0, head_offset[entry]} < PTR_W'(core_lq_commit_i.ld_count);
+      flush_from[entry] = idx_t'(entry) >= core_lq_flush_i.lq.idx;
       flush_free[entry] = valid_q[entry] && core_lq_flush_valid_i &&
-          {1'b0, head_offset[entry]} >= flush_offset;
+          (flush_from[entry] ^ wrap_q[entry] ^ core_lq_flush_i.lq.wrap);
     end
     free   = commit_free | flush_free;
     head_d = head_q + ptr_t'(core_lq_commit_i.ld_count);
@@ -208,6 +210,7 @@ module lgh_lq
   logic      [LP_N-1:0]             wb_inv_now;
   logic      [LP_N-1:0]             wb_viol_now;
   logic      [LP_N-1:0]             wb_live;
+  logic      [LQ_N-1:0][  LP_N-1:0] wb_match;
   logic      [LQ_N-1:0][  LP_N-1:0] wb_hit;
   logic      [LQ_N-1:0]             wb_write;
   logic      [LQ_N-1:0]             wb_seen;
@@ -234,9 +237,9 @@ module lgh_lq
     for (int entry = 0; entry < LQ_N; entry++) begin
       wb_pipe[entry] = '0;
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        wb_hit[entry][pipe] = wb_in[pipe].valid &&
-            wb_in[pipe].lq.idx == idx_t'(entry) && valid_q[entry] &&
+        wb_match[entry][pipe] = wb_in[pipe].lq.idx == idx_t'(entry) && valid_q[entry] &&
             wrap_q[entry] == wb_in[pipe].lq.wrap;
+        wb_hit[entry][pipe] = wb_in[pipe].valid && wb_match[entry][pipe];
         if (wb_hit[entry][pipe]) wb_pipe[entry] = PIPE_W'(pipe);
         if (wb_hit[entry][pipe] && !free[entry]) wb_live[pipe] = 1'b1;
       end
@@ -365,18 +368,19 @@ module lgh_lq
   // --------------------------------------------------------------------------
 
   // Pipe p serves the entries whose index is p modulo LP_N, oldest first.
-  logic [LQ_N-1:0]            pickable;
-  logic [LP_N-1:0][SUB_N-1:0] pick_request;
-  logic [LP_N-1:0][SUB_N-1:0] pick_upper;
-  idx_t [LP_N-1:0]            pick_start;
-  logic [LP_N-1:0][SUB_W-1:0] pick_low;
-  logic [LP_N-1:0][SUB_W-1:0] pick_high;
-  logic [LP_N-1:0][SUB_W-1:0] pick_sub;
-  logic [LP_N-1:0]            pick_found;
-  idx_t [LP_N-1:0]            pick_idx;
-  idx_t [LP_N-1:0]            pick_offset;
-  logic [LP_N-1:0]            pick_free;
-  logic [LQ_N-1:0]            picked;
+  logic    [LQ_N-1:0]            pickable;
+  logic    [LP_N-1:0][SUB_N-1:0] pick_request;
+  logic    [LP_N-1:0][SUB_N-1:0] pick_upper;
+  idx_t    [LP_N-1:0]            pick_start;
+  logic    [LP_N-1:0][SUB_W-1:0] pick_low;
+  logic    [LP_N-1:0][SUB_W-1:0] pick_high;
+  logic    [LP_N-1:0][SUB_W-1:0] pick_sub;
+  logic    [LP_N-1:0]            pick_found;
+  idx_t    [LP_N-1:0]            pick_idx;
+  idx_t    [LP_N-1:0]            pick_offset;
+  lq_pos_t [LP_N-1:0]            pick_pos;
+  logic    [LP_N-1:0]            pick_free;
+  logic    [LQ_N-1:0]            picked;
 
   always_comb begin
     pickable = woken_q & ~flight_q & valid_q;
@@ -397,15 +401,17 @@ module lgh_lq
       pick_sub[pipe] = |pick_upper[pipe] ? pick_high[pipe] : pick_low[pipe];
       pick_idx[pipe] = idx_t'({pick_sub[pipe], PIPE_W'(pipe)});
       pick_offset[pipe] = pick_idx[pipe] - head_q[LQ_IDX_W-1:0];
+      pick_pos[pipe] = lq_pos_t'({wrap_q[pick_idx[pipe]], pick_idx[pipe]});
       pick_free[pipe] = {1'b0, pick_offset[pipe]} < PTR_W'(core_lq_commit_i.ld_count) ||
-          (core_lq_flush_valid_i && {1'b0, pick_offset[pipe]} >= flush_offset);
+          (core_lq_flush_valid_i && !lq_older(pick_pos[pipe], core_lq_flush_i.lq));
       if (pick_found[pipe] && !pick_free[pipe]) picked[pick_idx[pipe]] = 1'b1;
     end
   end
 
   // The commit and flush test is made again on the picked entry alone, to keep
   // the free vector of the whole queue off the path from the commit port to
-  // the replay request.
+  // the replay request. The flush compares its position with that of the
+  // pick, so the flush port meets one compare on its way to the load pipes.
   always_comb begin
     for (int pipe = 0; pipe < LP_N; pipe++) begin
       lq_lp_replay_soon_o[pipe] = pick_found[pipe] && !pick_free[pipe];
@@ -616,11 +622,11 @@ module lgh_lq
       .split_inv_i           (split_inv),
       .split_viol_i          (split_viol),
       .core_lq_commit_i      (core_lq_commit_i),
-      .core_lq_flush_valid_i (core_lq_flush_valid_i),
-      .core_lq_flush_i       (core_lq_flush_i),
+      .flush_free_i          (flush_free),
       .lp_lq_wb_le_i         (lp_lq_wb_le_i),
       .squash_wb_inv_o       (wb_inv_now),
       .squash_wb_viol_o      (wb_viol_now),
+      .wb_match_i            (wb_match),
       .wb_hit_i              (wb_hit),
       .up_lq_inv_u4_i        (up_lq_inv_u4_i),
       .up_lq_lost_u4_i       (up_lq_lost_u4_i),

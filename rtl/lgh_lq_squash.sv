@@ -24,15 +24,15 @@ module lgh_lq_squash
     input logic       [  LQ_N-1:0]               split_inv_i,
     input logic       [  SP_N-1:0][    LQ_N-1:0] split_viol_i,
 
-    // Commit and flush of this cycle
-    input commit_t core_lq_commit_i,
-    input logic    core_lq_flush_valid_i,
-    input flush_t  core_lq_flush_i,
+    // Commit of this cycle and the entries its flush frees
+    input commit_t            core_lq_commit_i,
+    input logic    [LQ_N-1:0] flush_free_i,
 
-    // Registered writebacks and the entries they write
+    // Registered writebacks, the entries they name and those they write
     input  lp_lq_wb_t [LP_N-1:0]           lp_lq_wb_le_i,
     output logic      [LP_N-1:0]           squash_wb_inv_o,
     output logic      [LP_N-1:0]           squash_wb_viol_o,
+    input  logic      [LQ_N-1:0][LP_N-1:0] wb_match_i,
     input  logic      [LQ_N-1:0][LP_N-1:0] wb_hit_i,
 
     // Squash sources
@@ -125,25 +125,19 @@ module lgh_lq_squash
   // --------------------------------------------------------------------------
 
   // Commits take at most DISP_N entries at the head, so their compare is
-  // short. The flush compare is kept apart and stays off the pick.
-  ptr_t            flush_offset;
+  // short. The flush compare stays off the pick.
   logic [LQ_N-1:0] commit_head;
   logic [LQ_N-1:0] next_head;
   logic [LQ_N-1:0] commit_free;
-  logic [LQ_N-1:0] flush_free;
   logic [LQ_N-1:0] free;
-
-  assign flush_offset = ptr_t'(core_lq_flush_i.lq) - head_q_i;
 
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
       commit_head[entry] = {1'b0, head_offset_i[entry]} < PTR_W'(core_lq_commit_i.ld_count);
-      next_head[entry] = {1'b0, head_offset_i[entry]} == PTR_W'(core_lq_commit_i.ld_count);
+      next_head[entry]   = {1'b0, head_offset_i[entry]} == PTR_W'(core_lq_commit_i.ld_count);
       commit_free[entry] = valid_i[entry] && commit_head[entry];
-      flush_free[entry] = valid_i[entry] && core_lq_flush_valid_i &&
-          {1'b0, head_offset_i[entry]} >= flush_offset;
     end
-    free = commit_free | flush_free;
+    free = commit_free | flush_free_i;
   end
 
   // --------------------------------------------------------------------------
@@ -287,17 +281,37 @@ module lgh_lq_squash
   // left out of the pick. It removes a suffix of the queue, so the oldest
   // mark survives it whenever any mark does, and the request is made only
   // then.
+  //
+  // A writeback valid is cleared by a flush in the load pipe and arrives
+  // late, so the pick runs over the held marks alone and each writeback is
+  // placed against it by age, with its valid applied last.
   localparam int unsigned SQUASH_W = $bits(squash_t);
 
-  logic    [    LQ_N-1:0]           head_mark;
-  logic    [    LQ_N-1:0]           rest_mark;
+  logic    [    LQ_N-1:0]           rest_area;
+  logic    [    LQ_N-1:0]           head_held;
+  logic    [    LQ_N-1:0]           rest_held;
   logic    [    LQ_N-1:0]           rest_older;
   logic    [    LQ_N-1:0]           rest_first;
   squash_t [    LQ_N-1:0]           entry_squash;
   logic    [SQUASH_W-1:0][LQ_N-1:0] head_bits;
   logic    [SQUASH_W-1:0][LQ_N-1:0] rest_bits;
   squash_t                          head_squash;
+  squash_t                          held_squash;
   squash_t                          rest_squash;
+
+  logic    [    LP_N-1:0]           wb_inv_done;
+  logic    [    LP_N-1:0]           wb_viol_done;
+  logic    [    LQ_N-1:0][LP_N-1:0] wb_head_hit;
+  logic    [    LQ_N-1:0][LP_N-1:0] wb_rest_hit;
+  logic    [    LP_N-1:0]           wb_head;
+  logic    [    LP_N-1:0]           wb_rest;
+  logic    [    LP_N-1:0]           wb_behind;
+  logic    [    LP_N-1:0]           wb_kept;
+  logic    [    LP_N-1:0]           wb_rest_live;
+  logic    [    LP_N-1:0]           wb_first;
+  logic    [    LP_N-1:0][LP_N-1:0] wb_ahead;
+  squash_t [    LP_N-1:0]           wb_squash;
+
   logic                             head_found;
   logic                             squash_found;
   logic                             squash_kept;
@@ -306,21 +320,21 @@ module lgh_lq_squash
 
   always_comb begin
     for (int entry = 0; entry < LQ_N; entry++) begin
-      head_mark[entry] = next_head[entry] && (mark_q[entry] || wb_mark[entry]);
-      rest_mark[entry] = !commit_head[entry] && !next_head[entry] &&
-          (mark_q[entry] || wb_inv_mark[entry] || wb_viol_mark[entry]);
+      rest_area[entry] = !commit_head[entry] && !next_head[entry];
+      head_held[entry] = next_head[entry] && mark_q[entry];
+      rest_held[entry] = rest_area[entry] && mark_q[entry];
     end
   end
 
   lgh_age_prefix #(
       .ENTRIES(LQ_N)
   ) u_rest_older (
-      .flag_i (rest_mark),
+      .flag_i (rest_held),
       .head_i (head_q_i[LQ_IDX_W-1:0]),
       .older_o(rest_older)
   );
 
-  assign rest_first = rest_mark & ~rest_older;
+  assign rest_first = rest_held & ~rest_older;
 
   // One-hot selects, each bit an OR over the queue
   always_comb begin
@@ -334,13 +348,71 @@ module lgh_lq_squash
     end
     for (int bit_idx = 0; bit_idx < SQUASH_W; bit_idx++) begin
       head_squash[bit_idx] = |head_bits[bit_idx];
-      rest_squash[bit_idx] = |rest_bits[bit_idx];
+      held_squash[bit_idx] = |rest_bits[bit_idx];
     end
   end
 
-  assign head_found   = |head_mark;
-  assign squash_found = head_found || |rest_mark;
-  assign squash_kept  = |((head_mark | rest_mark) & ~flush_free);
+  // Writeback marks without the valid, one entry for each pipe
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      wb_inv_done[pipe]  = wb_done[pipe] && wb_inv[pipe];
+      wb_viol_done[pipe] = wb_done[pipe] && wb_viol[pipe];
+      wb_squash[pipe]    = '0;
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        wb_head_hit[entry][pipe] = wb_match_i[entry][pipe] && next_head[entry] &&
+            (wb_viol_done[pipe] || (wb_inv_done[pipe] && !exempt[entry]));
+        wb_rest_hit[entry][pipe] = wb_match_i[entry][pipe] && rest_area[entry] &&
+            (wb_viol_done[pipe] || wb_inv_done[pipe]);
+        if (wb_match_i[entry][pipe]) wb_squash[pipe] = wb_squash[pipe] | entry_squash[entry];
+      end
+      wb_head[pipe]   = 1'b0;
+      wb_rest[pipe]   = 1'b0;
+      wb_behind[pipe] = 1'b0;
+      wb_kept[pipe]   = 1'b0;
+      for (int entry = 0; entry < LQ_N; entry++) begin
+        wb_head[pipe] = wb_head[pipe] || wb_head_hit[entry][pipe];
+        wb_rest[pipe] = wb_rest[pipe] || wb_rest_hit[entry][pipe];
+        wb_behind[pipe] = wb_behind[pipe] || (wb_match_i[entry][pipe] && rest_older[entry]);
+        wb_kept[pipe]   = wb_kept[pipe] || ((wb_head_hit[entry][pipe] ||
+            wb_rest_hit[entry][pipe]) && !flush_free_i[entry]);
+      end
+    end
+  end
+
+  // A writeback is first when no held mark and no other live writeback is
+  // older. Two pipes naming one entry give the same request, and the lower
+  // pipe is taken.
+  always_comb begin
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      wb_rest_live[pipe] = lp_lq_wb_le_i[pipe].valid && wb_rest[pipe];
+      for (int other = 0; other < LP_N; other++) begin
+        wb_ahead[other][pipe] = lq_older(lp_lq_wb_le_i[other].lq, lp_lq_wb_le_i[pipe].lq) ||
+            (other < pipe && !lq_older(lp_lq_wb_le_i[pipe].lq, lp_lq_wb_le_i[other].lq));
+      end
+    end
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      wb_first[pipe] = wb_rest_live[pipe] && !wb_behind[pipe];
+      for (int other = 0; other < LP_N; other++) begin
+        if (other != pipe && wb_rest_live[other] && wb_ahead[other][pipe]) wb_first[pipe] = 1'b0;
+      end
+    end
+    rest_squash = held_squash;
+    for (int pipe = LP_N - 1; pipe >= 0; pipe--) begin
+      if (wb_first[pipe]) rest_squash = wb_squash[pipe];
+    end
+  end
+
+  always_comb begin
+    head_found   = |head_held;
+    squash_found = |head_held || |rest_held;
+    squash_kept  = |((head_held | rest_held) & ~flush_free_i);
+    for (int pipe = 0; pipe < LP_N; pipe++) begin
+      head_found = head_found || (lp_lq_wb_le_i[pipe].valid && wb_head[pipe]);
+      squash_found = squash_found ||
+          (lp_lq_wb_le_i[pipe].valid && (wb_head[pipe] || wb_rest[pipe]));
+      squash_kept = squash_kept || (lp_lq_wb_le_i[pipe].valid && wb_kept[pipe]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,7 +436,7 @@ module lgh_lq_squash
     assign unused_sq[port] = ^sp_lq_viol_sm_i[port].sq;
   end
 
-  assign unused_inputs = ^{lp_lq_wb_le_i, unused_sq, core_lq_commit_i.st_count, core_lq_flush_i.sq};
+  assign unused_inputs = ^{lp_lq_wb_le_i, unused_sq, core_lq_commit_i.st_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
