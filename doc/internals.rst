@@ -247,10 +247,13 @@ ordering rules).
 
 The marks, the LE comparison and the squash request are kept in
 ``lgh_lq_squash`` and the wake-up events in ``lgh_lq_wake``, apart from the
-entry storage and replay scheduling of ``lgh_lq``. ``lgh_lq_squash`` decodes
-the entries freed by the commit and flush of the cycle from the queue flops
-itself, so the flush compare and the squash pick are synthesized together.
-The loads reported to the store-set predictor on ``lq_ssp_viol`` include a
+entry storage and replay scheduling of ``lgh_lq``. The flush position is
+compared with the position of each entry (index and wrap bit) instead of a
+distance from the head, and ``lgh_lq`` hands the flushed entries to
+``lgh_lq_squash``. The squash pick runs over the held marks alone and leaves
+out the flush. The load pipe clears the valid of a flushed writeback, so the
+valid arrives late, and each writeback mark is placed against the held pick
+by age with its valid applied last. The loads reported to the store-set predictor on ``lq_ssp_viol`` include a
 load freed by a commit or flush in the same cycle, whether it was marked by
 the SM store or met it in LE, to keep the flush compare off that output.
 
@@ -932,13 +935,14 @@ lq_disp_pos                 SQ, SSP, core   Decode. Tail flops plus the count of
                                             the dispatch valids
 lq_disp_ready               Core, SSP       Flop
 lq_lp_replay_la             Load pipes      Flop
-lq_lp_replay_soon           Load pipes      Crossing, 2,020 / 333 ps. The pipe
+lq_lp_replay_soon           Load pipes      Crossing, 1,366 / 987 ps. The pipe
                                             registers its inverse as the issue
                                             ready, so a replay never meets an
-                                            accepted issue. The value comes from
-                                            the replay pick and the LE writeback
-                                            and is 373 ps later than the port
-                                            budget of the unit synthesis.
+                                            accepted issue. The value is the
+                                            replay pick of the LQ flops, gated
+                                            by the commit count and by one
+                                            compare of the flush position with
+                                            the picked position.
 lq_lp_info_la               Load pipes      Crossing, 1,103 / 1,250 ps. Neither
                                             an issue nor a replay carries the
                                             ROB ID, which only the LQ holds, and
@@ -1311,7 +1315,6 @@ mshr_sb_retire_valid        SB              Decode. OR of coh_wb_retire and the
                                             OR of MSHR state flops
 ==========================  ==============  ======================================
 
-Two crossings do not close on these figures. The chain from up_coh_victim_u2
-through coh_wb_lines reaches the MSHR file after the latest arrival that its
-synthesis accepts, and lq_lp_replay_soon leaves the LQ after its port budget,
-with only the issue-ready flop of the pipe behind it.
+One crossing does not close on these figures. The chain from
+up_coh_victim_u2 through coh_wb_lines reaches the MSHR file after the latest
+arrival that its synthesis accepts.
