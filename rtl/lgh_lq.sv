@@ -627,7 +627,6 @@ module lgh_lq
       .squash_wb_inv_o       (wb_inv_now),
       .squash_wb_viol_o      (wb_viol_now),
       .wb_match_i            (wb_match),
-      .wb_hit_i              (wb_hit),
       .up_lq_inv_u4_i        (up_lq_inv_u4_i),
       .up_lq_lost_u4_i       (up_lq_lost_u4_i),
       .sp_lq_viol_sm_i       (sp_lq_viol_sm_i),

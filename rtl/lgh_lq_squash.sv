@@ -33,7 +33,6 @@ module lgh_lq_squash
     output logic      [LP_N-1:0]           squash_wb_inv_o,
     output logic      [LP_N-1:0]           squash_wb_viol_o,
     input  logic      [LQ_N-1:0][LP_N-1:0] wb_match_i,
-    input  logic      [LQ_N-1:0][LP_N-1:0] wb_hit_i,
 
     // Squash sources
     input line_event_t up_lq_inv_u4_i,
@@ -120,6 +119,19 @@ module lgh_lq_squash
     end
   end
 
+  // The hits are gated here rather than taken from the LQ, whose hit net
+  // also selects the writeback mux of the entry and is buffered for that
+  // load ahead of the marks.
+  logic [LQ_N-1:0][LP_N-1:0] wb_hit;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_N; entry++) begin
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        wb_hit[entry][pipe] = lp_lq_wb_le_i[pipe].valid && wb_match_i[entry][pipe];
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Freed entries
   // --------------------------------------------------------------------------
@@ -190,15 +202,15 @@ module lgh_lq_squash
             ((word_i[entry] == sp_lq_viol_sm_i[port].pa &&
               |(bytes_i[entry] & sp_lq_viol_sm_i[port].mask)) ||
              split_viol_i[port][entry]);
-        port_train[port][entry] = |(wb_hit_i[entry] & wb_done & wb_port_viol[port]);
+        port_train[port][entry] = |(wb_hit[entry] & wb_done & wb_port_viol[port]);
       end
       viol_mark[entry] = 1'b0;
       for (int port = 0; port < SP_N; port++) begin
         viol_mark[entry] = viol_mark[entry] || port_mark[port][entry];
       end
 
-      wb_inv_mark[entry] = |(wb_hit_i[entry] & wb_done & wb_inv);
-      wb_viol_mark[entry] = |(wb_hit_i[entry] & wb_done & wb_viol);
+      wb_inv_mark[entry] = |(wb_hit[entry] & wb_done & wb_inv);
+      wb_viol_mark[entry] = |(wb_hit[entry] & wb_done & wb_viol);
       wb_mark[entry] = wb_viol_mark[entry] || (wb_inv_mark[entry] && !exempt[entry]);
     end
   end
@@ -358,12 +370,13 @@ module lgh_lq_squash
       wb_inv_done[pipe]  = wb_done[pipe] && wb_inv[pipe];
       wb_viol_done[pipe] = wb_done[pipe] && wb_viol[pipe];
       wb_squash[pipe]    = '0;
+      wb_squash[pipe].lq = lp_lq_wb_le_i[pipe].lq;
       for (int entry = 0; entry < LQ_N; entry++) begin
         wb_head_hit[entry][pipe] = wb_match_i[entry][pipe] && next_head[entry] &&
             (wb_viol_done[pipe] || (wb_inv_done[pipe] && !exempt[entry]));
         wb_rest_hit[entry][pipe] = wb_match_i[entry][pipe] && rest_area[entry] &&
             (wb_viol_done[pipe] || wb_inv_done[pipe]);
-        if (wb_match_i[entry][pipe]) wb_squash[pipe] = wb_squash[pipe] | entry_squash[entry];
+        if (wb_match_i[entry][pipe]) wb_squash[pipe].rob_id |= rob_id_i[entry];
       end
       wb_head[pipe]   = 1'b0;
       wb_rest[pipe]   = 1'b0;
