@@ -935,7 +935,7 @@ lq_disp_pos                 SQ, SSP, core   Decode. Tail flops plus the count of
                                             the dispatch valids
 lq_disp_ready               Core, SSP       Flop
 lq_lp_replay_la             Load pipes      Flop
-lq_lp_replay_soon           Load pipes      Crossing, 1,366 / 987 ps. The pipe
+lq_lp_replay_soon           Load pipes      Crossing, 1,324 / 1,029 ps. The pipe
                                             registers its inverse as the issue
                                             ready, so a replay never meets an
                                             accepted issue. The value is the
@@ -948,7 +948,7 @@ lq_lp_info_la               Load pipes      Crossing, 1,103 / 1,250 ps. Neither
                                             ROB ID, which only the LQ holds, and
                                             the pipe registers the read in LA.
 lq_mshr_free                MSHR file       Flop
-lq_ssp_viol                 SSP             Not yet registered, 1,632 / 721 ps.
+lq_ssp_viol                 SSP             Not yet registered, 1,480 / 873 ps.
                                             Search of the LQ with sp_viol_sm,
                                             one mark vector per store pipe.
                                             The predictor registers it at its
