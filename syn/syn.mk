@@ -27,7 +27,7 @@ SYN_LAYOUT_DONT_USE := *x1p*_ASAP7* A*xp*_ASAP7* F*xp*_ASAP7* HA*xp*_ASAP7* \
                        I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* \
                        X*xp*_ASAP7* SDF* ICG*
 
-.PHONY: synth synth-netlist pnr syn-setup
+.PHONY: synth synth-netlist pnr pnr-grt syn-setup
 
 # ----------------------------------------------------------------------------
 # Units of the block
@@ -166,3 +166,21 @@ pnr: syn-setup
 	  > $(SYN_BUILD)/$(DESIGN)_pnr.log 2>&1 || \
 	  { tail -n 20 $(SYN_BUILD)/$(DESIGN)_pnr.log; exit 1; }
 	@cat $(SYN_BUILD)/$(DESIGN)_pnr.rpt
+
+# The same layout stopped after global routing, for a unit whose detailed
+# routing needs more memory than the machine has. It is timed with wire
+# parasitics estimated from the placement and from the global routes.
+pnr-grt: syn-setup
+	$(SYN_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" synth
+	$(SYN_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" DONT_USE_CELLS="$(SYN_LAYOUT_DONT_USE)" grt
+	SYN_DESIGN=$(DESIGN) \
+	SYN_ODB=$(SYN_RESULTS)/5_1_grt.odb \
+	SYN_SDC=$(SYN_RESULTS)/5_1_grt.sdc \
+	SYN_REPORT=$(SYN_BUILD)/$(DESIGN)_grt.rpt \
+	WC_LIB_FILES="$(call syn_flow_var,WC_LIB_FILES)" \
+	BC_LIB_FILES="$(call syn_flow_var,BC_LIB_FILES)" \
+	SET_RC_TCL="$(call syn_flow_var,PLATFORM_DIR)/setRC.tcl" \
+	  openroad -no_init -no_splash -threads 2 -exit syn/grt_check.tcl \
+	  > $(SYN_BUILD)/$(DESIGN)_grt.log 2>&1 || \
+	  { tail -n 20 $(SYN_BUILD)/$(DESIGN)_grt.log; exit 1; }
+	@cat $(SYN_BUILD)/$(DESIGN)_grt.rpt
