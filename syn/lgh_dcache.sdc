@@ -16,26 +16,91 @@ create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 # Port delays
 # ----------------------------------------------------------------------------
 
-# In the block every input of the data cache is launched, and every output
-# captured, by a flop of the load pipes or the update pipe on the same clock
-# tree. The port delays are therefore referred to the clock as it arrives at a
-# flop of this unit, in each corner, instead of to the ideal edge at the clock
-# port. Against the port edge, the hold check at the RAM pins asks for the
-# whole insertion delay in hold buffers that the block does not need, and the
-# output setup check loses it. The flop is bit 0 of the registered bank write,
-# under the name that synthesis gives it, and reading this file fails if that
-# name changes.
-set flop_clock  [get_pins {bank_wr_q[0]$_DFFE_PN0P_/CLK}]
+# In the block every path through a port of the data cache starts and ends at
+# a flop on the same clock tree: in the load pipes, the update pipe, the
+# registers, or the core for the issue port behind the bank request. The port
+# delays are therefore referred to the clock as it arrives at a flop of this
+# unit, in each corner, instead of to the ideal edge at the clock port. Against
+# the port edge, the hold check at the RAM pins asks for the whole insertion
+# delay in hold buffers that the block does not need, and the output setup
+# check loses it. The flop is bit 0 of the registered bank write, under the
+# name that synthesis gives it, and reading this file fails if that name
+# changes.
+set flop_clock [get_pins {bank_wr_q[0]$_DFFE_PN0P_/CLK}]
 
-# Same budgets as syn/constraints.sdc
-set input_max   706
-set input_min   50
-set output_max  706
-set output_min  -20
+# Each input is delayed by its latest arrival at the slow corner and its
+# earliest at the fast corner, and each output by the part of the cycle that
+# its consumer needs after it. The figures come from the whole-block synthesis
+# after buffering, with ideal clocks and no wire delay, and each row names the
+# logic that drives or takes the port.
+proc port_delay {direction ports max min} {
+  global flop_clock
+  set_${direction}_delay -max $max -clock clk -reference_pin $flop_clock $ports
+  set_${direction}_delay -min $min -clock clk -reference_pin $flop_clock $ports
+}
 
-set data_inputs [all_inputs -no_clocks]
+# One field of both bank requests. The valid, set and bank lie above the LQ
+# position, whose width follows the LQ size.
+proc request_bits {field} {
+  set ports [get_ports {lp_dc_req_la_i[*]}]
+  set width [expr {[llength $ports] / 2}]
+  set fields [dict create valid {0 1} set {1 6} bank {7 3} lq [list 10 [expr {$width - 10}]]]
+  lassign [dict get $fields $field] first count
+  set bits {}
+  foreach pipe {0 1} {
+    for {set offset $first} {$offset < $first + $count} {incr offset} {
+      lappend bits [get_ports "lp_dc_req_la_i\[[expr {($pipe + 1) * $width - 1 - $offset}]\]"]
+    }
+  }
+  return $bits
+}
 
-set_input_delay  -max $input_max  -clock clk -reference_pin $flop_clock $data_inputs
-set_input_delay  -min $input_min  -clock clk -reference_pin $flop_clock $data_inputs
-set_output_delay -max $output_max -clock clk -reference_pin $flop_clock [all_outputs]
-set_output_delay -min $output_min -clock clk -reference_pin $flop_clock [all_outputs]
+# Inputs                                                           max    min
+
+# Issue port through the AGU, or the LQ replay
+port_delay input  [request_bits valid]                            914     53
+port_delay input  [request_bits set]                             1249    149
+port_delay input  [request_bits bank]                            1065    122
+port_delay input  [request_bits lq]                               836     82
+
+# LM tag compare and hit gate
+port_delay input  [get_ports {lp_dc_touch_lm_i[*]}]              1216     59
+
+# U0 choice of the update pipe's arbiter
+port_delay input  [get_ports {up_dc_tag_rd_u0_i[*]}]             1482     90
+
+# U1 register
+port_delay input  [get_ports {up_dc_data_rd_u1_i[*]}]             299     45
+
+# U2 way register
+port_delay input  [get_ports {up_dc_data_way_u2_i[*]}]            109     46
+
+# U3 write of the update pipe's execute stage
+port_delay input  [get_ports {up_dc_wr_u3_i[*]}]                 1320     64
+
+# U4 register
+port_delay input  [get_ports {up_dc_touch_u4_i[*]}]               128     52
+
+# Injection register
+port_delay input  [get_ports {regs_dc_inject_i[*]}]               142     44
+
+# Reset, at the port budget of the block (syn/constraints.sdc)
+port_delay input  [get_ports rst_ni]                              706     50
+
+# Outputs                                                          max    min
+
+# Park of a denied load in LA
+port_delay output [get_ports {dc_lp_gnt_la_o[*]}]                 251    -19
+
+# LT to LM registers of the load pipes
+port_delay output [get_ports {dc_lp_rd_lt_o[*]}]                   99      4
+
+# U1 tag compare and victim choice
+port_delay output [get_ports {dc_up_tag_u1_o[*]}]                1247      4
+
+# U2 check and correction of the read line
+port_delay output [get_ports {dc_up_data_u2_o[*]}]                794     17
+port_delay output [get_ports {dc_up_check_u2_o[*]}]               752     23
+
+# ECC status register
+port_delay output [get_ports dc_regs_inject_used_o]               110     23
