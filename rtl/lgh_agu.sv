@@ -17,8 +17,6 @@ module lgh_agu
     input  ctx_t                   ctx_i,
     output vaddr_t                 va_o,
     output vaddr_t                 pass_va_o,
-    output set_idx_t               set_o,
-    output bank_idx_t              bank_o,
     output byte_mask_t             mask_o,
     output byte_mask_t             second_mask_o,
     output logic                   split_o,
@@ -27,12 +25,9 @@ module lgh_agu
 );
 
   localparam int unsigned LOW_W = PAGE_OFF_W;
-  localparam int unsigned WORD_SEL_W = LOW_W - WORD_OFF_W;
 
   xlen_t                       imm_ext;
   logic  [          LOW_W-1:0] low_sum;
-  logic  [     WORD_SEL_W-1:0] pass_word;
-  logic  [     WORD_SEL_W-1:0] next_word;
   logic  [     WORD_OFF_W-1:0] offset;
   logic  [XLEN-WORD_OFF_W-1:0] next_va_word;
   logic                        translate;
@@ -49,8 +44,8 @@ module lgh_agu
   assign imm_ext           = {{(XLEN - IMM_W) {imm_i[IMM_W-1]}}, imm_i};
   assign va_o              = base_i + imm_ext;
 
-  // The index and bank come from their own 12-bit adder so the bank request
-  // does not wait for the carry chain of the full add.
+  // The offset and the page-crossing test come from their own 12-bit adder,
+  // ahead of the carry chain of the full add
   assign low_sum           = base_i[LOW_W-1:0] + imm_i[LOW_W-1:0];
   assign offset            = low_sum[WORD_OFF_W-1:0];
   assign mask_o            = size_mask(size_i, offset);
@@ -64,13 +59,8 @@ module lgh_agu
   assign split_o           = MISALIGN_EN && !atomic_i && crosses_word(size_i, offset);
   assign second_mask_o     = split_o ? second_mask(size_i, offset) : '0;
   assign cross_page_o      = split_o && (&low_sum[LOW_W-1:WORD_OFF_W]);
-  assign next_word         = low_sum[LOW_W-1:WORD_OFF_W] + WORD_SEL_W'(1);
   assign next_va_word      = va_o[XLEN-1:WORD_OFF_W] + (XLEN - WORD_OFF_W)'(1);
-
-  assign pass_word         = second_i ? next_word : low_sum[LOW_W-1:WORD_OFF_W];
   assign pass_va_o         = second_i ? {next_va_word, WORD_OFF_W'(0)} : va_o;
-  assign set_o             = pass_word[LINE_OFF_W-WORD_OFF_W+:SET_W];
-  assign bank_o            = pass_word[0+:BANK_W];
 
   // --------------------------------------------------------------------------
   // Checks

@@ -52,6 +52,7 @@ module lgh_dcache
   logic                                                  lp_conflict;
   logic                                                  lp1_older;
   logic            [      LP_N-1:0][BANKS-1:0]           lp_on_bank;
+  logic            [     BANKS-1:0]                      lp0_reads;
   set_idx_t        [     BANKS-1:0]                      bank_set;
   logic            [     BANKS-1:0][ WAYS-1:0]           bank_rd_en;
   logic            [     BANKS-1:0][ WAYS-1:0][XLEN-1:0] bank_rd_data;
@@ -133,16 +134,21 @@ module lgh_dcache
 
   assign dc_lp_gnt_la_o = lp_gnt;
 
-  // Bank addresses
+  // The address and read enable of a bank follow the requests rather than the
+  // grants, so that the set compares of the arbitration stay off the path from
+  // the issue port to the macros. The RAM inputs do not change, because a
+  // denied load's bank is read for the update pipe or for the older load.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int pipe = 0; pipe < LP_N; pipe++) begin
-        lp_on_bank[pipe][bank] = lp_gnt[pipe] && (lp_dc_req_la_i[pipe].bank == bank_idx_t'(bank));
+        lp_on_bank[pipe][bank] = lp_dc_req_la_i[pipe].valid &&
+            (lp_dc_req_la_i[pipe].bank == bank_idx_t'(bank));
       end
+      lp0_reads[bank] = lp_on_bank[0][bank] && !(lp_on_bank[1][bank] && lp1_older);
 
       if (up_claim[bank]) begin
         bank_set[bank] = up_dc_data_rd_u1_i.set;
-      end else if (lp_on_bank[0][bank]) begin
+      end else if (lp0_reads[bank]) begin
         bank_set[bank] = lp_dc_req_la_i[0].set;
       end else begin
         bank_set[bank] = lp_dc_req_la_i[1].set;

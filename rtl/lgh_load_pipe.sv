@@ -129,30 +129,34 @@ module lgh_load_pipe
   // LA: select, address generation, bank request
   // --------------------------------------------------------------------------
 
-  logic                   issue_ready_q;
-  logic                   skip_q;
-  logic                   skip_next;
-  logic                   lt_fast_able;
-  logic                   issue_fire;
-  logic                   la_valid;
-  logic                   la_replay;
-  logic                   la_second;
-  lq_pos_t                la_lq;
-  xlen_t                  agu_base;
-  logic       [IMM_W-1:0] agu_imm;
-  size_e                  agu_size;
-  vaddr_t                 agu_va;
-  vaddr_t                 agu_pass_va;
-  set_idx_t               agu_set;
-  bank_idx_t              agu_bank;
-  byte_mask_t             agu_mask;
-  byte_mask_t             agu_second_mask;
-  logic                   agu_split;
-  logic                   agu_cross_page;
-  exc_t                   agu_exc;
-  logic                   la_turned;
-  logic                   la_denied;
-  ld_ctl_t                la_ctl;
+  logic                                 issue_ready_q;
+  logic                                 skip_q;
+  logic                                 skip_next;
+  logic                                 lt_fast_able;
+  logic                                 issue_fire;
+  logic                                 la_valid;
+  logic                                 la_replay;
+  logic                                 la_second;
+  lq_pos_t                              la_lq;
+  xlen_t                                agu_base;
+  logic       [              IMM_W-1:0] agu_imm;
+  size_e                                agu_size;
+  vaddr_t                               agu_va;
+  vaddr_t                               agu_pass_va;
+  byte_mask_t                           agu_mask;
+  byte_mask_t                           agu_second_mask;
+  logic                                 agu_split;
+  logic                                 agu_cross_page;
+  exc_t                                 agu_exc;
+  logic       [           LINE_OFF_W:0] issue_line_sum;
+  set_idx_t                             issue_set_plain;
+  set_idx_t                             issue_set_carried;
+  logic       [PAGE_OFF_W-1:WORD_OFF_W] replay_word;
+  set_idx_t                             la_set;
+  bank_idx_t                            la_bank;
+  logic                                 la_turned;
+  logic                                 la_denied;
+  ld_ctl_t                              la_ctl;
 
   // The ready flop comes out of reset set so that an issue can be accepted in
   // the first cycle after reset, and it is masked while reset is asserted.
@@ -196,14 +200,35 @@ module lgh_load_pipe
       .ctx_i        (core_lp_ctx_i),
       .va_o         (agu_va),
       .pass_va_o    (agu_pass_va),
-      .set_o        (agu_set),
-      .bank_o       (agu_bank),
       .mask_o       (agu_mask),
       .second_mask_o(agu_second_mask),
       .split_o      (agu_split),
       .cross_page_o (agu_cross_page),
       .exc_o        (agu_exc)
   );
+
+  // The set and bank of an issue come from an adder of the index bits beside
+  // the AGU, and those of a replay from its registered address. The bank
+  // request reaches the RAM address in this cycle, so it waits for neither the
+  // operand select nor the second-half increment of the AGU.
+  assign issue_line_sum    = {1'b0, core_lp_issue_i.base[LINE_OFF_W-1:0]} +
+      {1'b0, core_lp_issue_i.imm[LINE_OFF_W-1:0]};
+  assign issue_set_plain   = core_lp_issue_i.base[PAGE_OFF_W-1:LINE_OFF_W] +
+      core_lp_issue_i.imm[PAGE_OFF_W-1:LINE_OFF_W];
+  assign issue_set_carried = core_lp_issue_i.base[PAGE_OFF_W-1:LINE_OFF_W] +
+      core_lp_issue_i.imm[PAGE_OFF_W-1:LINE_OFF_W] + SET_W'(1);
+  assign replay_word       = lq_lp_replay_la_i.va[PAGE_OFF_W-1:WORD_OFF_W] +
+      (PAGE_OFF_W - WORD_OFF_W)'(lq_lp_replay_la_i.second);
+
+  always_comb begin
+    if (la_replay) begin
+      la_set  = replay_word[LINE_OFF_W+:SET_W];
+      la_bank = replay_word[WORD_OFF_W+:BANK_W];
+    end else begin
+      la_set  = issue_line_sum[LINE_OFF_W] ? issue_set_carried : issue_set_plain;
+      la_bank = issue_line_sum[WORD_OFF_W+:BANK_W];
+    end
+  end
 
   // The LQ picks its replays a cycle ahead, so a replay can arrive in the
   // skipped slot. It is turned away as a load denied its bank.
@@ -212,14 +237,14 @@ module lgh_load_pipe
   // Bank request, skipped by a replay that reads the fill buffer
   assign lp_dc_req_la_o = '{
           valid: la_valid && !(la_replay && lq_lp_replay_la_i.fill) && !la_turned,
-          set: agu_set,
-          bank: agu_bank,
+          set: la_set,
+          bank: la_bank,
           lq: la_lq
       };
   assign la_denied = (lp_dc_req_la_o.valid && !dc_lp_gnt_la_i) || la_turned;
 
   // Micro-tags of the set
-  assign lp_wp_set_la_o = agu_set;
+  assign lp_wp_set_la_o = la_set;
 
   always_comb begin
     la_ctl            = '0;

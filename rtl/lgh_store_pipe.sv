@@ -121,8 +121,6 @@ module lgh_store_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   exc_t                   agu_exc_sa;  // tval is the VA, carried on its own
   /* verilator lint_on UNUSEDSIGNAL */
-  set_idx_t               unused_set_sa;
-  bank_idx_t              unused_bank_sa;
   logic                   valid_sa;
   st_stage_t              stage_sa;
 
@@ -161,8 +159,6 @@ module lgh_store_pipe
       .ctx_i        (core_sp_ctx_i),
       .va_o         (va_sa),
       .pass_va_o    (pass_va_sa),
-      .set_o        (unused_set_sa),
-      .bank_o       (unused_bank_sa),
       .mask_o       (mask_sa),
       .second_mask_o(second_mask_sa),
       .split_o      (agu_split_sa),
@@ -433,9 +429,7 @@ module lgh_store_pipe
   // slots are busy, so the grant flag carries no information here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{
-      core_sp_flush_i.lq, unused_set_sa, unused_bank_sa, tlb_sp_miss_sm_i.granted
-  };
+  assign unused_bits = ^{core_sp_flush_i.lq, tlb_sp_miss_sm_i.granted};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -12,20 +12,22 @@ module lgh_dcache_chk
 #(
     parameter bit ECC_EN = 1'b1
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input lp_dc_req_t   [ LP_N-1:0] lp_dc_req_la_i,
-    input logic         [ LP_N-1:0] dc_lp_gnt_la_o,
-    input dc_lp_rd_t    [ LP_N-1:0] dc_lp_rd_lt_o,
-    input up_tag_rd_t               up_dc_tag_rd_u0_i,
-    input dc_up_tag_t               dc_up_tag_u1_o,
-    input up_dc_rd_t                up_dc_data_rd_u1_i,
-    input up_dc_wr_t                up_dc_wr_u3_i,
-    input ecc_inject_t              regs_dc_inject_i,
-    input logic                     dc_regs_inject_used_o,
-    input dc_bank_wr_t  [BANKS-1:0] bank_wr_q,
-    input dc_tag_wr_t   [   LP_N:0] tag_wr_q,
-    input dc_tag_mask_t [   LP_N:0] tag_mask_q
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input lp_dc_req_t   [ LP_N-1:0]           lp_dc_req_la_i,
+    input logic         [ LP_N-1:0]           dc_lp_gnt_la_o,
+    input dc_lp_rd_t    [ LP_N-1:0]           dc_lp_rd_lt_o,
+    input up_tag_rd_t                         up_dc_tag_rd_u0_i,
+    input dc_up_tag_t                         dc_up_tag_u1_o,
+    input up_dc_rd_t                          up_dc_data_rd_u1_i,
+    input up_dc_wr_t                          up_dc_wr_u3_i,
+    input ecc_inject_t                        regs_dc_inject_i,
+    input logic                               dc_regs_inject_used_o,
+    input dc_bank_wr_t  [BANKS-1:0]           bank_wr_q,
+    input dc_tag_wr_t   [   LP_N:0]           tag_wr_q,
+    input dc_tag_mask_t [   LP_N:0]           tag_mask_q,
+    input logic         [BANKS-1:0][WAYS-1:0] bank_rd_en,
+    input set_idx_t     [BANKS-1:0]           bank_set
 );
 
   up_dc_wr_t            wr_u4_q;
@@ -147,6 +149,37 @@ module lgh_dcache_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      lp_dc_req_la_i[pipe].valid && write_overlaps[pipe] |=>
                      dc_lp_rd_lt_o[pipe].collide);
+  end
+
+  // Bank reads
+  for (genvar pipe = 0; pipe < LP_N; pipe++) begin : g_pipe_read
+    a_granted_bank_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     dc_lp_gnt_la_o[pipe] |->
+                     (&bank_rd_en[lp_dc_req_la_i[pipe].bank]) &&
+                     (bank_set[lp_dc_req_la_i[pipe].bank] == lp_dc_req_la_i[pipe].set));
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_read
+    logic            update_reads;
+    logic [LP_N-1:0] load_asks;
+
+    always_comb begin
+      update_reads = up_dc_data_rd_u1_i.valid && up_dc_data_rd_u1_i.banks[bank];
+      for (int pipe = 0; pipe < LP_N; pipe++) begin
+        load_asks[pipe] = lp_dc_req_la_i[pipe].valid &&
+            (lp_dc_req_la_i[pipe].bank == bank_idx_t'(bank));
+      end
+    end
+
+    a_update_bank_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     update_reads |->
+                     (&bank_rd_en[bank]) && (bank_set[bank] == up_dc_data_rd_u1_i.set));
+
+    a_bank_read_asked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (|bank_rd_en[bank]) |-> update_reads || (|load_asks));
   end
 
   a_shared_read_same_set :
