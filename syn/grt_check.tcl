@@ -141,14 +141,18 @@ foreach key [lsort [dict keys $buses]] {
 }
 close $out
 
+# The five worst setup endpoints are taken from the clock's own path group,
+# which the reset recovery checks would otherwise crowd out
 foreach source $sources {
   estimate_parasitics -$source
   set out [open $report a]
   puts $out ""
   puts $out "Parasitics estimated from [string map {_ " "} $source]"
   close $out
-  report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_count 1 \
-    -fields {fanout cap slew} -digits 1 >> $report
+  if {[llength [all_clocks]] > 0} {
+    report_checks -path_delay max -corner WC -path_group [get_name [lindex [all_clocks] 0]] \
+      -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $report
+  }
   report_checks -path_delay min -corner BC -digits 1 >> $report
 }
 
