@@ -32,7 +32,9 @@ set flop_clock [get_pins {bank_wr_q[0]$_DFFE_PN0P_/CLK}]
 # earliest at the fast corner, and each output by the part of the cycle that
 # its consumer needs after it. The figures come from the whole-block synthesis
 # after buffering, with ideal clocks and no wire delay, and each row names the
-# logic that drives or takes the port.
+# logic that drives or takes the port. The bank request comes from the load
+# pipe synthesized alone and buffered alike, with its inputs at their arrivals
+# in the whole block.
 proc port_delay {direction ports max min} {
   global flop_clock
   set_${direction}_delay -max $max -clock clk -reference_pin $flop_clock $ports
@@ -57,11 +59,11 @@ proc request_bits {field} {
 
 # Inputs                                                           max    min
 
-# Issue port through the AGU, or the LQ replay
-port_delay input  [request_bits valid]                            914     53
-port_delay input  [request_bits set]                             1249    149
-port_delay input  [request_bits bank]                            1065    122
-port_delay input  [request_bits lq]                               836     82
+# Issue port through the index adder, or the LQ replay
+port_delay input  [request_bits valid]                            910     52
+port_delay input  [request_bits set]                             1018     51
+port_delay input  [request_bits bank]                             930     60
+port_delay input  [request_bits lq]                               826     86
 
 # LM tag compare and hit gate
 port_delay input  [get_ports {lp_dc_touch_lm_i[*]}]              1216     59
