@@ -49,8 +49,10 @@ set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
 # Timing
 # ----------------------------------------------------------------------------
 
+# An untimed clock or a margin of the SDC that did not take effect fails
 source [file join [file dirname [info script]] clock_check.tcl]
-set clock_problems [clock_problems]
+source [file join [file dirname [info script]] margin_check.tcl]
+set timing_problems [concat [clock_problems] [margin_problems [file rootname $report].sdc]]
 set routes [grt::have_routes]
 
 # The wire parasitics are estimated twice, from the placement alone and from
@@ -101,7 +103,7 @@ puts $out [format "%-40s %s" "Global routes" [expr {$routes ? "present" : "missi
 if {!$routes} {
   incr failures
 }
-if {[llength $clock_problems] > 0} {
+if {[llength $timing_problems] > 0} {
   incr failures
 }
 foreach {source corner check slack} $results {
@@ -117,7 +119,7 @@ foreach {source corner check slack} $results {
     }
   }
 }
-foreach problem $clock_problems {
+foreach problem $timing_problems {
   puts $out $problem
 }
 puts $out ""
