@@ -43,10 +43,11 @@ set flop_clock [get_pins {bank_wr_q[0]$_DFFE_PN0P_/CLK}]
 # Each input is delayed by its latest arrival at the slow corner and its
 # earliest at the fast corner, and each output by the part of the cycle that
 # its consumer needs after it. The figures come from the whole-block synthesis
-# after buffering, with ideal clocks and no wire delay, and each row names the
-# logic that drives or takes the port. The bank request comes from the load
-# pipe synthesized alone and buffered alike, with its inputs at their arrivals
-# in the whole block.
+# after buffering, with ideal clocks, no wire delay and the margins above, and
+# each row names the logic that drives or takes the port. The bank request
+# comes from the load pipe synthesized alone and timed alike, with its inputs
+# at their arrivals in the whole block. The output delays leave out the clock
+# uncertainty, which the margins apply here again.
 proc port_delay {direction ports max min} {
   global flop_clock
   set_${direction}_delay -max $max -clock clk -reference_pin $flop_clock $ports
@@ -72,31 +73,31 @@ proc request_bits {field} {
 # Inputs                                                           max    min
 
 # Issue port through the index adder, or the LQ replay
-port_delay input  [request_bits valid]                            910     52
-port_delay input  [request_bits set]                             1018     51
-port_delay input  [request_bits bank]                             930     60
-port_delay input  [request_bits lq]                               826     86
+port_delay input  [request_bits valid]                           1054     56
+port_delay input  [request_bits set]                             1077     59
+port_delay input  [request_bits bank]                             982     68
+port_delay input  [request_bits lq]                               856     91
 
 # LM tag compare and hit gate
-port_delay input  [get_ports {lp_dc_touch_lm_i[*]}]              1216     59
+port_delay input  [get_ports {lp_dc_touch_lm_i[*]}]              1277     56
 
 # U0 choice of the update pipe's arbiter
-port_delay input  [get_ports {up_dc_tag_rd_u0_i[*]}]             1482     90
+port_delay input  [get_ports {up_dc_tag_rd_u0_i[*]}]             1550     84
 
 # U1 register
-port_delay input  [get_ports {up_dc_data_rd_u1_i[*]}]             299     45
+port_delay input  [get_ports {up_dc_data_rd_u1_i[*]}]             314     42
 
 # U2 way register
-port_delay input  [get_ports {up_dc_data_way_u2_i[*]}]            109     46
+port_delay input  [get_ports {up_dc_data_way_u2_i[*]}]            114     43
 
 # U3 write of the update pipe's execute stage
-port_delay input  [get_ports {up_dc_wr_u3_i[*]}]                 1320     64
+port_delay input  [get_ports {up_dc_wr_u3_i[*]}]                 1386     60
 
 # U4 register
-port_delay input  [get_ports {up_dc_touch_u4_i[*]}]               128     52
+port_delay input  [get_ports {up_dc_touch_u4_i[*]}]               135     49
 
 # Injection register
-port_delay input  [get_ports {regs_dc_inject_i[*]}]               142     44
+port_delay input  [get_ports {regs_dc_inject_i[*]}]               149     42
 
 # Reset, at the port budget of the block (syn/constraints.sdc)
 port_delay input  [get_ports rst_ni]                              706     50
@@ -104,17 +105,17 @@ port_delay input  [get_ports rst_ni]                              706     50
 # Outputs                                                          max    min
 
 # Park of a denied load in LA
-port_delay output [get_ports {dc_lp_gnt_la_o[*]}]                 251    -19
+port_delay output [get_ports {dc_lp_gnt_la_o[*]}]                 285     -6
 
 # LT to LM registers of the load pipes
-port_delay output [get_ports {dc_lp_rd_lt_o[*]}]                   99      4
+port_delay output [get_ports {dc_lp_rd_lt_o[*]}]                  102      3
 
 # U1 tag compare and victim choice
-port_delay output [get_ports {dc_up_tag_u1_o[*]}]                1247      4
+port_delay output [get_ports {dc_up_tag_u1_o[*]}]                1309      3
 
 # U2 check and correction of the read line
-port_delay output [get_ports {dc_up_data_u2_o[*]}]                794     17
-port_delay output [get_ports {dc_up_check_u2_o[*]}]               752     23
+port_delay output [get_ports {dc_up_data_u2_o[*]}]                832     16
+port_delay output [get_ports {dc_up_check_u2_o[*]}]               788     21
 
 # ECC status register
-port_delay output [get_ports dc_regs_inject_used_o]               110     23
+port_delay output [get_ports dc_regs_inject_used_o]               114     22
