@@ -9,38 +9,46 @@ ps and areas in um2.
 1. Revisions
 ============
 
-The RTL of this release is that of a58a30a. It differs from 86a4508, on which
-way prediction was measured, in three commits that keep the same logic. The
-load pipe reads the valid of the fast result instead of a second copy of the
-fast flag (5b8c18e), the LW stage folds the VA hash once (16eecff), and the
-update pipe carries the µtag in its operation record instead of a register
-chain beside it (a58a30a). The checkers of ee91960 and 5599034 differ from
-those of 86a4508 in their cover points only.
+The RTL of this release is that of 50c59cc. Against a58a30a it adds the
+prefetcher's training by both store pipes (8a3cba3, 0924bb3) and the
+following changes: a load pipe's uncorrectable tag syndrome is logged as
+uncorrectable, dispatch slots presented while ready is low allocate nothing,
+an MSHR stays busy until its CompAck has been sent, loads keep one MSHR for
+the SB head and atomics, the LQ tests the flush by position and applies it
+after the squash pick, the SQ confirms forwarding on the page number, and the
+bank request takes its set and bank from an adder of its own. The
+constraints gained clock uncertainty, a derate, port loading and per-corner
+RAM macro timing (``syn/margins.sdc``, ``syn/config.mk``).
 
 The revisions are listed below with the figures measured on them.
 
 =========  ======================  ================================================
 Revision   RTL                     Figures
 =========  ======================  ================================================
-a58a30a    This release            Lint, elaboration, top-level tests, ``unit-up``,
-                                   ``unit-coh``, ``unit-lq``, the update pipe's
-                                   proof, mutants m010, m026, m056, m092 and m099
-5599034    That of 86a4508         Proofs, mutant table, clean CI run
+50c59cc    This release            Lint, elaboration, unit and top-level tests and
+                                   their figures, proofs, mutants, clean CI run,
+                                   whole-block synthesis with the margins
+                                   (section 3), unit syntheses of section 2.1
+38fdf93    That of 50c59cc for     Unit layouts with the margins (section 4.2)
+           the units laid out
+8d3c42b    That of 50c59cc for     Data cache run to global routing with the
+           the data cache and      margins (section 4.5)
+           the load pipe
+05c9c7e    Not concerned           Protocol models
+5599034    That of 86a4508         Earlier proofs, mutant table and CI run
 ee91960    That of 86a4508         Coverage and cover points
 d10a263    That of 86a4508         Seed sweep
-86a4508    Way prediction          Top-level figures, protocol models, whole-block
-                                   synthesis, unit syntheses of ``lgh_load_pipe``,
-                                   ``lgh_sq`` and ``lgh_regs``
-285c225    Release before the      Layouts, netlist run, reset from X, top-level
-           second store-address    tests at the reduced sizes
+86a4508    Way prediction          Unit syntheses of section 2.2 and crossings of
+                                   section 3.2, without the margins
+285c225    Release before the      Layouts of section 4.3, netlist run, reset from
+           second store-address    X, top-level tests at the reduced sizes
            pipe
 =========  ======================  ================================================
 
-On a58a30a the logs of ``tso_random_2``, ``misalign_tso``,
-``wp_install_and_fix``, ``wp_two_fixes`` and ``pf_streams`` (seed 1, both
-builds) are the same as on 86a4508. The syntheses, coverage, seed sweep and
-clean CI run were not repeated on it. The unit syntheses and layouts give the
-revision of each unit in their own tables.
+Coverage, the seed sweep, the netlist run, the reset check from X and the
+top-level tests at the reduced sizes were not repeated on 50c59cc. The RTL of
+38fdf93 and 50c59cc is the same for every unit of section 4.2. The unit
+syntheses and layouts give the revision of each unit in their own tables.
 
 2. Unit Synthesis
 =================
@@ -54,7 +62,35 @@ again on the revision in the last column. The platform models the RAM macro at
 the typical corner alone, so its timing at both corners is that of the typical
 model, derated by 1.47 at WC and 0.71 at BC (``syn/config.mk``).
 
-The units are listed in the following table.
+2.1 With the Margins
+--------------------
+
+The units synthesized again with the clock uncertainty, derate and port
+loading of ``syn/margins.sdc`` are listed in the following table.
+
+===================  =========================  ======================  =====================  ========
+Unit                 Setup buffered WC before   Setup buffered WC (ps)  Hold buffered BC (ps)  Revision
+                     the timing change (ps)
+===================  =========================  ======================  =====================  ========
+``lgh_lq``           -88.9                      +166.7                  +14.7                  1cad727
+``lgh_sq``           -73.1                      +45.4                   +14.7                  eceb9d1
+``lgh_load_pipe``    +31.3                      +311.4                  +14.7                  8d3c42b
+===================  =========================  ======================  =====================  ========
+
+The second column is the slack of the unit before its timing change, measured
+with the margins. The LQ tests the flush by position and
+applies it after the squash pick, the SQ confirms forwarding on the page
+number with the word taken from the VA registered in LT, and the load pipe
+computes the bank request's set and bank with an adder of its own, so that
+the worst paths of the three units moved off the flush, the forwarding
+confirm and the AGU. The other units were not synthesized alone with the
+margins.
+
+2.2 Before the Margins
+----------------------
+
+The units as last synthesized without the margins are listed in the following
+table.
 
 ===================  =======  ==============  ======  ===================  =============  ======================  =====================  ========
 Unit                 Cells    Cells buffered  Macros  Area buffered (um2)  Setup WC (ps)  Setup buffered WC (ps)  Hold buffered BC (ps)  Revision
@@ -79,7 +115,7 @@ Unit                 Cells    Cells buffered  Macros  Area buffered (um2)  Setup
 ``lgh_way_pred``     49,649   56,772          0       6,630.0              +453.6         +395.5                  +45.9                  bc0665c
 ===================  =======  ==============  ======  ===================  =============  ======================  =====================  ========
 
-Every unit meets the clock alone after buffering. The fast path of the load
+Without the margins every unit met the clock alone after buffering. The fast path of the load
 pipe adds the µtag compare in LT and the check, merge, rotate and sign
 extension of the predicted word in LM. At the port budget the forwarding
 answers reach the fast result flops with +1,219.0 ps (SQ) and +1,216.8 ps
@@ -245,11 +281,41 @@ without tap and fill cells, and utilization includes the tap cells. Detailed
 routing took 10 to 45 minutes a unit with two or three threads, two or three
 layouts at a time.
 
-4.2 Routed Units
-----------------
+4.2 Routed Units With the Margins
+---------------------------------
 
-The routed units are listed in the following table. Each has every net routed
-and no DRC violation after routing.
+The units laid out with the clock uncertainty, derate, port loading and
+per-corner RAM macro timing of ``syn/margins.sdc`` and ``syn/config.mk`` are
+listed in the following table. Each has every net routed and no DRC
+violation after routing. The hold slack is given at both corners, because
+the hold uncertainty applies at both.
+
+==================  ========  ======  ===============  ===========  =============  ============  ============  ========
+Unit                Sizes     Cells   Core area (um2)  Utilization  Setup WC (ps)  Hold BC (ps)  Hold WC (ps)  Revision
+==================  ========  ======  ===============  ===========  =============  ============  ============  ========
+``lgh_amo``         full      5,002   1,161.0          51.7%        +339.5         +17.7         +11.2         38fdf93
+``lgh_regs``        full      5,892   1,515.9          46.2%        +653.7         +13.1         -2.1          38fdf93
+``lgh_lq_wmo``      full      6,095   1,243.4          48.9%        +189.9         +77.7         +137.8        38fdf93
+``lgh_way_pred``    32 sets   23,021  6,929.1          41.2%        +317.0         +28.9         +42.6         38fdf93
+==================  ========  ======  ===============  ===========  =============  ============  ============  ========
+
+``lgh_regs`` misses hold at the slow corner by 2.1 ps, from the input
+``regs_req_i`` to a CONTROL flop, because the flow repairs hold at the fast
+corner. The layouts of ``lgh_agu`` (+106.2 ps setup, +25.6 ps BC hold) and
+``lgh_store_pipe`` (+288.7 ps, +21.3 ps) with the margins are of 38fdf93,
+whose AGU and store pipe differ from this release. The layouts of ``lgh_lq``
+(LQ 8) and ``lgh_sb`` (SB 4) were stopped in detailed routing, the LQ after
+90 minutes with +0.9 ps WC setup after global routing and the SB by the
+out-of-memory killer at 9.7 GB beside other runs, and that of
+``lgh_prefetch`` also by the out-of-memory killer. The layout of ``lgh_sq``
+was stopped because its RTL changed. No other unit was laid out with the
+margins.
+
+4.3 Routed Units Before the Margins
+-----------------------------------
+
+The routed units without the margins are listed in the following table. Each
+has every net routed and no DRC violation after routing.
 
 ==========================  ============  ======  ======  ===============  ===========  =============  ============  ========
 Unit                        Sizes         Cells   Macros  Core area (um2)  Utilization  Setup WC (ps)  Hold BC (ps)  Revision
@@ -288,7 +354,7 @@ unit, registers and update pipe changed for way prediction, which also adds
 the way predictor. None of them was laid out again, and neither was the second
 store pipe instance, which is the same module as the first.
 
-4.3 Units Without a Finished Layout
+4.4 Units Without a Finished Layout
 -----------------------------------
 
 The units without a finished layout are listed in the following table.
@@ -296,15 +362,15 @@ The units without a finished layout are listed in the following table.
 ==============  ===============  =================  =========================  =========================
 Unit            Sizes            Cells synthesized  Furthest step              Best figure
 ==============  ===============  =================  =========================  =========================
-``lgh_dcache``  full, 93 macros  58,367             Detailed routing, stopped  +10.3 ps WC setup and
-                                                    when out of memory         +0.06 ps BC hold after
-                                                                               global routing
+``lgh_dcache``  full, 93 macros  58,367             Global routing, with the   -69.0 ps WC setup and
+                                                    margins and the port       +0.2 ps BC hold after
+                                                    arrivals of the block      global routing
 ==============  ===============  =================  =========================  =========================
 
 The update pipe's own logic between its stage modules (7,448 cells) is in no
-layout (section 4.5).
+layout (section 4.6).
 
-4.4 Data Cache Runs
+4.5 Data Cache Runs
 -------------------
 
 The RTL of the data cache has not changed since 8d13c2d, and it has had three
@@ -339,7 +405,32 @@ Detailed routing needed more than the 23 GB of the machine and was stopped.
 The input-to-RAM read-enable paths cross the 304 um die and keep only a few ps
 of setup margin.
 
-4.5 Update Pipe
+The fourth run (``make pnr-grt DESIGN=lgh_dcache``, on 8d3c42b) gives every
+port the arrival or required time that it has in the block
+(``syn/lgh_dcache.sdc``), adds the margins and stops after global routing,
+where it reports the timing with parasitics estimated from placement and
+from global routing. The bank request of the load pipe comes from an adder
+of its own, and the banks are read without waiting for the grant. Its
+figures are listed below.
+
+=================================================  ===============================
+Figure                                             Value
+=================================================  ===============================
+Standard cells placed                              73,359
+Setup WC after global routing                      -69.0 ps, from ``up_dc_wr_u3_i``
+                                                   to the registered bank write
+Setup WC through ``lp_dc_req_la_i``                -4.5 ps after global routing,
+                                                   -46.1 ps from placement
+Setup WC into ``dc_lp_gnt_la_o``                   -4.5 ps after global routing
+Hold BC after global routing                       +0.2 ps
+Hold BC with parasitics estimated from placement   -19.6 ps
+=================================================  ===============================
+
+The chain from the issue port through the AGU into the macros therefore
+misses 425 MHz by a few ps after global routing, and the update pipe's write
+into the registered bank write by 69.0 ps. Detailed routing was not run.
+
+4.6 Update Pipe
 ---------------
 
 The update pipe keeps 67,257 cells at the reduced sizes, so its five stage
