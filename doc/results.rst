@@ -25,8 +25,9 @@ The revisions are listed below with the figures measured on them.
 =========  ======================  ================================================
 Revision   RTL                     Figures
 =========  ======================  ================================================
-50c59cc    This release            Lint, elaboration, unit and top-level tests and
-                                   their figures, proofs, mutants, clean CI run,
+50c59cc    This release            Lint, elaboration, unit and top-level tests, the
+                                   README's target figures, proofs, mutants, clean
+                                   CI run,
                                    whole-block synthesis with the margins
                                    (section 3), unit syntheses of section 2.1
 38fdf93    That of 50c59cc for     Unit layouts with the margins (section 4.2)
@@ -444,6 +445,7 @@ cells of stage registers and selects between the modules are in no layout.
 ==================
 
 The figures of this section were measured with ``make test-top`` on 86a4508.
+The README gives the figures of the targets again as measured on 50c59cc.
 
 5.1 Throughput
 --------------
@@ -661,9 +663,9 @@ RAM rows or flops without reset, while their valid bits stay known.
 6.7 Clean CI Run
 ----------------
 
-A clean clone of 5599034 with an empty HOME and an empty compiler cache took
-37.7 minutes on eight cores, beside the seed sweep on three cores, and used
-232 minutes of processor time. The stages are listed below.
+A clean clone of 50c59cc with an empty HOME took 77.1 minutes on eight cores,
+beside a whole-block synthesis, unit layouts and a data cache run, and used
+272 minutes of processor time. The stages are listed below.
 
 =====================================  =============================================
 Stage                                  Result
@@ -671,7 +673,7 @@ Stage                                  Result
 Lint and elaboration                   Pass
 Reference-model self-test, unit tests  Pass
 Proofs with their cover tasks          8 of 8
-Top-level test jobs                    319 of 319 (166 and 153)
+Top-level test jobs                    327 of 327 (171 and 156)
 Equivalence proofs                     m026 and m088 equivalent
-Mutant rows                            97, with 93 killed, 2 waived and 2 equivalent
+Mutant rows                            98, with 94 killed, 2 waived and 2 equivalent
 =====================================  =============================================

@@ -135,8 +135,8 @@ unless the row names the minimal build. The RTL of this release is that of
 | Seed sweep of the random top-level tests | 200 seeds of each, on both builds | Seeds 1 to 40 of all 18 random tests on both builds, 1,440 runs, every run passed | d10a263 | `make regress REGRESS_SEEDS=40` |
 | Line and branch coverage | 90% lines and 90% branches on each build | 98.7% lines and 99.0% branches (97.8% and 98.4% in the minimal build), with no line or branch excluded | ee91960 | `make coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 (80 of 80 in the minimal build) | ee91960 | `make coverage` |
-| Formal proofs | every proof passes | 8 of 8, each with its cover task | 5599034 | `make formal` |
-| Mutants | every enabled row killed, at most two waived | 97 rows: 93 killed, 2 waived (m018, m074) and 2 proved equivalent (m026, m088) | 5599034 | `make mutants`, `make mutants-prove` |
+| Formal proofs | every proof passes | 8 of 8, each with its cover task | 50c59cc | `make formal` |
+| Mutants | every enabled row killed, at most two waived | 98 rows: 94 killed, 2 waived (m018, m074) and 2 proved equivalent (m026, m088) | 50c59cc | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | Every model passes and every broken variant fails with its own error, among them the message model's CompAck rule and its broken run. The message model took 145 s and the pipeline model 262 s at a load average of 13 to 16 | 05c9c7e | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | +56.1 ps worst setup after buffering, whole block with ideal clocks and no wire delay | 86a4508 | `make synth` |
 | Hold | no negative hold slack at the fast corner | +2.9 ps after buffering, whole block with ideal clocks | 86a4508 | `make synth` |
@@ -144,7 +144,7 @@ unless the row names the minimal build. The RTL of this release is that of
 | Reset from X | every control output known after reset | No reset flop and no control output unknown, over the 29,464 flops of the netlist at the reduced sizes | 8f5660d | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 (103 of 105 in the minimal build). measure_throughput, pf_streams and pf_fence_probes measure targets of the full sizes | 285c225 | `make test-top SIZES=reduced` |
 | Layout | routed, no DRC violation, no negative setup or hold at WC and BC | With the margins of `syn/margins.sdc`: met by `lgh_amo`, `lgh_lq_wmo` and `lgh_way_pred` (32 sets), and missed by `lgh_regs` (-2.1 ps hold at WC). The data cache reaches global routing with -69.0 ps WC setup. The other units have no layout with the margins (`doc/results.rst` section 4) | 38fdf93, data cache 8d3c42b | `make pnr DESIGN=<unit>`, `make pnr-grt DESIGN=lgh_dcache` |
-| Clean CI run | 30 minutes on the machine's cores | 37.7 minutes on eight cores, every stage passing | 5599034 | `.ci/run` (the test command) |
+| Clean CI run | 30 minutes on the machine's cores | 77.1 minutes on eight cores, every stage passing, beside a whole-block synthesis, unit layouts and a data cache run | 50c59cc | `.ci/run` (the test command) |
 
 The per-unit synthesis and layout figures, the whole-block timing, the details
 of each row and the revisions are given in `doc/results.rst`.
@@ -165,7 +165,7 @@ Every failing test, missed target and open weakness is listed below.
 | The way predictor's read crossing has no whole-block figure | By the unit figures about 300 ps remain (the set index leaves the load pipe at about 1,451 ps, the read takes 545 ps and the pipe accepts the µtags up to about 2,296 ps). The whole-block script follows only near-critical paths, and none crosses the way predictor |
 | The RAM macro timing is typical at both corners | The platform models `fakeregfile_64x64` at the typical corner alone, so its delay, transition, setup and hold tables are derated by 1.47 at the slow corner and 0.71 at the fast corner, the ratios that a flop-to-flop stage of the platform's standard cells shows against typical |
 | An install of an invalid µtag is not reached by any test | Every fill request of the block carries a virtual address in practice, so only the proof of the way predictor writes invalid µtags, from its free inputs |
-| The clean CI run took 37.7 minutes, past the aim of 30 | It ran beside the seed sweep on three of the eight cores and used 232 minutes of processor time. Ten of the twelve mutant rows of way prediction build a whole top-level model, at 49 s to 8.6 minutes each. A run on two cores was not measured, and by that processor time it could come near the 120-minute limit |
+| The clean CI run took 77.1 minutes, past the aim of 30 | It ran beside a whole-block synthesis, unit layouts and a data cache run, and used 272 minutes of processor time (230 user and 42 system). The mutant rows that build a whole top-level model took up to 17 minutes each under that load. A run on two cores was not measured, and by that processor time it could pass the 120-minute limit |
 | SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
 | The seed sweep reached 40 of its 200 seeds on this RTL | Seeds 41 to 200 were not run. They need about 8 hours of a machine with three free cores (`make regress REGRESS_START=41 REGRESS_SEEDS=160`) |
