@@ -135,43 +135,41 @@ LQ.
 ``make synth`` maps every unit instance with the stock flow in its own make
 job (``SYN_CORES`` jobs at once), synthesizes the top with the units as black
 boxes, joins the netlists and times the whole block with ``syn/sta.tcl``. The
-figures of this section are of 86a4508, whose run took about 40 minutes with
-three jobs beside test runs.
+figures of this section are of 50c59cc with the margins of
+``syn/margins.sdc``, whose run took about 80 minutes with three jobs beside
+other runs. Before buffering the inputs carry the transition of their
+driving cell into unbuffered nets of high fanout, so only the figures after
+buffering are meaningful.
 
 The whole-block figures are listed below.
 
 ======================  ==============  ===============
 Figure                  As synthesized  After buffering
 ======================  ==============  ===============
-Cells                   1,264,687       1,419,025
+Cells                   1,277,307       1,429,500
 Macros                  101             101
-Worst setup WC (ps)     -775.4          +56.1
-Worst hold BC (ps)      +18.5           +2.9
+Worst setup WC (ps)     -138,954.5      -59.4
+Flop to flop WC (ps)    -953.9          +35.5
+Worst hold BC (ps)      +15.2           +4.8
 ======================  ==============  ===============
+
+Without the margins the block had +56.1 ps after buffering on 86a4508, worst
+from ``core_lsu_flush_i`` into the LQ squash request. With the margins the
+same path failed by 103.7 ps before the LQ's flush change, and now has
++313.7 ps in the LQ.
 
 3.1 Worst Endpoints
 -------------------
 
-The ten worst endpoints after buffering are listed below.
-
-==========  ========================  ====================================================
-Slack (ps)  Startpoint                Endpoint
-==========  ========================  ====================================================
-+56.1       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[6]$_DFFE_PN0P_/D``
-+56.3       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[10]$_DFFE_PN0P_/D``
-+56.3       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[9]$_DFFE_PN0P_/D``
-+56.3       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[11]$_DFFE_PN0P_/D``
-+56.3       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[12]$_DFFE_PN0P_/D``
-+56.3       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[13]$_DFFE_PN0P_/D``
-+56.3       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[7]$_DFFE_PN0P_/D``
-+56.3       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[8]$_DFFE_PN0P_/D``
-+57.9       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[1]$_DFFE_PN0P_/D``
-+65.5       ``core_lsu_flush_i[10]``  ``u_lq/u_squash/lq_core_squash_o[5]$_DFFE_PN0P_/D``
-==========  ========================  ====================================================
+The worst endpoints after buffering all start at ``core_lsu_flush_i[10]`` and
+end at the SQ's translation flops ``u_sq/xlat_q``, with -59.4 ps. The worst
+slack into each other unit is +35.5 ps (update pipe), +68.9 ps (top-level
+outputs), +102.0 ps (MSHR file) and more than +170 ps elsewhere.
 
 3.2 Unit Crossings
 ------------------
 
+The crossings of this section are of 86a4508, without the margins.
 A row with (port) starts at an input port or ends at an output port, and
 (top) names logic of ``lgh_lsu`` itself. A dash marks a pair that has no path
 before buffering. The read crossing of the way predictor (``u_wp`` to the load

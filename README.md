@@ -138,8 +138,8 @@ unless the row names the minimal build. The RTL of this release is that of
 | Formal proofs | every proof passes | 8 of 8, each with its cover task | 50c59cc | `make formal` |
 | Mutants | every enabled row killed, at most two waived | 98 rows: 94 killed, 2 waived (m018, m074) and 2 proved equivalent (m026, m088) | 50c59cc | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | Every model passes and every broken variant fails with its own error, among them the message model's CompAck rule and its broken run. The message model took 145 s and the pipeline model 262 s at a load average of 13 to 16 | 05c9c7e | `make model` |
-| Clock | 425 MHz at the ASAP7 slow corner | +56.1 ps worst setup after buffering, whole block with ideal clocks and no wire delay | 86a4508 | `make synth` |
-| Hold | no negative hold slack at the fast corner | +2.9 ps after buffering, whole block with ideal clocks | 86a4508 | `make synth` |
+| Clock | 425 MHz at the ASAP7 slow corner | -59.4 ps worst setup after buffering, from `core_lsu_flush_i` into the SQ's translation flops, whole block with ideal clocks, no wire delay and the margins of `syn/margins.sdc`. Flop to flop +35.5 ps | 50c59cc | `make synth` |
+| Hold | no negative hold slack at the fast corner | +4.8 ps after buffering, whole block with ideal clocks and the margins | 50c59cc | `make synth` |
 | Netlist run | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole-block netlist at the reduced sizes | 8f5660d | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | No reset flop and no control output unknown, over the 29,464 flops of the netlist at the reduced sizes | 8f5660d | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 111 of 114 (103 of 105 in the minimal build). measure_throughput, pf_streams and pf_fence_probes measure targets of the full sizes | 285c225 | `make test-top SIZES=reduced` |
@@ -155,7 +155,7 @@ Every failing test, missed target and open weakness is listed below.
 
 | Item | Reason |
 |---|---|
-| Whole-block timing is met only before placement | The block has +56.1 ps after buffering with ideal clocks and no wire delay, worst from `core_lsu_flush_i` into the LQ squash request. It is too large to place and route on these machines, so placement and routing may still lose it |
+| Whole-block timing misses 425 MHz with the margins | The whole-block synthesis has -59.4 ps after buffering with ideal clocks and no wire delay, worst from `core_lsu_flush_i` through the store pipes into the SQ's translation flops (`u_sq/xlat_q`). The LQ's flush paths, worst before the margins, now have +313.7 ps. The block is too large to place and route on these machines, so placement and routing may lose more |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them, among them the reads of the SB line storage by pointer and the MSHR file's first-entry picks. In the whole-block synthesis of 86a4508 every path between units meets the clock after buffering, with ideal clocks and no wire delay |
 | The data cache misses 425 MHz after global routing and has no finished layout | With every port at its arrival in the block and the margins, global routing ends with -69.0 ps WC setup from `up_dc_wr_u3_i` into the registered bank write, -4.5 ps on the chain from `lp_dc_req_la_i` through the bank grant, and +0.2 ps BC hold (-19.6 ps with parasitics from placement). Detailed routing needs more than the 23 GB of the machine (`make pnr-grt DESIGN=lgh_dcache`) |
 | Most units have no layout with the margins | Only `lgh_amo`, `lgh_regs`, `lgh_lq_wmo` and `lgh_way_pred` were laid out with the margins on RTL that is that of this release. The layouts of `lgh_lq` (LQ 8, +0.9 ps WC setup after global routing) and `lgh_sb` (SB 4) were stopped in detailed routing, after 90 minutes and by the out-of-memory killer beside other runs, that of `lgh_prefetch` also by the out-of-memory killer, and those of `lgh_agu` and `lgh_store_pipe` are of 38fdf93, before their last change. The other units were laid out only without the margins, on 285c225 and later revisions (`doc/results.rst` sections 4.2 to 4.4) |
