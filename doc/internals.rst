@@ -134,9 +134,10 @@ The stages exchange the signals below.
 =====  ======================================================================
 Stage  Work and signals
 =====  ======================================================================
-LA     AGU (``lgh_agu``). ``lp_dc_req_la_o`` asks for the bank of the set.
-       ``dc_lp_gnt_la_i`` is *comb*. A denied load is written back in LW as
-       parked with ``WAKE_NEXT``.
+LA     AGU (``lgh_agu``). ``lp_dc_req_la_o`` asks for the bank of the set,
+       with the set and bank from an adder of the index bits beside the AGU
+       (section 10). ``dc_lp_gnt_la_i`` is *comb*. A denied load is written
+       back in LW as parked with ``WAKE_NEXT``.
 LT     ``dc_lp_rd_lt_i`` (tags, states, 8-way bank data, ``collide``) arrives
        from the RAM outputs and is registered by the pipe.
        ``lp_tlb_lookup_lt_o`` gives ``tlb_lp_result_lt_i`` *comb*.
@@ -300,8 +301,8 @@ Its signals are listed below.
 =======================  ==============  =====================================
 Signal                   Direction       Timing and contents
 =======================  ==============  =====================================
-lp_wp_set_la             Load pipe to    *comb*, the early set index of the
-                         predictor       AGU in LA
+lp_wp_set_la             Load pipe to    *comb*, the set index of the bank
+                         predictor       request in LA
 wp_lp_utags_la           Predictor to    *comb*, the eight µtags of that set,
                          load pipe       read from the flops and registered by
                                          the pipe at the end of LA
@@ -937,6 +938,14 @@ figures below come from the unit syntheses at the full sizes. The whole-block
 slacks of the signals not yet registered come from the whole-block run on
 d9a004a, before the LQ squash pick and Zacas and Zabha changed the RTL. On
 the final RTL the worst path between two units has +179.5 ps after buffering.
+The crossings into and out of the cache arrays are timed with the margins of
+the port timing (Lagginhorn-LSU Interface Specification, section 2.10). The
+arrivals at the cache and the times that its consumers accept are read at the
+cache boundary in the whole-block synthesis of d171252 after buffering. The
+bank request and the cache's outputs come from the load pipe and the cache of
+8d3c42b, each synthesized alone and timed alike with its inputs at those
+arrivals. These figures are the port delays of the cache's layout
+(``syn/lgh_dcache.sdc``).
 
 Every signal between the units is listed below under its name in ``lgh_lsu``,
 grouped by the producing unit. A crossing gives the arrival and the remainder
@@ -1078,10 +1087,16 @@ Load pipes (``lgh_load_pipe`` and ``lgh_agu``), section 3
 ----------------------------------------------------------------------------------
 lp_lq_info_idx_la           LQ, SSP         Decode. LQ replay flop or the core's
                                             issue, selected by the replay valid
-lp_dc_req_la                Cache           Crossing, not measured. The set and
-                                            bank come from the AGU in LA, and
-                                            the bank is granted in LA so that
-                                            the RAMs are read for LT.
+lp_dc_req_la                Cache           Crossing, 1,077 / 1,276 ps (valid
+                                            1,054 ps, bank 982 ps), accepted up
+                                            to 1,559 ps. The set and bank come
+                                            from an adder of the index bits of
+                                            the issue beside the AGU, or from
+                                            the replay's registered address,
+                                            and the cache sets the bank address
+                                            and read enable from the request
+                                            without the grant, so that the RAMs
+                                            are read for LT.
 lp_dc_touch_lm              Cache           Decode. Tag compare of LM registers
                                             with the hit gate
 lp_tlb_lookup_lt            DTLB            Decode. LT register and valid gate
@@ -1099,10 +1114,10 @@ lp_up_scrub                 Update pipe     Not yet registered, not measured. It
                                             the LW word. The update pipe
                                             registers it at its port.
                                             Whole-block slack +1,134 ps.
-lp_wp_set_la                Way predictor   Crossing, 1,451 / 902 ps. The early
-                                            set index of the AGU, as
-                                            lp_dc_req_la, so that the µtags of
-                                            the set are registered in LA.
+lp_wp_set_la                Way predictor   Crossing, 1,045 / 1,308 ps. The set
+                                            index of lp_dc_req_la, so that the
+                                            µtags of the set are registered in
+                                            LA.
 lp_wp_fix_lw                Way predictor   Decode. LW registers, the flush
                                             compare and the one-hot prediction
                                             against the hit way, about 1,117 ps
@@ -1213,7 +1228,9 @@ up_pf_req_ready             Prefetcher      Crossing, 1,170 / 1,183 ps. As
 up_coh_reserve_u0           Coherence       Crossing, 1,230 / 1,123 ps. The
                                             resources are granted in the cycle
                                             of the U0 choice.
-up_dc_tag_rd_u0             Cache           Crossing, 1,235 / 1,118 ps. The tag
+up_dc_tag_rd_u0             Cache           Crossing, 1,235 / 1,118 ps, and
+                                            1,550 ps at the cache, which
+                                            accepts it up to 2,018 ps. The tag
                                             row of U1 is addressed by the U0
                                             choice.
 up_dc_data_rd_u1            Cache           Decode. U1 register (set and banks)
@@ -1227,7 +1244,9 @@ up_coh_victim_u2            Coherence       Crossing, 965 / 1,388 ps. A scrub's
                                             line is compared with the barred
                                             lines in the cycle it is named.
 up_coh_wb_release_u3        Coherence       Decode. U3 register
-up_dc_wr_u3                 Cache           Crossing, 1,240 / 1,113 ps. The
+up_dc_wr_u3                 Cache           Crossing, 1,240 / 1,113 ps, and
+                                            1,386 ps at the cache, which
+                                            accepts it up to 1,750 ps. The
                                             cache keeps its own copies of the
                                             U4 write register.
 up_sb_done_u4               SB, LQ          Flop. U4 register
@@ -1259,24 +1278,26 @@ wp_lp_utags_la              Load pipes      Crossing. A 64-to-1 read of the µta
                                             µtag compare in LT for this reason.
 Cache arrays (``lgh_dcache``)
 ----------------------------------------------------------------------------------
-dc_lp_gnt_la                Load pipes      Crossing, not measured. The bank
-                                            grant of the request of the same LA
-                                            cycle, and a denied load parks with
+dc_lp_gnt_la                Load pipes      Crossing, 1,556 / 797 ps, accepted
+                                            up to 2,038 ps. The bank grant of
+                                            the request of the same LA cycle,
+                                            and a denied load parks with
                                             ``WAKE_NEXT``.
-dc_lp_rd_lt                 Load pipes      Crossing, not measured. RAM outputs
-                                            of the read granted in LA, which the
-                                            pipe registers for the 4-cycle hit.
-dc_up_tag_u1                Update pipe     Crossing, not measured, accepted up
-                                            to 1,056 ps. The tag row read for U0
-                                            returns from the macros for the U1
-                                            compare.
-dc_up_data_u2               Update pipe     Crossing, not measured, accepted up
-                                            to 1,590 ps. The banks read in U1
+dc_lp_rd_lt                 Load pipes      Crossing, 593 / 1,760 ps, accepted
+                                            up to 2,221 ps. RAM outputs of the
+                                            read granted in LA, which the pipe
+                                            registers for the 4-cycle hit.
+dc_up_tag_u1                Update pipe     Crossing, 627 / 1,726 ps, accepted
+                                            up to 1,014 ps. The tag row read for
+                                            U0 returns from the macros for the
+                                            U1 compare.
+dc_up_data_u2               Update pipe     Crossing, 549 / 1,804 ps, accepted
+                                            up to 1,491 ps. The banks read in U1
                                             return in U2, selected by the
                                             registered way.
-dc_up_check_u2              Update pipe     Crossing, not measured, accepted up
-                                            to 1,643 ps. Check bits of the same
-                                            read.
+dc_up_check_u2              Update pipe     Crossing, 549 / 1,804 ps, accepted
+                                            up to 1,535 ps. Check bits of the
+                                            same read.
 ecc_regs_inject_used        Registers       Flop
 Coherence controller (``lgh_coh``), section 8
 ----------------------------------------------------------------------------------
@@ -1348,4 +1369,6 @@ mshr_sb_retire_valid        SB              Decode. OR of coh_wb_retire,
 
 One crossing does not close on these figures. The chain from
 up_coh_victim_u2 through coh_wb_lines reaches the MSHR file after the latest
-arrival that its synthesis accepts.
+arrival that its synthesis accepts. In the cache's layout, lp_dc_req_la
+misses the RAM address and up_dc_wr_u3 the bank write registers
+(Lagginhorn-LSU Measured Results, section 4.5).

@@ -162,7 +162,7 @@ Every failing test, missed target and open weakness is listed below.
 | The register block misses hold at the slow corner | Its layout with the margins has -2.1 ps hold at WC from `regs_req_i` into a CONTROL flop, because the flow repairs hold at the fast corner, where the same path has +13.1 ps |
 | A synonym pair, or two lines of one set whose virtual tags fold to one hash, take the slow path alternately | Each correction moves the one valid µtag of the shared hash, so loads that alternate between the two addresses hit in 4 cycles every time (specification section 19.3, `wp_synonym`, `wp_hash_alias`). In the seed sweep WP_SLOW counted 8.4% of the load results as slow hits, and up to about a third in the tests that run through synonyms (tso_random_2 seed 1: 4,768 of 16,042) |
 | A replay that the LQ presents in a skipped slot is turned away | The LQ picks its replays a cycle ahead of the slot, so the replay is parked as a load denied its bank and presented again about four cycles later |
-| The way predictor's read crossing has no whole-block figure | By the unit figures about 300 ps remain (the set index leaves the load pipe at about 1,451 ps, the read takes 545 ps and the pipe accepts the µtags up to about 2,296 ps). The whole-block script follows only near-critical paths, and none crosses the way predictor |
+| The way predictor's read crossing has no whole-block figure | By the unit figures about 700 ps remain (the set index leaves the load pipe at about 1,045 ps, the read takes 545 ps and the pipe accepts the µtags up to about 2,296 ps, figures without the margins). The whole-block script follows only near-critical paths, and none crosses the way predictor |
 | The RAM macro timing is typical at both corners | The platform models `fakeregfile_64x64` at the typical corner alone, so its delay, transition, setup and hold tables are derated by 1.47 at the slow corner and 0.71 at the fast corner, the ratios that a flop-to-flop stage of the platform's standard cells shows against typical |
 | An install of an invalid µtag is not reached by any test | Every fill request of the block carries a virtual address in practice, so only the proof of the way predictor writes invalid µtags, from its free inputs |
 | The clean CI run took 77.1 minutes, past the aim of 30 | It ran beside a whole-block synthesis, unit layouts and a data cache run, and used 272 minutes of processor time (230 user and 42 system). The mutant rows that build a whole top-level model took up to 17 minutes each under that load. A run on two cores was not measured, and by that processor time it could pass the 120-minute limit |
