@@ -622,6 +622,9 @@ Prefetch or probe and a demand request on   Section 15.6
 one line
 Flush and a walk in flight                  The walk completes and fills the
                                             DTLB
+Flush and a DTLB miss in the same cycle     The miss can still send a walk,
+                                            which completes and fills the
+                                            DTLB
 SFENCE.VMA and a walk in flight             The answer is not installed
 Two misses to one line                      Merged into one MSHR; the order of
                                             their results is free

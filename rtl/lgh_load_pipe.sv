@@ -441,6 +441,7 @@ module lgh_load_pipe
   // --------------------------------------------------------------------------
 
   logic                lm_live;
+  logic                lm_walk;
   logic                lm_pa_valid;
   logic     [WAYS-1:0] ecc_lm_near;
   logic     [WAYS-1:0] ecc_lm_exact;
@@ -495,9 +496,13 @@ module lgh_load_pipe
           bank: lm_q.va[WORD_OFF_W+:BANK_W]
       };
 
-  // DTLB miss
+  // DTLB miss. The walker request leaves out the flush compare, because the
+  // walker's slot ranking would carry it into the grant of a store pipe. A
+  // load flushed in LM can so start a walk, which completes as any other.
+  assign lm_walk = lm_live && lm_tlb_miss_q && !lm_q.exc.valid;
+
   assign lp_tlb_miss_lm_o = '{
-          valid: lm_live && lm_tlb_miss_q && !lm_q.exc.valid,
+          valid: lm_valid_q && lm_tlb_miss_q && !lm_q.exc.valid,
           vpn: lm_q.va[VA_W-1:PAGE_OFF_W]
       };
 
@@ -513,12 +518,13 @@ module lgh_load_pipe
   // overlap replays the load. That store reached the SQ too late for the
   // search and searched the loads before this one was in LM, and the LT
   // bypass compares the VA alone, so it misses a synonym.
-  assign lm_synonym_hit = lm_pa_valid &&
-      viol_any(lm_viol_q, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask);
+  assign lm_synonym_hit = lm_pa_valid && viol_any(
+      lm_viol_q, lm_q.lq, lm_pa_q[PA_W-1:WORD_OFF_W], lm_q.mask
+  );
 
   always_comb begin
     lm_ctl = lm_q;
-    if (lp_tlb_miss_lm_o.valid) begin
+    if (lm_walk) begin
       lm_ctl.park     = 1'b1;
       lm_ctl.wake     = WAKE_WALK;
       lm_ctl.wake_tag = tlb_lp_miss_lm_i.granted ? 6'(tlb_lp_miss_lm_i.slot) : WAKE_TAG_ANY;

@@ -339,7 +339,11 @@ module lgh_store_pipe
   // First pass of a store whose second half is in another page
   assign pending_sm = sm_q.second_pending && !sm_q.fault && !sm_q.miss && !hold_sm;
 
-  assign sp_tlb_miss_sm_o = '{valid: live_sm && sm_q.miss, vpn: sm_q.pass_va[VA_W-1:PAGE_OFF_W]};
+  // The walker request leaves out the flush compare, as in the load pipe
+  assign sp_tlb_miss_sm_o = '{
+          valid: sm_valid_q && sm_q.miss,
+          vpn: sm_q.pass_va[VA_W-1:PAGE_OFF_W]
+      };
 
   assign sp_sq_wr_sm_o = '{
           valid: live_sm,

@@ -92,10 +92,12 @@ module lgh_store_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sp_tlb_miss_sm_o.valid |-> tlb_sp_miss_sm_i.granted);
 
+  // The walker request may come from a store flushed in SM, whose queue
+  // write is dropped
   a_miss_parks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_tlb_miss_sm_o.valid == (sp_sq_wr_sm_o.valid && sp_sq_wr_sm_o.park &&
-                                 !sp_sq_wr_sm_o.hold));
+      sp_sq_wr_sm_o.valid |->
+      sp_tlb_miss_sm_o.valid == (sp_sq_wr_sm_o.park && !sp_sq_wr_sm_o.hold));
 
   // Only a plain store is held, and never together with a DTLB miss
   a_hold_store_only :
