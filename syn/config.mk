@@ -97,6 +97,11 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.60
 export MACRO_PLACE_HALO   = 2 2
 
+# Hold is repaired to 10 ps past the check after clock tree synthesis and
+# global routing, because detailed routing moves the slack by a few ps. The
+# register block ended at -2.1 ps at the slow corner when repaired to zero.
+export HOLD_SLACK_MARGIN  = 10
+
 # The update pipe is laid out module by module, and four of its modules have
 # more port bits than pin slots at two tracks apart on the edge of their core.
 # Their pins are placed one track apart.
