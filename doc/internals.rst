@@ -491,7 +491,9 @@ it.
 ``tlb_lookup_t`` gives ``tlb_result_t`` *comb*. In bare mode, and for machine
 mode, the result is a hit with the PA equal to the low 56 bits of the VA.
 ``tlb_miss_t`` allocates or joins a walker slot keyed by VPN and ASID and
-answers *comb*. A refused miss parks with ``WAKE_WALK`` and ``WAKE_TAG_ANY``.
+answers *comb*. Its valid carries no flush compare, because the slot ranking
+would pass the flush on to the grants of the other ports, so an operation
+flushed in that cycle can start a walk. A refused miss parks with ``WAKE_WALK`` and ``WAKE_TAG_ANY``.
 The DTLB has a lookup and a miss port for each load pipe and each store pipe,
 four in the default build. The first four free slots are ranked from the
 registered busy flags alone. Misses of one cycle to one VPN and ASID form a
@@ -1102,8 +1104,8 @@ lp_dc_touch_lm              Cache           Decode. Tag compare of LM registers
 lp_tlb_lookup_lt            DTLB            Decode. LT register and valid gate
 lp_fwd_lt                   SQ, SB          Flop. LT register
 lp_fwd_lm                   SQ, SB          Flop. LM register
-lp_tlb_miss_lm              DTLB            Decode. LM register and flush
-                                            compare
+lp_tlb_miss_lm              DTLB            Decode. LM registers without the
+                                            flush compare
 lp_mshr_fill_rd_lm          MSHR file       Decode. LM register and valid gate
 lp_mshr_req_lw              MSHR file       Decode. LW registers, flush compare
                                             and the registered forwarding masks
@@ -1128,8 +1130,8 @@ sp_sq_info_idx_sa           SQ              Decode. SQ replay flop or the core's
                                             issue, selected by the replay valid
 sp_tlb_lookup_st            DTLB            Decode. ST register and valid gate
 sp_ssp_sq_st                SSP             Flop. ST register
-sp_tlb_miss_sm              DTLB            Decode. SM register and flush
-                                            compare
+sp_tlb_miss_sm              DTLB            Decode. SM registers without the
+                                            flush compare
 sp_sq_wr_sm                 SQ, LQ, SSP     Decode. SM register, flush compare
                                             and the registered predictor hold.
                                             The ``walk`` field passes the DTLB
