@@ -113,6 +113,16 @@ store_after_load        An older store's address 0 to 6 cycles after the load
 faults                  Page and access faults on loads and stores (R10)
 permissions             Permission matrix and bare mode (R18)
 sfence                  PTE change, SFENCE.VMA, access, refetch (R20, S3)
+flush_tlb_miss          Fresh Sv48 pages reached first by a load or store
+                        that the core flushes 1 to 6 cycles after its issue,
+                        on both load pipes and every store port. Walks whose
+                        requesters were all flushed must occur on every pipe
+                        and must fill the DTLB, so a later access to the page
+                        sends no second walk while fewer leaves than DTLB
+                        entries have been answered since (specification
+                        sections 4 and 5.1). At most 8 walks are in flight,
+                        every walk is answered, and values match the
+                        reference model
 sq_full, lq_full        Full queues and the wrap bit (R11)
 disp_not_ready          Slots load, store, load, store presented while ready
                         is low and no flush is presented, three times with

@@ -137,6 +137,7 @@ void Core::Reset() {
   started_         = false;
   ctx_             = Ctx{};
   contexts_.clear();
+  directed_done_.clear();
   lq_head_         = Pos{};
   lq_result_.fill(kNoResult);
 }
@@ -306,6 +307,10 @@ void Core::Drive(uint64_t cycle, const CoreView& view, bool phase_released, Core
         fetch    = head.index + 1;
         stats_.exceptions++;
       }
+    }
+    if (flush_at < 0) {
+      flush_at = DirectedFlushAt(cycle);
+      if (flush_at >= 0) fetch = rob_[flush_at].index;
     }
     if (flush_at < 0 && config_.flush_rate > 0 && random_.Chance(config_.flush_rate)) {
       size_t first = 0;
@@ -716,6 +721,38 @@ void Core::SendData(uint64_t cycle, CoreDrive* drive) {
     if (send(next)) wanted--;
   }
   if (sent > 1) stats_.dual_data++;
+}
+
+// The oldest operation whose directed flush is due. One that committed
+// first keeps its place and is not flushed.
+int Core::DirectedFlushAt(uint64_t cycle) {
+  for (size_t i = 0; i < rob_.size(); i++) {
+    const Entry&  entry = rob_[i];
+    const ProgOp& op    = Op(entry);
+    if (op.flush_delay < 0 || !entry.addr_issued) continue;
+    if (cycle < entry.addr_cycle + static_cast<uint64_t>(op.flush_delay)) continue;
+    if (!directed_done_.insert({phase_, entry.index}).second) continue;
+    if (entry.committed) continue;
+    directed_flushes_.push_back({phase_, entry.index, op.kind, entry.pipe, entry.addr_cycle, cycle});
+    return static_cast<int>(i);
+  }
+  return -1;
+}
+
+std::vector<Core::LiveOp> Core::Live() const {
+  std::vector<LiveOp> live;
+  for (const Entry& entry : rob_) {
+    LiveOp op;
+    op.index       = entry.index;
+    op.kind        = Op(entry).kind;
+    op.va          = Op(entry).va;
+    op.issued      = entry.addr_issued;
+    op.issue_cycle = entry.addr_cycle;
+    op.pipe        = entry.pipe;
+    op.finished    = IsLoad(entry) ? entry.resulted : entry.done;
+    live.push_back(op);
+  }
+  return live;
 }
 
 void Core::FlushFrom(size_t index, size_t fetch, CoreDrive* drive) {

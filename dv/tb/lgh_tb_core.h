@@ -10,6 +10,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <set>
 #include <vector>
 
 #include "lgh_tb_bits.h"
@@ -53,6 +54,10 @@ struct ProgOp {
   int data_delay   = -1;  // every entry of an AMOCAS group unless operand_delay is set
   int commit_delay = -1;
   std::array<int, 3> operand_delay{-1, -1, -1};  // AMOCAS operand entries, in SQ order
+
+  // Flush from the operation, once per phase, this many cycles after its
+  // address issue, or -1 for none
+  int flush_delay = -1;
 
   // Directed store-address and store data ports, or -1 for the model's choice.
   // A port the build lacks stands for port 0.
@@ -228,6 +233,29 @@ class Core {
   // First cycle in which the squash port named a load, by phase and position
   const std::map<std::pair<size_t, size_t>, uint64_t>& SquashCycles() const { return squash_cycles_; }
 
+  // Operations in the ROB, oldest first, as left by the last cycle
+  struct LiveOp {
+    size_t   index       = 0;
+    Kind     kind        = Kind::Fence;
+    uint64_t va          = 0;
+    bool     issued      = false;
+    uint64_t issue_cycle = 0;
+    int      pipe        = -1;
+    bool     finished    = false;  // result or store completion taken
+  };
+  std::vector<LiveOp> Live() const;
+
+  // Flushes asked for by flush_delay
+  struct DirectedFlush {
+    size_t   phase;
+    size_t   index;
+    Kind     kind;
+    int      pipe;
+    uint64_t issue_cycle;
+    uint64_t cycle;
+  };
+  const std::vector<DirectedFlush>& DirectedFlushes() const { return directed_flushes_; }
+
  private:
   struct Entry {
     size_t   index;  // position in the phase
@@ -272,6 +300,7 @@ class Core {
   void SendData(uint64_t cycle, CoreDrive* drive);
   std::vector<unsigned> PortsFor(int directed) const;
   void FlushFrom(size_t rob_index, size_t fetch, CoreDrive* drive);
+  int DirectedFlushAt(uint64_t cycle);
   void CommitOne(Entry& entry);
   void CheckLoadCommits(uint64_t cycle, unsigned count);
   void CheckResult(const Entry& entry);
@@ -315,6 +344,8 @@ class Core {
   bool                    ran_rvwmo_ = false;
   CoreStats               stats_;
   BlockedSlots            blocked_slots_;
+  std::set<std::pair<size_t, size_t>> directed_done_;
+  std::vector<DirectedFlush> directed_flushes_;
 
   // Result cycle of each LQ position since its dispatch, for the commit rule
   static constexpr uint64_t kNoResult = ~0ull;

@@ -208,6 +208,10 @@ void Walker::Drive(uint64_t cycle, bool* ready, bool* rsp_valid, PtwRsp* rsp) {
   const size_t           index = random_.Pick(due);
   const PtwReq           req   = pending_[index].req;
   const PageTables::Walk walk  = tables_->DoWalk(req.asid, req.vpn);
+  WalkRecord&            record = log_[pending_[index].record];
+  record.answer   = true;
+  record.answered = cycle;
+  record.result   = walk.result;
   pending_.erase(pending_.begin() + index);
   slots_.erase(req.slot);
   walks_++;
@@ -225,14 +229,21 @@ void Walker::Sample(uint64_t cycle, bool req_valid, const PtwReq& req, bool read
   if (holding_ && (!req_valid || req.slot != held_.slot || req.vpn != held_.vpn ||
                    req.asid != held_.asid))
     report_->Fail(cycle, who + "request changed or dropped before it was accepted");
-  holding_ = req_valid && !ready;
-  held_    = req;
+  const uint64_t presented = holding_ ? held_since_ : cycle;
+  holding_    = req_valid && !ready;
+  held_       = req;
+  held_since_ = presented;
   if (!req_valid || !ready) return;
 
   if (slots_.count(req.slot))
     report_->Fail(cycle, who + "slot " + std::to_string(req.slot) + " requested while in flight");
   slots_.insert(req.slot);
-  pending_.push_back({cycle + random_.Range(latency_min_, latency_max_), req});
+  WalkRecord record;
+  record.req       = req;
+  record.presented = presented;
+  record.accepted  = cycle;
+  log_.push_back(record);
+  pending_.push_back({cycle + random_.Range(latency_min_, latency_max_), req, log_.size() - 1});
 }
 
 }  // namespace lgh

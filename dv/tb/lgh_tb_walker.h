@@ -62,6 +62,16 @@ class PageTables {
 
 class Walker {
  public:
+  // One accepted request, with the cycle its value was first presented
+  struct WalkRecord {
+    PtwReq   req;
+    uint64_t presented = 0;
+    uint64_t accepted  = 0;
+    uint64_t answered  = 0;
+    bool     answer    = false;
+    uint8_t  result    = kPtwPageFault;
+  };
+
   Walker(const PageTables* tables, uint64_t seed, Report* report, unsigned hart);
 
   void SetLatency(unsigned low, unsigned high) {
@@ -76,11 +86,13 @@ class Walker {
   void Sample(uint64_t cycle, bool req_valid, const PtwReq& req, bool ready);
   bool Idle() const { return pending_.empty(); }
   uint64_t Walks() const { return walks_; }
+  const std::vector<WalkRecord>& Log() const { return log_; }
 
  private:
   struct Pending {
     uint64_t ready;
     PtwReq   req;
+    size_t   record;
   };
 
   const PageTables*   tables_;
@@ -94,7 +106,9 @@ class Walker {
   std::set<uint8_t>   slots_;
   bool                holding_ = false;
   PtwReq              held_;
+  uint64_t            held_since_ = 0;
   uint64_t            walks_ = 0;
+  std::vector<WalkRecord> log_;
 };
 
 }  // namespace lgh
