@@ -9,47 +9,47 @@ ps and areas in um2.
 1. Revisions
 ============
 
-The RTL of this release is that of 50c59cc. Against a58a30a it adds the
+The RTL of this release is that of af532c0. Against a58a30a it adds the
 prefetcher's training by both store pipes (8a3cba3, 0924bb3) and the
 following changes: a load pipe's uncorrectable tag syndrome is logged as
 uncorrectable, dispatch slots presented while ready is low allocate nothing,
 an MSHR stays busy until its CompAck has been sent, loads keep one MSHR for
 the SB head and atomics, the LQ tests the flush by position and applies it
-after the squash pick, the SQ confirms forwarding on the page number, and the
-bank request takes its set and bank from an adder of its own. The
-constraints gained clock uncertainty, a derate, port loading and per-corner
-RAM macro timing (``syn/margins.sdc``, ``syn/config.mk``).
+after the squash pick, the SQ confirms forwarding on the page number, the
+bank request takes its set and bank from an adder of its own, and DTLB misses
+reach the walker without the flush compare. The constraints gained clock
+uncertainty, a derate, port loading and per-corner RAM macro timing
+(``syn/margins.sdc``, ``syn/config.mk``), and the layout flow repairs hold to
+10 ps past the check (726757f). Later commits add a test and change documents.
 
 The revisions are listed below with the figures measured on them.
 
 =========  ======================  ================================================
 Revision   RTL                     Figures
 =========  ======================  ================================================
-50c59cc    This release            Lint, elaboration, unit and top-level tests, the
-                                   README's target figures, proofs, mutants, clean
-                                   CI run,
-                                   whole-block synthesis with the margins
-                                   (section 3), unit syntheses of section 2.1
-38fdf93    That of 50c59cc for     Unit layouts with the margins (section 4.2)
-           the units laid out
-8d3c42b    That of 50c59cc for     Data cache run to global routing with the
-           the data cache and      margins (section 4.5)
-           the load pipe
+af532c0    This release            Lint, elaboration, unit and top-level tests, the
+                                   README's target figures, whole-block synthesis
+                                   with the margins (section 3)
+726757f    That of af532c0         Unit layouts of section 4.2, netlist run, reset
+                                   from X, top-level tests at the reduced sizes
+7ff5cd2    That of af532c0         Coverage and cover points, seed sweep
+38fdf93    That of af532c0 for     Unit layouts of section 4.2 without the hold
+           the units laid out      repair margin
+50c59cc    That of af532c0 but     Unit syntheses of section 2.1, earlier CI run
+           the DTLB miss valid
+8d3c42b    That of af532c0 for     Data cache run to global routing with the
+           the data cache          margins (section 4.5)
 05c9c7e    Not concerned           Protocol models
-5599034    That of 86a4508         Earlier proofs, mutant table and CI run
-ee91960    That of 86a4508         Coverage and cover points
-d10a263    That of 86a4508         Seed sweep
 86a4508    Way prediction          Unit syntheses of section 2.2 and crossings of
                                    section 3.2, without the margins
-285c225    Release before the      Layouts of section 4.3, netlist run, reset from
-           second store-address    X, top-level tests at the reduced sizes
+285c225    Release before the      Layouts of section 4.3
+           second store-address
            pipe
 =========  ======================  ================================================
 
-Coverage, the seed sweep, the netlist run, the reset check from X and the
-top-level tests at the reduced sizes were not repeated on 50c59cc. The RTL of
-38fdf93 and 50c59cc is the same for every unit of section 4.2. The unit
-syntheses and layouts give the revision of each unit in their own tables.
+The proofs, mutants and clean CI run of section 6 name their own revision.
+The unit syntheses and layouts give the revision of each unit in their own
+tables.
 
 2. Unit Synthesis
 =================
@@ -135,9 +135,9 @@ LQ.
 ``make synth`` maps every unit instance with the stock flow in its own make
 job (``SYN_CORES`` jobs at once), synthesizes the top with the units as black
 boxes, joins the netlists and times the whole block with ``syn/sta.tcl``. The
-figures of this section are of 50c59cc with the margins of
-``syn/margins.sdc``, whose run took about 80 minutes with three jobs beside
-other runs. Before buffering the inputs carry the transition of their
+figures of this section are of af532c0 with the margins of
+``syn/margins.sdc``. The unit netlists took 57 minutes with four jobs beside
+other runs, and the timing 18 minutes. Before buffering the inputs carry the transition of their
 driving cell into unbuffered nets of high fanout, so only the figures after
 buffering are meaningful.
 
@@ -146,9 +146,9 @@ The whole-block figures are listed below.
 ======================  ==============  ===============
 Figure                  As synthesized  After buffering
 ======================  ==============  ===============
-Cells                   1,277,307       1,429,500
+Cells                   1,275,985       1,428,273
 Macros                  101             101
-Worst setup WC (ps)     -138,954.5      -59.4
+Worst setup WC (ps)     -138,954.5      +35.5
 Flop to flop WC (ps)    -953.9          +35.5
 Worst hold BC (ps)      +15.2           +4.8
 ======================  ==============  ===============
@@ -156,15 +156,19 @@ Worst hold BC (ps)      +15.2           +4.8
 Without the margins the block had +56.1 ps after buffering on 86a4508, worst
 from ``core_lsu_flush_i`` into the LQ squash request. With the margins the
 same path failed by 103.7 ps before the LQ's flush change, and now has
-+313.7 ps in the LQ.
++313.7 ps in the LQ. On 50c59cc the worst path (-59.4 ps) ran from
+``core_lsu_flush_i`` through the flush compare of a load pipe's DTLB miss and
+the walker's slot ranking into the second store pipe's grant and the SQ's
+translation flops. With the miss taken from registers the SQ has +231.3 ps.
 
 3.1 Worst Endpoints
 -------------------
 
-The worst endpoints after buffering all start at ``core_lsu_flush_i[10]`` and
-end at the SQ's translation flops ``u_sq/xlat_q``, with -59.4 ps. The worst
-slack into each other unit is +35.5 ps (update pipe), +68.9 ps (top-level
-outputs), +102.0 ps (MSHR file) and more than +170 ps elsewhere.
+The worst endpoints after buffering are flop-to-flop paths from the
+reservation flag of the atomics unit into the scrub queue of the update pipe,
+with +35.5 ps. The worst slack into each other unit is +68.9 ps (top-level
+outputs), +99.2 ps (MSHR file), +176.2 ps (store-set predictor) and more than
++230 ps elsewhere.
 
 3.2 Unit Crossings
 ------------------
@@ -443,7 +447,7 @@ cells of stage registers and selects between the modules are in no layout.
 ==================
 
 The figures of this section were measured with ``make test-top`` on 86a4508.
-The README gives the figures of the targets again as measured on 50c59cc.
+The README gives the figures of the targets again as measured on af532c0.
 
 5.1 Throughput
 --------------
@@ -521,11 +525,24 @@ Test               Iterations in flight              On  Off
 5.6 Reduced Sizes
 -----------------
 
-At the reduced sizes on 285c225, 111 of 114 tests pass in the default build
-and 103 of 105 in the minimal build. The tests ``measure_throughput`` (1.30
-loads per cycle), ``pf_streams`` and ``pf_fence_probes`` measure targets of
-the full sizes. The test ``wmo_lost_set`` was added later and has not been run
-at these sizes.
+At the reduced sizes on 726757f, 164 of 171 tests pass in the default build
+and 152 of 156 in the minimal build. The failing tests are listed below with
+what they measure. Each of them passes at the full sizes on the same
+revision.
+
+============================  ========  ==========================================
+Test                          Builds    Figure at the reduced sizes
+============================  ========  ==========================================
+``measure_throughput``        Both      1.31 loads per cycle (1.32 minimal)
+``measure_throughput_wp_off`` Both      1.22 loads per cycle (1.23 minimal)
+``measure_store_throughput``  Default   1.487 stores per cycle
+``pf_streams``                Default   639 demand misses against 640
+``pf_fence_probes``           Both      2 GetM open behind the FENCE
+``pf_store_pipes``            Default   4 of 183 lines requested ahead
+``sp2_replay_beside_pipe1``   Default   0 of 9 walker answers in the pipe 1
+                                        stream
+``pf_taken_lines``            Minimal   No probed line taken by the other hart
+============================  ========  ==========================================
 
 6. Verification Runs
 ====================
@@ -533,45 +550,47 @@ at these sizes.
 6.1 Seed Sweep
 --------------
 
-Seeds 1 to 40 of all 18 random tests ran on both builds on d10a263, 1,440 runs
-in all, and every run passed. The sweep took 128 minutes with three jobs
-beside CI, coverage, mutant and synthesis runs. The random tests run through
-synonyms, reused ASIDs and contended lines by design.
+Seeds 1 to 20 of all 18 random tests ran on both builds on 7ff5cd2, 720 runs
+in all, and every run passed. The sweep took 67 minutes with two jobs beside
+layouts and other runs. The random tests run through synonyms, reused ASIDs
+and contended lines by design.
 
 The figures of the sweep are listed below.
 
-=====================================================  =======  =======
-Figure                                                 Default  Minimal
-=====================================================  =======  =======
-Loads whose last issue returned in 3 or 4 cycles       215,308  208,448
-Share of those returned in 3 cycles                    89.6%    79.7%
-Share of the load results counted in WP_SLOW           8.4%     8.1%
-Worst snoop latency (cycles)                           41       41
-=====================================================  =======  =======
+=====================================================  =========  =========
+Figure                                                 Default    Minimal
+=====================================================  =========  =========
+Load results                                           6,185,234  5,101,353
+Share of the load results counted in WP_SLOW           8.37%      8.17%
+Worst snoop latency (cycles)                           43         35
+=====================================================  =========  =========
 
-The worst snoop latency is that of ``tso_atomics``, seeds 29 and 31.
+The worst snoop latency is that of ``wmo_atomics`` seed 20 in the default
+build and ``tso_atomics`` seed 1 in the minimal build. The minimal build's
+share counts 320 runs, because its ECC tests print no slow-hit figure. The
+sweep of d10a263 (seeds 1 to 40, way prediction) had 41 cycles worst on each
+build.
 
 6.2 Coverage
 ------------
 
-The coverage of ee91960 is listed below. No line or branch is excluded.
+The coverage of 7ff5cd2 is listed below. No line or branch is excluded.
 
 ============  ========  ========
 Figure        Default   Minimal
 ============  ========  ========
 Lines         98.7%     97.8%
-Branches      99.0%     98.4%
-Cover points  83 of 83  80 of 80
+Branches      99.0%     98.5%
+Cover points  86 of 86  83 of 83
 ============  ========  ========
 
-The files of the way predictor and the fast path are at 100%. The three cover
-points of two store pipes are marked unbuilt for the minimal build in
-``dv/cov/exclusions.txt``. Nineteen cover points belong to way prediction: a
-fast result from each of the eight ways, every byte forwarded, a held result,
-the return to 3-cycle mode, the skipped slot and a replay turned away in it, a
-dropped correction, a cleared duplicate, corrections of both pipes, an install
-beside a correction and a read of a set written in the same cycle. The run took
-47 minutes with two jobs beside the seed sweep and other runs.
+The three cover points of two store pipes are marked unbuilt for the minimal
+build in ``dv/cov/exclusions.txt``. Most lines and branches left are logic of
+an option that the build has (the way hit without ECC in the default build)
+or lacks (store-set waits and ECC parks in the minimal build). The
+access-fault cause of a walked load on a store pipe is not hit in either
+build. The run took 30 minutes with three jobs beside layouts and the seed
+sweep.
 
 6.3 Proofs
 ----------
@@ -647,16 +666,21 @@ and a marked load on the fast path) fails on the broadcast rule in 834 states.
 6.6 Netlist and Reset
 ---------------------
 
-The tests ``basic`` and ``tso_random_2`` (seed 1) pass on the whole block of 285c225 synthesized
-as one netlist at the reduced sizes (466,503 cells and 101 macros), with each
-unit verilated on its own, and give the same cycle counts as the RTL at those
-sizes. The checkers bind to RTL internals and do not run on the netlist, so
-the verdict is the testbench's own, with the reference model.
+The tests ``basic`` and ``tso_random_2`` (seed 1) pass on the whole block of
+726757f synthesized as one netlist at the reduced sizes, with each unit
+verilated on its own, and give the same cycle counts as the RTL at those
+sizes (630 and 18,863). The checkers bind to RTL internals and do not run on
+the netlist, so the verdict is the testbench's own, with the reference model.
+The netlist took 4.5 minutes to synthesize and the run 60 minutes, nearly all
+of it in the hierarchical Verilator build.
 
-The same netlist in Icarus has all 26,953 reset flops and every output known
-while reset is held, and no control output of ``lgh_lsu`` unknown in the 16
-cycles after it. After reset about 199 payload flops load unknown data from
-RAM rows or flops without reset, while their valid bits stay known.
+The same netlist in Icarus has all reset flops and every output known while
+reset is held, and no control output of ``lgh_lsu`` unknown in the 16 cycles
+after it, over 29,489 flops. In those cycles, reset flops that load from RAM
+rows or from flops without reset read unknown data (10,400 flop-cycles, for
+example the prefetcher's access history), and 544 checks of control outputs
+of units inside the netlist are unknown (for example the flags of the ECC
+decoders on unwritten RAM rows). Their valid bits stay known.
 
 6.7 Clean CI Run
 ----------------
