@@ -595,7 +595,7 @@ sweep.
 6.3 Proofs
 ----------
 
-The proofs of the clean CI run of 5599034 are listed below. All eight pass.
+The proofs of the clean CI run of a14b2ba are listed below. All eight pass.
 
 ===================  ===========================================================  ===========
 Job                  Property                                                     Engine
@@ -613,16 +613,16 @@ Job                  Property                                                   
                      corrections
 ===================  ===========================================================  ===========
 
-The LQ proof took 551 s of clock time beside the seed sweep, and the proof of
-the way predictor 10 s. Each job also has a cover task that must reach every
-cover statement of its harness (the activity the proof is about), so an
-assumption that rules the activity out fails the job. With the clearing of
-equal hashes removed from a copy of the way predictor, its proof fails.
+The LQ proof took 491 s of clock time beside a unit layout. Each job also has
+a cover task that must reach every cover statement of its harness (the
+activity the proof is about), so an assumption that rules the activity out
+fails the job. With the clearing of equal hashes removed from a copy of the
+way predictor, its proof fails.
 
 6.4 Mutants
 -----------
 
-The mutant table of 5599034 has 97 enabled rows. Of these, 93 are killed, m018 and m074
+The mutant table of a14b2ba has 98 enabled rows. Of these, 94 are killed, m018 and m074
 are waived with their reasons in the table, and m026 and m088 are proved
 equivalent by eqy. Twelve rows (m092 to m103) were drawn from the lines added
 or changed for way prediction with
@@ -685,9 +685,8 @@ decoders on unwritten RAM rows). Their valid bits stay known.
 6.7 Clean CI Run
 ----------------
 
-A clean clone of 50c59cc with an empty HOME took 77.1 minutes on eight cores,
-beside a whole-block synthesis, unit layouts and a data cache run, and used
-272 minutes of processor time. The stages are listed below.
+A clean clone of a14b2ba with an empty HOME took 29.4 minutes on eight cores,
+beside one unit layout. The stages are listed below.
 
 =====================================  =============================================
 Stage                                  Result
@@ -695,7 +694,7 @@ Stage                                  Result
 Lint and elaboration                   Pass
 Reference-model self-test, unit tests  Pass
 Proofs with their cover tasks          8 of 8
-Top-level test jobs                    327 of 327 (171 and 156)
+Top-level test jobs                    331 of 331 (173 and 158)
 Equivalence proofs                     m026 and m088 equivalent
 Mutant rows                            98, with 94 killed, 2 waived and 2 equivalent
 =====================================  =============================================

@@ -132,12 +132,12 @@ older than af532c0 was not measured on it.
 | Trained store-set loop | at most 2 squashes in 32 iterations (specification section 14.6) | 1 squash with one iteration in flight, and 1 with four in flight and store addresses out of order | af532c0 | `make test-top` (ssp_loop, ssp_loop_deep) |
 | Prefetcher on strided streams | fewer demand misses | 424 demand misses in 7,752 cycles, against 640 in 7,961 with the prefetcher off | af532c0 | `make test-top` (pf_streams) |
 | FENCE behind 16 store-buffer misses | misses overlap | 226 cycles mean and 234 worst, with up to 8 GetM outstanding | af532c0 | `make test-top` (pf_fence_probes) |
-| Top-level tests | all pass | 171 of 171 in the default build and 156 of 156 in the minimal build, none listed as a known failure | 50c59cc | `make test-top` |
+| Top-level tests | all pass | 173 of 173 in the default build and 158 of 158 in the minimal build, none listed as a known failure | a14b2ba | `make test-top` |
 | Seed sweep of the random top-level tests | 200 seeds of each, on both builds | Seeds 1 to 20 of all 18 random tests on both builds, 720 runs, every run passed | 7ff5cd2 | `make regress REGRESS_SEEDS=20` |
 | Line and branch coverage | 90% lines and 90% branches on each build | 98.7% lines and 99.0% branches (97.8% and 98.5% in the minimal build), with no line or branch excluded | 7ff5cd2 | `make coverage` |
 | Cover points of the test plan | every point hit | 86 of 86 (83 of 83 in the minimal build) | 7ff5cd2 | `make coverage` |
-| Formal proofs | every proof passes | 8 of 8, each with its cover task | 50c59cc | `make formal` |
-| Mutants | every enabled row killed, at most two waived | 98 rows: 94 killed, 2 waived (m018, m074) and 2 proved equivalent (m026, m088) | 50c59cc | `make mutants`, `make mutants-prove` |
+| Formal proofs | every proof passes | 8 of 8, each with its cover task | a14b2ba | `make formal` |
+| Mutants | every enabled row killed, at most two waived | 98 rows: 94 killed, 2 waived (m018, m074) and 2 proved equivalent (m026, m088) | a14b2ba | `make mutants`, `make mutants-prove` |
 | Protocol models | under 5 minutes each | Every model passes and every broken variant fails with its own error, among them the message model's CompAck rule and its broken run. The message model took 145 s and the pipeline model 262 s at a load average of 13 to 16 | 05c9c7e | `make model` |
 | Clock | 425 MHz at the ASAP7 slow corner | +35.5 ps worst setup after buffering, flop to flop into the update pipe's scrub queue, whole block with ideal clocks, no wire delay and the margins of `syn/margins.sdc` | af532c0 | `make synth` |
 | Hold | no negative hold slack at the fast corner | +4.8 ps after buffering, whole block with ideal clocks and the margins | af532c0 | `make synth` |
@@ -145,7 +145,7 @@ older than af532c0 was not measured on it.
 | Reset from X | every control output known after reset | No reset flop and no control output unknown, over the 29,489 flops of the netlist at the reduced sizes | 726757f | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 164 of 171 (152 of 156 in the minimal build). The failing tests measure rates or queue depths of the full sizes and pass there (known issues) | 726757f | `make test-top SIZES=reduced` |
 | Layout | routed, no DRC violation, no negative setup or hold at WC and BC | With the margins of `syn/margins.sdc`: met by `lgh_amo`, `lgh_lq_wmo` and `lgh_way_pred` (32 sets), and missed by `lgh_regs` (-2.1 ps hold at WC). The data cache reaches global routing with -69.0 ps WC setup. The other units have no layout with the margins (`doc/results.rst` section 4) | 38fdf93, data cache 8d3c42b | `make pnr DESIGN=<unit>`, `make pnr-grt DESIGN=lgh_dcache` |
-| Clean CI run | 30 minutes on the machine's cores | 77.1 minutes on eight cores, every stage passing, beside a whole-block synthesis, unit layouts and a data cache run | 50c59cc | `.ci/run` (the test command) |
+| Clean CI run | 30 minutes on the machine's cores | 29.4 minutes on eight cores, every stage passing, beside one unit layout | a14b2ba | `.ci/run` (the test command) |
 
 The per-unit synthesis and layout figures, the whole-block timing, the details
 of each row and the revisions are given in `doc/results.rst`.
@@ -165,12 +165,12 @@ Every failing test, missed target and open weakness is listed below.
 | The way predictor's read crossing has no whole-block figure | By the unit figures about 700 ps remain (the set index leaves the load pipe at about 1,045 ps, the read takes 545 ps and the pipe accepts the µtags up to about 2,296 ps, figures without the margins). The whole-block script follows only near-critical paths, and none crosses the way predictor |
 | The RAM macro timing is typical at both corners | The platform models `fakeregfile_64x64` at the typical corner alone, so its delay, transition, setup and hold tables are derated by 1.47 at the slow corner and 0.71 at the fast corner, the ratios that a flop-to-flop stage of the platform's standard cells shows against typical |
 | An install of an invalid µtag is not reached by any test | Every fill request of the block carries a virtual address in practice, so only the proof of the way predictor writes invalid µtags, from its free inputs |
-| The clean CI run took 77.1 minutes, past the aim of 30 | It ran beside a whole-block synthesis, unit layouts and a data cache run, and used 272 minutes of processor time (230 user and 42 system). The mutant rows that build a whole top-level model took up to 17 minutes each under that load. A run on two cores was not measured, and by that processor time it could pass the 120-minute limit |
+| A CI run on two cores was not measured | The clean run of 50c59cc used 272 minutes of processor time (230 user and 42 system), so a run on two cores could pass the 120-minute limit. The processor time of the run of a14b2ba was not recorded |
 | SSP_VIOL counts each violation found | With two pipes it can rise by two in a cycle, although the predictor trains on one of them |
 | The update pipe's logic between its stage modules is not laid out | The update pipe keeps 67,257 cells at the reduced sizes, so its five stage modules are laid out one by one, and its own 7,448 cells of stage registers and selects are in no layout |
 | The seed sweep reached 20 of its 200 seeds on this RTL | Seeds 21 to 200 were not run. They need about 10 hours of a machine with two free cores (`make regress REGRESS_START=21 REGRESS_SEEDS=180`) |
 | A test that stops on an assertion cannot be listed as a known failure | A known failure counts only when its log ends in the test's own FAIL line, which a stop on an assertion never prints, so such a test fails CI even when listed. No test is listed as a known failure |
-| The LQ proof is close to its time limit under load | With both search ports it took 551 s of its 1,800 s limit in the clean CI run of 5599034, beside the seed sweep. Before the second port it took 255 s in CI but 1,125 s beside other work, and once reached the limit beside a whole-block synthesis and mutant runs |
+| The LQ proof is close to its time limit under load | With both search ports it took 491 s of its 1,800 s limit in the clean CI run of a14b2ba, beside a unit layout. Before the second port it took 255 s in CI but 1,125 s beside other work, and once reached the limit beside a whole-block synthesis and mutant runs |
 | The pipeline model comes close to five minutes under load | Its checker took 262 s at a load average of 13 to 16 on 05c9c7e, and 207 s on an idle machine on c75a893. Its scrub run checks the invariants and deadlock but not liveness, because both together took 501 s |
 | The protocol models check lost ways at one line | Two lines with a lost way take the message model past five minutes, so `lgh_msg_lost` runs at three harts and one line. Lost lines in M, whose data is lost by design, are not modelled |
 | The message model leaves out evictions at its size and the full-writeback-buffer deadlock | Two lines in a two-way set never need a victim (`doc/protocol_model.rst`) |
