@@ -293,26 +293,41 @@ listed in the following table. Each has every net routed and no DRC
 violation after routing. The hold slack is given at both corners, because
 the hold uncertainty applies at both.
 
-==================  ========  ======  ===============  ===========  =============  ============  ============  ========
-Unit                Sizes     Cells   Core area (um2)  Utilization  Setup WC (ps)  Hold BC (ps)  Hold WC (ps)  Revision
-==================  ========  ======  ===============  ===========  =============  ============  ============  ========
-``lgh_amo``         full      5,002   1,161.0          51.7%        +339.5         +17.7         +11.2         38fdf93
-``lgh_regs``        full      5,892   1,515.9          46.2%        +653.7         +13.1         -2.1          38fdf93
-``lgh_lq_wmo``      full      6,095   1,243.4          48.9%        +189.9         +77.7         +137.8        38fdf93
-``lgh_way_pred``    32 sets   23,021  6,929.1          41.2%        +317.0         +28.9         +42.6         38fdf93
-==================  ========  ======  ===============  ===========  =============  ============  ============  ========
+==========================  ==========  ======  ===============  ===========  =============  ============  ============  ========
+Unit                        Sizes       Cells   Core area (um2)  Utilization  Setup WC (ps)  Hold BC (ps)  Hold WC (ps)  Revision
+==========================  ==========  ======  ===============  ===========  =============  ============  ============  ========
+``lgh_agu``                 full        2,811   496.2            56.5%        +95.1          +25.6         +31.8         726757f
+``lgh_amo``                 full        5,002   1,161.0          51.7%        +339.5         +17.7         +11.2         38fdf93
+``lgh_regs``                full        5,943   1,515.9          46.5%        +653.7         +18.8         +6.3          726757f
+``lgh_lq_wmo``              full        6,095   1,243.4          48.9%        +189.9         +77.7         +137.8        38fdf93
+``lgh_store_pipe``          full        6,752   1,927.4          44.7%        +293.3         +25.6         +31.8         726757f
+``lgh_dtlb_walk``           full        10,680  2,789.1          44.0%        +108.8         +25.6         +35.0         38fdf93
+``lgh_update_pipe_exec``    reduced     14,029  2,242.8          58.2%        -11.5          +25.6         +31.8         726757f
+``lgh_update_pipe_arb``     reduced     15,603  2,924.7          60.1%        +156.8         +16.8         +48.7         726757f
+``lgh_update_pipe_lookup``  reduced     20,560  4,677.3          48.0%        +17.6          +67.6         +116.0        726757f
+``lgh_way_pred``            32 sets     23,021  6,929.1          41.2%        +317.0         +28.9         +42.6         38fdf93
+``lgh_update_pipe_check``   reduced     24,450  5,053.9          56.7%        +277.9         +32.0         +45.6         726757f
+``lgh_prefetch``            full        27,887  8,093.5          43.7%        +671.8         +23.8         +39.3         38fdf93
+``lgh_dtlb``                TLB 16      31,228  9,197.6          43.7%        +127.8         +25.6         +56.2         38fdf93
+``lgh_sb``                  SB 4        32,136  9,574.2          43.3%        +166.9         +28.0         +70.7         38fdf93
+``lgh_coh``                 WB 2        37,499  9,685.5          50.4%        +167.6         +15.5         +46.9         726757f
+``lgh_mshr``                MSHR 4      37,516  9,322.3          47.1%        +174.8         +24.9         +54.1         726757f
+``lgh_lq``                  LQ 8        38,834  10,665.7         45.5%        +92.4          +20.0         +55.5         726757f
+``lgh_load_pipe``           full        43,046  9,521.5          53.5%        +84.4          +24.7         +60.4         726757f
+``lgh_sq``                  SQ 6, LQ 8  61,637  15,452.5         45.3%        +139.8         +24.1         +53.8         726757f
+==========================  ==========  ======  ===============  ===========  =============  ============  ============  ========
 
-``lgh_regs`` misses hold at the slow corner by 2.1 ps, from the input
-``regs_req_i`` to a CONTROL flop, because the flow repairs hold at the fast
-corner. The layouts of ``lgh_agu`` (+106.2 ps setup, +25.6 ps BC hold) and
-``lgh_store_pipe`` (+288.7 ps, +21.3 ps) with the margins are of 38fdf93,
-whose AGU and store pipe differ from this release. The layouts of ``lgh_lq``
-(LQ 8) and ``lgh_sb`` (SB 4) were stopped in detailed routing, the LQ after
-90 minutes with +0.9 ps WC setup after global routing and the SB by the
-out-of-memory killer at 9.7 GB beside other runs, and that of
-``lgh_prefetch`` also by the out-of-memory killer. The layout of ``lgh_sq``
-was stopped because its RTL changed. No other unit was laid out with the
-margins.
+The layouts of 726757f ran with the hold repair margin of 10 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) and those of 38fdf93 without it.
+The units of 38fdf93 in the table have the same RTL as this release, because
+none of their files changed after it except the package, which gained a
+function that they do not call. On 38fdf93 and without the hold repair margin,
+``lgh_regs`` missed hold at the slow corner by 2.1 ps from ``regs_req_i`` into
+a CONTROL flop, after the last repair at global routing had left it positive.
+Every unit of the table meets setup and hold at both corners except
+``lgh_update_pipe_exec`` (section 4.4). A layout took 3 to 72 minutes with two
+or four threads, two at a time. The SQ peaked at 17.2 GB, and the LQ, load
+pipe, MSHR file and coherence controller at 10.5 to 11.9 GB.
 
 4.3 Routed Units Before the Margins
 -----------------------------------
@@ -354,21 +369,48 @@ run started earlier on the same RTL.
 The SQ, LQ, SB, DTLB, predictor and load pipe changed for the second
 store-address pipe. The load pipe, MSHR file, SB, SQ head, prefetcher, atomics
 unit, registers and update pipe changed for way prediction, which also adds
-the way predictor. None of them was laid out again, and neither was the second
-store pipe instance, which is the same module as the first.
+the way predictor. Every one of them except the predictor was laid out again
+with the margins (section 4.2). The second store pipe instance is the same
+module as the first.
 
-4.4 Units Without a Finished Layout
------------------------------------
+4.4 Units Missing the Margins
+-----------------------------
 
-The units without a finished layout are listed in the following table.
+The units without a layout that meets the margins are listed in the
+following table. Their layouts before the margins are those of section 4.3.
 
-==============  ===============  =================  =========================  =========================
-Unit            Sizes            Cells synthesized  Furthest step              Best figure
-==============  ===============  =================  =========================  =========================
-``lgh_dcache``  full, 93 macros  58,367             Global routing, with the   -69.0 ps WC setup and
-                                                    margins and the port       +0.2 ps BC hold after
-                                                    arrivals of the block      global routing
-==============  ===============  =================  =========================  =========================
+===========================  ===============  =========================  ==============================
+Unit                         Sizes            Furthest step              Best figure
+===========================  ===============  =========================  ==============================
+``lgh_dcache``               full, 93 macros  Global routing, with the   -69.0 ps WC setup and +0.2 ps
+                                              port arrivals of the       BC hold after global routing
+                                              block (8d3c42b)
+``lgh_update_pipe_resp``     reduced          Clock tree synthesis       Hold repair stopped at its
+                                                                         buffer limit after 3,072
+                                                                         buffers with -70.9 ps, from
+                                                                         -126.7 ps
+``lgh_update_pipe_exec``     reduced          Detailed routing, every    -11.5 ps WC setup from
+                                              net routed, no DRC         ``u3_check_i`` to
+                                              violation                  ``up_dc_wr_u3_o``, port to port
+``lgh_ssp``                  LQ 16, SQ 12     Not run with the margins   +315.5 ps WC setup before the
+                                                                         margins, on 285c225
+===========================  ===============  =========================  ==============================
+
+The hold paths of ``lgh_update_pipe_resp`` run from its input ports, at the
+minimum input delay of 50 ps, through one buffer into flops that the clock
+tree reaches 216 ps after the clock port at the slow corner. The stage
+module takes about 700 bits from the stage before it straight into flops, so
+about 2,100 endpoints need hold buffers. Its layout before the margins
+(section 4.3) repaired them with +27.5 ps. In the block the launching flops
+sit on the same clock tree, so the port budget overstates this hold
+requirement, but the budget was kept as the specification gives it.
+
+The worst path of ``lgh_update_pipe_exec`` is the U3 write into the data
+cache, which the unit alone times from the 706 ps input budget to the 706 ps
+output budget, and whose port buffer was sized up as a hold buffer. It is the
+same crossing as the data cache's worst path. ``lgh_ssp`` was not laid out
+again for want of time. Its only layout (section 4.3) is of 285c225, before
+the predictor changed for the second store-address pipe.
 
 The update pipe's own logic between its stage modules (7,448 cells) is in no
 layout (section 4.6).
@@ -530,19 +572,19 @@ and 152 of 156 in the minimal build. The failing tests are listed below with
 what they measure. Each of them passes at the full sizes on the same
 revision.
 
-============================  ========  ==========================================
-Test                          Builds    Figure at the reduced sizes
-============================  ========  ==========================================
-``measure_throughput``        Both      1.31 loads per cycle (1.32 minimal)
-``measure_throughput_wp_off`` Both      1.22 loads per cycle (1.23 minimal)
-``measure_store_throughput``  Default   1.487 stores per cycle
-``pf_streams``                Default   639 demand misses against 640
-``pf_fence_probes``           Both      2 GetM open behind the FENCE
-``pf_store_pipes``            Default   4 of 183 lines requested ahead
-``sp2_replay_beside_pipe1``   Default   0 of 9 walker answers in the pipe 1
-                                        stream
-``pf_taken_lines``            Minimal   No probed line taken by the other hart
-============================  ========  ==========================================
+==============================  ========  ==========================================
+Test                            Builds    Figure at the reduced sizes
+==============================  ========  ==========================================
+``measure_throughput``          Both      1.31 loads per cycle (1.32 minimal)
+``measure_throughput_wp_off``   Both      1.22 loads per cycle (1.23 minimal)
+``measure_store_throughput``    Default   1.487 stores per cycle
+``pf_streams``                  Default   639 demand misses against 640
+``pf_fence_probes``             Both      2 GetM open behind the FENCE
+``pf_store_pipes``              Default   4 of 183 lines requested ahead
+``sp2_replay_beside_pipe1``     Default   0 of 9 walker answers in the pipe 1
+                                          stream
+``pf_taken_lines``              Minimal   No probed line taken by the other hart
+==============================  ========  ==========================================
 
 6. Verification Runs
 ====================

@@ -144,7 +144,7 @@ older than af532c0 was not measured on it.
 | Netlist run | one top-level test on the synthesized netlist | basic and tso_random_2 (seed 1) pass on the whole-block netlist at the reduced sizes, with the cycle counts of the RTL | 726757f | `make gate SIZES=reduced GATE_WHOLE=1` |
 | Reset from X | every control output known after reset | No reset flop and no control output unknown, over the 29,489 flops of the netlist at the reduced sizes | 726757f | `make gate-reset SIZES=reduced GATE_WHOLE=1` |
 | Top-level tests at the reduced sizes | all pass except those that measure a full-size target | 164 of 171 (152 of 156 in the minimal build). The failing tests measure rates or queue depths of the full sizes and pass there (known issues) | 726757f | `make test-top SIZES=reduced` |
-| Layout | routed, no DRC violation, no negative setup or hold at WC and BC | With the margins of `syn/margins.sdc`: met by `lgh_amo`, `lgh_lq_wmo` and `lgh_way_pred` (32 sets), and missed by `lgh_regs` (-2.1 ps hold at WC). The data cache reaches global routing with -69.0 ps WC setup. The other units have no layout with the margins (`doc/results.rst` section 4) | 38fdf93, data cache 8d3c42b | `make pnr DESIGN=<unit>`, `make pnr-grt DESIGN=lgh_dcache` |
+| Layout | routed, no DRC violation, no negative setup or hold at WC and BC | With the margins of `syn/margins.sdc`: met by 18 units or stage modules, among them the LQ (8 entries), SQ (6), MSHR file (4), coherence controller, load pipe, SB (4) and DTLB (16), and missed by the update pipe's `lgh_update_pipe_exec` (-11.5 ps WC setup) and `lgh_update_pipe_resp` (hold repair stopped at -70.9 ps in clock tree synthesis). The data cache reaches global routing with -69.0 ps WC setup. The store-set predictor has no layout with the margins (`doc/results.rst` section 4) | 726757f and 38fdf93 (same RTL as af532c0), data cache 8d3c42b | `make pnr DESIGN=<unit>`, `make pnr-grt DESIGN=lgh_dcache` |
 | Clean CI run | 30 minutes on the machine's cores | 29.4 minutes on eight cores, every stage passing, beside one unit layout | a14b2ba | `.ci/run` (the test command) |
 
 The per-unit synthesis and layout figures, the whole-block timing, the details
@@ -159,7 +159,7 @@ Every failing test, missed target and open weakness is listed below.
 | Whole-block timing is known from synthesis alone | The whole-block synthesis meets the clock by +35.5 ps after buffering with ideal clocks, no wire delay and the margins. The block is too large to place and route on these machines, so wire delay and the clock tree may take more than that margin |
 | Thirteen signals between units are not yet registered | `doc/internals.rst` section 10 lists them, among them the reads of the SB line storage by pointer and the MSHR file's first-entry picks. In the whole-block synthesis of 86a4508 every path between units meets the clock after buffering, with ideal clocks and no wire delay |
 | The data cache misses 425 MHz after global routing and has no finished layout | With every port at its arrival in the block and the margins, global routing ends with -69.0 ps WC setup from `up_dc_wr_u3_i` into the registered bank write, -4.5 ps on the chain from `lp_dc_req_la_i` through the bank grant, and +0.2 ps BC hold (-19.6 ps with parasitics from placement). Detailed routing needs more than the 23 GB of the machine (`make pnr-grt DESIGN=lgh_dcache`) |
-| Most units have no layout with the margins | Only `lgh_amo`, `lgh_regs`, `lgh_lq_wmo` and `lgh_way_pred` were laid out with the margins on RTL that is that of this release. The layouts of `lgh_lq` (LQ 8, +0.9 ps WC setup after global routing) and `lgh_sb` (SB 4) were stopped in detailed routing, after 90 minutes and by the out-of-memory killer beside other runs, that of `lgh_prefetch` also by the out-of-memory killer, and those of `lgh_agu` and `lgh_store_pipe` are of 38fdf93, before their last change. The other units were laid out only without the margins, on 285c225 and later revisions (`doc/results.rst` sections 4.2 to 4.4) |
+| Two update pipe modules miss the margins in layout, and the store-set predictor was not laid out with them | `lgh_update_pipe_exec` routes with -11.5 ps WC setup on the U3 write from `u3_check_i` to `up_dc_wr_u3_o`, the crossing that also fails in the data cache. `lgh_update_pipe_resp` stops in clock tree synthesis, where hold repair reaches its buffer limit after 3,072 buffers at -70.9 ps (from -126.7 ps): about 2,100 input bits go straight into flops that the clock tree reaches 216 ps after the port, against a 50 ps minimum input delay. `lgh_ssp` has only its layout of 285c225 without the margins (`doc/results.rst` section 4.4) |
 | A synonym pair, or two lines of one set whose virtual tags fold to one hash, take the slow path alternately | Each correction moves the one valid µtag of the shared hash, so loads that alternate between the two addresses hit in 4 cycles every time (specification section 19.3, `wp_synonym`, `wp_hash_alias`). In the seed sweep WP_SLOW counted 8.4% of the load results as slow hits, and up to about a third in the tests that run through synonyms (tso_random_2 seed 1: 4,768 of 16,042) |
 | A replay that the LQ presents in a skipped slot is turned away | The LQ picks its replays a cycle ahead of the slot, so the replay is parked as a load denied its bank and presented again about four cycles later |
 | The way predictor's read crossing has no whole-block figure | By the unit figures about 700 ps remain (the set index leaves the load pipe at about 1,045 ps, the read takes 545 ps and the pipe accepts the µtags up to about 2,296 ps, figures without the margins). The whole-block script follows only near-critical paths, and none crosses the way predictor |
