@@ -129,10 +129,12 @@ bool LiveAt(const Issue& issue, uint64_t cycle) {
   return issue.cycle < cycle && issue.live_until >= cycle;
 }
 
-int LaneOf(const Issue& issue) {
-  if (issue.kind == Kind::Load) return issue.pipe == 0 ? kLaneLoadA : kLaneLoadB;
-  return issue.pipe == 0 ? kLaneStore0 : kLaneStore1;
+int LaneOf(Kind kind, int pipe) {
+  if (kind == Kind::Load) return pipe == 0 ? kLaneLoadA : kLaneLoadB;
+  return pipe == 0 ? kLaneStore0 : kLaneStore1;
 }
+
+int LaneOf(const Issue& issue) { return LaneOf(issue.kind, issue.pipe); }
 
 const char* LaneName(int lane) {
   switch (lane) {
@@ -350,12 +352,8 @@ bool TestFlushTlbMiss(TestRun* run) {
 
   // Sweep reached
   std::array<std::set<int>, kLanes> swept;
-  for (const auto& flush : harness.CoreOf(0).DirectedFlushes()) {
-    Issue issue;
-    issue.kind = flush.kind;
-    issue.pipe = flush.pipe;
-    swept[LaneOf(issue)].insert(static_cast<int>(flush.cycle - flush.issue_cycle));
-  }
+  for (const auto& flush : harness.CoreOf(0).DirectedFlushes())
+    swept[LaneOf(flush.kind, flush.pipe)].insert(static_cast<int>(flush.cycle - flush.issue_cycle));
   const int lanes = kStorePipes > 1 ? kLanes : kLaneStore1;
   for (int lane = 0; lane < lanes; lane++)
     for (int distance = kFlushFirst; distance <= kFlushLast; distance++)
